@@ -1,0 +1,46 @@
+// Registers of the slot map: written values, commit and status
+interface abq_slot_ctl_if;
+  import abq_pkg::*;
+
+  logic run;
+  logic [PILOT_INDEX_W-1:0] len_pilots_m1;
+  logic [MARKER_LEN_W-1:0] marker_len;
+  logic [PHASE_W-1:0] gate_start;
+  logic [PHASE_W-1:0] gate_end;
+  logic [GAP_W-1:0] ap_window;
+  logic offset_arm;
+  logic [SLOT_W-1:0] offset;
+  logic commit;
+  logic [FRAME_W-1:0] frame_number;
+  logic [SLOT_W-1:0] offset_active;
+  logic offset_pending;
+
+  modport csr(
+      output run,
+      output len_pilots_m1,
+      output marker_len,
+      output gate_start,
+      output gate_end,
+      output ap_window,
+      output offset_arm,
+      output offset,
+      input commit,
+      input frame_number,
+      input offset_active,
+      input offset_pending
+  );
+  modport slot(
+      input run,
+      input len_pilots_m1,
+      input marker_len,
+      input gate_start,
+      input gate_end,
+      input ap_window,
+      input offset_arm,
+      input offset,
+      output commit,
+      output frame_number,
+      output offset_active,
+      output offset_pending
+  );
+endinterface

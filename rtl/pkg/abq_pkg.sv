@@ -1,0 +1,287 @@
+// Shared widths, formats and register map of the photon-timing receiver
+package abq_pkg;
+
+  // Inputs
+  localparam int unsigned NUM_INPUTS = 9;
+  localparam int unsigned NUM_DATA_INPUTS = 8;
+  localparam int unsigned PILOT_INPUT = 8;
+  localparam int unsigned INPUT_W = 4;
+
+  // Delay line and codes
+  localparam int unsigned TAPS = 192;
+  localparam int unsigned CODE_W = 8;
+  localparam int unsigned TABLE_DEPTH = 192;
+  localparam int unsigned TABLE_ADDR_W = 8;
+  localparam int unsigned TABLE_W = 13;
+  localparam int unsigned TABLE_MAX = 4096;
+  localparam int unsigned HIST_W = 24;
+
+  // Time: 48-bit coarse count and 12 fine bits of 1/4096 coarse period
+  localparam int unsigned COARSE_W = 48;
+  localparam int unsigned FINE_W = 12;
+  localparam int unsigned TIME_W = COARSE_W + FINE_W;
+  localparam int unsigned GAP_W = 16;
+  localparam int unsigned DEAD_TIME_W = 8;
+  localparam int unsigned DEAD_TIME_FLOOR = 2;
+  localparam int unsigned SKEW_W = 14;
+  localparam int signed SKEW_MIN = -(2 ** (SKEW_W - 1));
+
+  // Record path
+  localparam int unsigned LANES = 2;
+  localparam int unsigned REC_W = 64;
+  localparam int unsigned SLOT_W = 16;
+  localparam int unsigned PHASE_W = 12;
+  localparam int unsigned FRAME_W = 48;
+  localparam int unsigned FRAME_LOW_W = 28;
+  localparam int unsigned SLOTS_PER_PILOT = 256;
+  localparam int unsigned PILOT_INDEX_W = 8;
+  localparam int unsigned MARKER_LEN_W = 11;
+  localparam int unsigned MARKER_MAX = 1024;
+
+  // Epochs: slot period in fine units, unsigned 10.22; reciprocal 2^63 / period
+  localparam int unsigned PERIOD_W = 32;
+  localparam int unsigned PERIOD_FRAC_W = 22;
+  localparam int unsigned EPOCH_FRAC_W = 22;
+  localparam int unsigned RECIP_W = 32;
+  localparam int unsigned DT_W = 18;
+  localparam int unsigned PRODUCT_W = DT_W + RECIP_W;
+  localparam int unsigned PRODUCT_SLOT_LSB = 41;
+  localparam int unsigned PRODUCT_PHASE_LSB = 29;
+  localparam logic [PERIOD_W-1:0] PERIOD_NOMINAL = 32'h9D49_5183;
+  localparam int unsigned DCO_W = 24;
+  localparam int unsigned PHASE_ERR_W = 32;
+
+  // Buses
+  localparam int unsigned APB_ADDR_W = 16;
+  localparam int unsigned APB_DATA_W = 32;
+  localparam int unsigned AXI_ADDR_W = 40;
+  localparam int unsigned AXI_DATA_W = 128;
+  localparam int unsigned AXI_STRB_W = AXI_DATA_W / 8;
+  localparam int unsigned AXI_ID_W = 4;
+  localparam int unsigned AXI_LEN_W = 8;
+  localparam int unsigned BURST_BEATS = 16;
+  localparam int unsigned MAX_BURSTS = 16;
+  localparam int unsigned DMA_BUFFER_BEATS = 512;
+
+  typedef logic [TIME_W-1:0] time_t;
+  typedef logic [COARSE_W-1:0] coarse_t;
+  typedef logic [INPUT_W-1:0] input_id_t;
+  typedef logic [REC_W-1:0] record_t;
+
+  // Front end to calibration, one per input
+  typedef struct packed {
+    logic [CODE_W-1:0] code;
+    coarse_t coarse;
+  } raw_event_t;
+
+  // Calibration to merge, one per input
+  typedef struct packed {
+    time_t time_stamp;
+    logic [CODE_W-1:0] code;
+    logic [GAP_W-1:0] gap;
+    logic bank;
+  } timed_event_t;
+
+  // Merge to slot map, one per lane
+  typedef struct packed {
+    input_id_t input_id;
+    time_t time_stamp;
+    logic [CODE_W-1:0] code;
+    logic [GAP_W-1:0] gap;
+  } lane_event_t;
+
+  typedef enum logic [2:0] {
+    SERVO_IDLE = 3'd0,
+    SERVO_OPEN_LOOP = 3'd1,
+    SERVO_ACQUIRE = 3'd2,
+    SERVO_PULL_IN = 3'd3,
+    SERVO_LOCKED = 3'd4,
+    SERVO_HOLDOVER = 3'd5,
+    SERVO_COAST = 3'd6
+  } servo_state_e;
+
+  // Servo to slot map, one per pilot period
+  typedef struct packed {
+    time_t epoch;
+    logic [EPOCH_FRAC_W-1:0] epoch_frac;
+    logic [PILOT_INDEX_W-1:0] pilot_index;
+    logic [PERIOD_W-1:0] period;
+    logic [RECIP_W-1:0] recip;
+    servo_state_e state;
+    logic locked;
+    logic signed [PHASE_ERR_W-1:0] phase_error;
+    logic signed [DCO_W-1:0] dco_word;
+  } epoch_bundle_t;
+
+  // Record layout, fields from the top
+  localparam int unsigned REC_INPUT_LSB = 60;
+  localparam int unsigned REC_FLAGS_LSB = 56;
+  localparam int unsigned REC_PHASE_LSB = 44;
+  localparam int unsigned REC_SLOT_LSB = 28;
+  localparam int unsigned REC_FRAME_LSB = 0;
+  localparam int unsigned FLAG_IN_GATE = 3;
+  localparam int unsigned FLAG_IN_MARKER = 2;
+  localparam int unsigned FLAG_AFTERPULSE = 1;
+  localparam int unsigned FLAG_UNLOCKED = 0;
+  localparam logic [INPUT_W-1:0] REC_CODE_FRAME = 4'hF;
+  localparam logic [INPUT_W-1:0] REC_CODE_DROP = 4'hE;
+  localparam int unsigned FRAME_FLAG_SECOND = 3;
+  localparam int unsigned FRAME_FLAG_REALIGN = 2;
+  localparam int unsigned DROP_RING_FULL = 0;
+  localparam int unsigned DROP_BUFFER_FULL = 1;
+  localparam int unsigned DROP_BUS_ERROR = 2;
+
+  typedef struct packed {
+    logic in_gate;
+    logic in_marker;
+    logic afterpulse;
+    logic unlocked;
+  } record_flags_t;
+
+  function automatic record_t pack_detection(
+      input input_id_t input_id, input record_flags_t flags, input logic [PHASE_W-1:0] phase,
+      input logic [SLOT_W-1:0] slot, input logic [FRAME_W-1:0] frame);
+    return {input_id, flags, phase, slot, frame[FRAME_LOW_W-1:0]};
+  endfunction
+
+  function automatic record_t pack_frame_first(input logic realign, input logic unlocked,
+                                               input logic [FRAME_W-1:0] frame);
+    return {REC_CODE_FRAME, 1'b0, realign, 1'b0, unlocked, 8'd0, frame};
+  endfunction
+
+  function automatic record_t pack_frame_second(input servo_state_e state,
+                                                input logic signed [DCO_W-1:0] dco_word,
+                                                input logic signed [PHASE_ERR_W-1:0] phase_error);
+    return {REC_CODE_FRAME, 1'b1, state, dco_word, phase_error};
+  endfunction
+
+  function automatic record_t pack_drop(input logic [2:0] reasons, input logic [31:0] lost);
+    return {REC_CODE_DROP, 1'b0, reasons, 24'd0, lost};
+  endfunction
+
+  function automatic logic is_frame_first(input record_t word);
+    return word[REC_INPUT_LSB+:INPUT_W] == REC_CODE_FRAME && !word[REC_FLAGS_LSB+FRAME_FLAG_SECOND];
+  endfunction
+
+  // Modular time order
+  function automatic time_t time_diff(input time_t a, input time_t b);
+    return a - b;
+  endfunction
+
+  function automatic logic time_before(input time_t a, input time_t b);
+    time_t diff;
+    diff = a - b;
+    return diff[TIME_W-1];
+  endfunction
+
+  // Register map, byte addresses
+  localparam logic [APB_ADDR_W-1:0] REG_ID = 16'h0000;
+  localparam logic [APB_ADDR_W-1:0] REG_VERSION = 16'h0004;
+  localparam logic [APB_ADDR_W-1:0] REG_RUN = 16'h0008;
+  localparam logic [APB_ADDR_W-1:0] REG_STATUS = 16'h000C;
+  localparam logic [APB_ADDR_W-1:0] REG_IRQ_CAUSE = 16'h0010;
+  localparam logic [APB_ADDR_W-1:0] REG_IRQ_MASK = 16'h0014;
+  localparam logic [APB_ADDR_W-1:0] REG_CH_EN = 16'h0018;
+  localparam logic [APB_ADDR_W-1:0] REG_DEAD_TIME = 16'h001C;
+  localparam logic [APB_ADDR_W-1:0] REG_PRELOAD_LO = 16'h0020;
+  localparam logic [APB_ADDR_W-1:0] REG_PRELOAD_HI = 16'h0024;
+  localparam logic [APB_ADDR_W-1:0] REG_TB_CTRL = 16'h0028;
+  localparam logic [APB_ADDR_W-1:0] REG_COUNT_LO = 16'h002C;
+  localparam logic [APB_ADDR_W-1:0] REG_COUNT_HI = 16'h0030;
+  localparam logic [APB_ADDR_W-1:0] REG_CNT_CTRL = 16'h0034;
+  localparam logic [APB_ADDR_W-1:0] REG_SKEW0 = 16'h0040;
+  localparam logic [APB_ADDR_W-1:0] REG_OVF_COUNT0 = 16'h0080;
+  localparam logic [APB_ADDR_W-1:0] REG_DT_DROP0 = 16'h00C0;
+
+  localparam logic [APB_ADDR_W-1:0] REG_CAL_CTRL = 16'h0100;
+  localparam logic [APB_ADDR_W-1:0] REG_CAL_STAT = 16'h0104;
+  localparam logic [APB_ADDR_W-1:0] REG_SPAN_TAPS0 = 16'h0108;
+  localparam logic [APB_ADDR_W-1:0] REG_TBL_ADDR = 16'h0130;
+  localparam logic [APB_ADDR_W-1:0] REG_TBL_DATA = 16'h0134;
+
+  localparam logic [APB_ADDR_W-1:0] REG_PILOT_CFG = 16'h0200;
+  localparam logic [APB_ADDR_W-1:0] REG_ACQ_CTRL = 16'h0204;
+  localparam logic [APB_ADDR_W-1:0] REG_ACQ_STAT = 16'h0208;
+  localparam logic [APB_ADDR_W-1:0] REG_ACQ_TEST = 16'h020C;
+  localparam logic [APB_ADDR_W-1:0] REG_TEMPLATE0 = 16'h0210;
+  localparam logic [APB_ADDR_W-1:0] REG_ACQ_FREQ = 16'h0220;
+  localparam logic [APB_ADDR_W-1:0] REG_ACQ_PHASE = 16'h0224;
+
+  localparam logic [APB_ADDR_W-1:0] REG_SERVO_CFG = 16'h0300;
+  localparam logic [APB_ADDR_W-1:0] REG_SERVO_CTRL = 16'h0304;
+  localparam logic [APB_ADDR_W-1:0] REG_SLOT_PERIOD = 16'h0308;
+  localparam logic [APB_ADDR_W-1:0] REG_LOCK_CFG = 16'h030C;
+  localparam logic [APB_ADDR_W-1:0] REG_LOCK_STAT = 16'h0310;
+  localparam logic [APB_ADDR_W-1:0] REG_LOCK_FREQ = 16'h0314;
+  localparam logic [APB_ADDR_W-1:0] REG_LOCK_PHASE = 16'h0318;
+  localparam logic [APB_ADDR_W-1:0] REG_DCO_WORD = 16'h031C;
+  localparam logic [APB_ADDR_W-1:0] REG_PILOT_MISS = 16'h0320;
+  localparam logic [APB_ADDR_W-1:0] REG_PILOT_OUTLIER = 16'h0324;
+  localparam logic [APB_ADDR_W-1:0] REG_LOCK_LOSS = 16'h0328;
+  localparam logic [APB_ADDR_W-1:0] REG_PHOTON_CFG = 16'h032C;
+  localparam logic [APB_ADDR_W-1:0] REG_EPOCH_COUNT = 16'h0330;
+
+  localparam logic [APB_ADDR_W-1:0] REG_FRAME_CFG = 16'h0400;
+  localparam logic [APB_ADDR_W-1:0] REG_GATE_CFG = 16'h0404;
+  localparam logic [APB_ADDR_W-1:0] REG_AP_WINDOW = 16'h0408;
+  localparam logic [APB_ADDR_W-1:0] REG_FRAME_OFFSET = 16'h040C;
+  localparam logic [APB_ADDR_W-1:0] REG_FRAME_NUM_LO = 16'h0410;
+  localparam logic [APB_ADDR_W-1:0] REG_FRAME_NUM_HI = 16'h0414;
+  localparam logic [APB_ADDR_W-1:0] REG_OFFSET_ARM = 16'h0418;
+  localparam logic [APB_ADDR_W-1:0] REG_SLOT_STAT = 16'h041C;
+
+  localparam logic [APB_ADDR_W-1:0] REG_FS_CTRL = 16'h0500;
+  localparam logic [APB_ADDR_W-1:0] REG_FS_STAT = 16'h0504;
+  localparam logic [APB_ADDR_W-1:0] REG_FS_TEST = 16'h0508;
+  localparam logic [APB_ADDR_W-1:0] REG_FS_TRACK = 16'h050C;
+  localparam logic [APB_ADDR_W-1:0] REG_FS_PEAK = 16'h0510;
+  localparam logic [APB_ADDR_W-1:0] REG_MARKER0 = 16'h0580;
+
+  localparam logic [APB_ADDR_W-1:0] REG_STATS_CTRL = 16'h0600;
+  localparam logic [APB_ADDR_W-1:0] REG_STATS_COUNT0 = 16'h0640;
+  localparam logic [APB_ADDR_W-1:0] REG_STATS_GATED0 = 16'h0680;
+  localparam logic [APB_ADDR_W-1:0] REG_STATS_SLIPS = 16'h06C0;
+  localparam logic [APB_ADDR_W-1:0] REG_STATS_LOCK_LOSS = 16'h06C4;
+  localparam logic [APB_ADDR_W-1:0] REG_RESID_ADDR = 16'h06C8;
+  localparam logic [APB_ADDR_W-1:0] REG_RESID_DATA = 16'h06CC;
+
+  localparam logic [APB_ADDR_W-1:0] REG_RING_BASE_LO = 16'h0700;
+  localparam logic [APB_ADDR_W-1:0] REG_RING_BASE_HI = 16'h0704;
+  localparam logic [APB_ADDR_W-1:0] REG_RING_SIZE = 16'h0708;
+  localparam logic [APB_ADDR_W-1:0] REG_RING_RD = 16'h070C;
+  localparam logic [APB_ADDR_W-1:0] REG_RING_WR = 16'h0710;
+  localparam logic [APB_ADDR_W-1:0] REG_WB_ADDR_LO = 16'h0714;
+  localparam logic [APB_ADDR_W-1:0] REG_WB_ADDR_HI = 16'h0718;
+  localparam logic [APB_ADDR_W-1:0] REG_DMA_CTRL = 16'h071C;
+  localparam logic [APB_ADDR_W-1:0] REG_IRQ_COUNT = 16'h0720;
+  localparam logic [APB_ADDR_W-1:0] REG_IRQ_TIMEOUT = 16'h0724;
+  localparam logic [APB_ADDR_W-1:0] REG_DMA_ERR = 16'h0728;
+  localparam logic [APB_ADDR_W-1:0] REG_ERR_ADDR_LO = 16'h072C;
+  localparam logic [APB_ADDR_W-1:0] REG_ERR_ADDR_HI = 16'h0730;
+  localparam logic [APB_ADDR_W-1:0] REG_DROP_RING = 16'h0734;
+  localparam logic [APB_ADDR_W-1:0] REG_DROP_BUFFER = 16'h0738;
+  localparam logic [APB_ADDR_W-1:0] REG_DROP_BUS = 16'h073C;
+  localparam logic [APB_ADDR_W-1:0] REG_DMA_STAT = 16'h0740;
+
+  localparam logic [31:0] ID_VALUE = 32'h4142_514B;
+  localparam logic [31:0] VERSION_VALUE = 32'h0001_0000;
+
+  // Interrupt causes
+  localparam int unsigned IRQ_W = 15;
+  localparam int unsigned IRQ_RING = 0;
+  localparam int unsigned IRQ_DMA_ERROR = 1;
+  localparam int unsigned IRQ_RING_DROP = 2;
+  localparam int unsigned IRQ_BUFFER_DROP = 3;
+  localparam int unsigned IRQ_MERGE_OVERFLOW = 4;
+  localparam int unsigned IRQ_PRELOAD_REFUSED = 5;
+  localparam int unsigned IRQ_CAL_DONE = 6;
+  localparam int unsigned IRQ_ACQ_DONE = 7;
+  localparam int unsigned IRQ_ACQ_FAIL = 8;
+  localparam int unsigned IRQ_LOCK_GAINED = 9;
+  localparam int unsigned IRQ_LOCK_LOST = 10;
+  localparam int unsigned IRQ_FRAME_LOCK = 11;
+  localparam int unsigned IRQ_FRAME_MISS = 12;
+  localparam int unsigned IRQ_SLIP = 13;
+  localparam int unsigned IRQ_SNAPSHOT = 14;
+
+endpackage
