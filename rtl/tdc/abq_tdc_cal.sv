@@ -1,0 +1,227 @@
+// Calibration tables and timestamp lookup for all nine inputs.
+// Every input owns two table banks, and its events read only the active one,
+// so writes from the register window (and later the table build) always go
+// to the shadow bank and an event never sees half a table. After reset both
+// banks are filled with the linear table before any hit is taken.
+module abq_tdc_cal (
+    input logic clk,
+    input logic rst_n,
+    abq_raw_event_if.cal raw[abq_pkg::NUM_INPUTS],
+    input abq_pkg::coarse_t count,
+    abq_tdc_ctl_if.cal ctl,
+    abq_bg_sample_if.cal bg,
+    abq_timed_event_if.cal timed
+);
+  import abq_pkg::*;
+
+  // Cycles from the port cycle of a hit to its raw.valid, and from there to
+  // timed.valid. The front end takes a hit, sampling its enable, two cycles
+  // after the port cycle, and the dead-time history follows that enable.
+  localparam int unsigned FE_LATENCY = 4;
+  localparam int unsigned FE_TAKE_STAGE = 2;
+  localparam int unsigned LOOKUP_LATENCY = 5;
+  localparam int unsigned CAPTURE_DELAY = FE_LATENCY + LOOKUP_LATENCY;
+  localparam int unsigned ENABLE_DELAY = FE_LATENCY - FE_TAKE_STAGE + LOOKUP_LATENCY - 1;
+
+  logic [NUM_INPUTS-1:0] event_valid;
+  raw_event_t [NUM_INPUTS-1:0] event_hit;
+
+  logic fill_write;
+  logic [TABLE_ADDR_W-1:0] fill_addr;
+  logic [TABLE_W-1:0] fill_data;
+  logic tables_ready;
+  logic [NUM_INPUTS-1:0] active_bank;
+
+  logic [NUM_INPUTS-1:0] window_bank0_write;
+  logic [NUM_INPUTS-1:0] window_bank1_write;
+  logic [NUM_INPUTS-1:0] window_bank0_read;
+  logic [NUM_INPUTS-1:0] window_bank1_read;
+  logic [TABLE_ADDR_W-1:0] window_addr;
+  logic [TABLE_W-1:0] window_wdata;
+
+  logic [NUM_INPUTS-1:0] bank0_write;
+  logic [NUM_INPUTS-1:0] bank1_write;
+  logic [NUM_INPUTS-1:0] bank0_read;
+  logic [NUM_INPUTS-1:0] bank1_read;
+  logic [NUM_INPUTS-1:0] lookup_bank0_read;
+  logic [NUM_INPUTS-1:0] lookup_bank1_read;
+  logic [TABLE_ADDR_W-1:0] table_waddr;
+  logic [TABLE_W-1:0] table_wdata;
+  logic [NUM_INPUTS-1:0][TABLE_ADDR_W-1:0] lookup_addr;
+  logic [NUM_INPUTS-1:0][TABLE_ADDR_W-1:0] table_raddr;
+  logic [NUM_INPUTS-1:0][TABLE_W-1:0] bank0_rdata;
+  logic [NUM_INPUTS-1:0][TABLE_W-1:0] bank1_rdata;
+
+  logic window_request;
+  logic window_ack;
+  logic window_error;
+
+  logic [NUM_INPUTS-1:0] enable_delay[ENABLE_DELAY];
+  coarse_t capture_delay[CAPTURE_DELAY];
+  coarse_t capture_coarse;
+  logic [NUM_INPUTS-1:0] timed_valid;
+  timed_event_t [NUM_INPUTS-1:0] timed_event;
+  logic [NUM_INPUTS-1:0] dead_time_drop;
+
+  // Raw events
+  for (genvar i = 0; i < NUM_INPUTS; i++) begin : g_raw
+    assign event_valid[i] = raw[i].valid;
+    assign event_hit[i] = raw[i].hit;
+    assign raw[i].tables_ready = tables_ready;
+  end
+
+  // Fill after reset
+  abq_tdc_table_init u_init (
+      .clk         (clk),
+      .rst_n       (rst_n),
+      .fill_write  (fill_write),
+      .fill_addr   (fill_addr),
+      .fill_data   (fill_data),
+      .tables_ready(tables_ready)
+  );
+
+  // Active banks
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      active_bank <= '0;
+    end else if (ctl.cal_swap) begin
+      active_bank <= ~active_bank;
+    end
+  end
+
+  // Register window
+  assign window_request = ctl.table_request;
+
+  abq_tdc_table_window u_window (
+      .clk          (clk),
+      .rst_n        (rst_n),
+      .tables_ready (tables_ready),
+      .active_bank  (active_bank),
+      .event_valid  (event_valid),
+      .request      (window_request),
+      .request_write(ctl.table_write),
+      .request_input(ctl.table_input),
+      .request_bank (ctl.table_bank),
+      .request_addr (ctl.table_addr),
+      .request_wdata(ctl.table_wdata),
+      .ack          (window_ack),
+      .error        (window_error),
+      .rdata        (ctl.table_rdata),
+      .bank0_write  (window_bank0_write),
+      .bank1_write  (window_bank1_write),
+      .bank0_read   (window_bank0_read),
+      .bank1_read   (window_bank1_read),
+      .window_addr  (window_addr),
+      .window_wdata (window_wdata),
+      .bank0_rdata  (bank0_rdata),
+      .bank1_rdata  (bank1_rdata)
+  );
+
+  // Table ports. The fill and the window never overlap, because the window
+  // waits for tables_ready.
+  assign table_waddr = fill_write ? fill_addr : window_addr;
+  assign table_wdata = fill_write ? fill_data : window_wdata;
+  assign bank0_write = {NUM_INPUTS{fill_write}} | window_bank0_write;
+  assign bank1_write = {NUM_INPUTS{fill_write}} | window_bank1_write;
+  assign lookup_bank0_read = event_valid & ~active_bank;
+  assign lookup_bank1_read = event_valid & active_bank;
+  assign bank0_read = lookup_bank0_read | window_bank0_read;
+  assign bank1_read = lookup_bank1_read | window_bank1_read;
+
+  for (genvar i = 0; i < NUM_INPUTS; i++) begin : g_table
+    assign table_raddr[i] = event_valid[i] ? lookup_addr[i] : window_addr;
+
+    abq_ram_1r1w #(
+        .DEPTH(TABLE_DEPTH),
+        .WIDTH(TABLE_W)
+    ) u_bank0 (
+        .clk  (clk),
+        .we   (bank0_write[i]),
+        .waddr(table_waddr),
+        .wdata(table_wdata),
+        .re   (bank0_read[i]),
+        .raddr(table_raddr[i]),
+        .rdata(bank0_rdata[i])
+    );
+
+    abq_ram_1r1w #(
+        .DEPTH(TABLE_DEPTH),
+        .WIDTH(TABLE_W)
+    ) u_bank1 (
+        .clk  (clk),
+        .we   (bank1_write[i]),
+        .waddr(table_waddr),
+        .wdata(table_wdata),
+        .re   (bank1_read[i]),
+        .raddr(table_raddr[i]),
+        .rdata(bank1_rdata[i])
+    );
+  end
+
+  // Enable as it was when the hit now at the dead-time stage was taken
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      for (int stage = 0; stage < ENABLE_DELAY; stage++) begin
+        enable_delay[stage] <= '0;
+      end
+    end else begin
+      enable_delay[0] <= ctl.ch_en;
+      for (int stage = 1; stage < ENABLE_DELAY; stage++) begin
+        enable_delay[stage] <= enable_delay[stage-1];
+      end
+    end
+  end
+
+  // Lookups
+  for (genvar i = 0; i < NUM_INPUTS; i++) begin : g_lookup
+    abq_tdc_lookup u_lookup (
+        .clk           (clk),
+        .rst_n         (rst_n),
+        .event_valid   (event_valid[i]),
+        .event_hit     (event_hit[i]),
+        .active_bank   (active_bank[i]),
+        .read_addr     (lookup_addr[i]),
+        .bank0_rdata   (bank0_rdata[i]),
+        .bank1_rdata   (bank1_rdata[i]),
+        .skew          (ctl.skew[i]),
+        .dead_time     (ctl.dead_time),
+        .enable_at_take(enable_delay[ENABLE_DELAY-1][i]),
+        .timed_valid   (timed_valid[i]),
+        .timed_event   (timed_event[i]),
+        .dead_time_drop(dead_time_drop[i])
+    );
+  end
+
+  // Capture count of the hits now at the output. The delay resets to zero,
+  // which is what the count read during reset.
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      for (int stage = 0; stage < CAPTURE_DELAY; stage++) begin
+        capture_delay[stage] <= '0;
+      end
+    end else begin
+      capture_delay[0] <= count;
+      for (int stage = 1; stage < CAPTURE_DELAY; stage++) begin
+        capture_delay[stage] <= capture_delay[stage-1];
+      end
+    end
+  end
+
+  assign timed.valid = timed_valid;
+  assign timed.timed = timed_event;
+  assign capture_coarse = capture_delay[CAPTURE_DELAY-1];
+  assign timed.capture_coarse = capture_coarse;
+  assign ctl.dead_time_drop = dead_time_drop;
+  assign ctl.tables_ready = tables_ready;
+  assign ctl.active_bank = active_bank;
+  assign ctl.table_ack = window_ack;
+  assign ctl.table_error = window_error;
+
+  // The calibration run is not built. Its commands are accepted and do
+  // nothing, and background samples are ignored.
+  assign ctl.cal_busy = 1'b0;
+  assign ctl.cal_done = 1'b0;
+  assign ctl.cal_done_pulse = 1'b0;
+  assign ctl.span_taps = '0;
+
+endmodule

@@ -1,0 +1,158 @@
+// Table lookup and dead-time mask of one input.
+// We read the active bank at the hit's code, subtract the entry from the
+// capture edge and add the input's skew, which borrows from the coarse count
+// when the edge fell past the period end. The dead-time mask then works on
+// the full-resolution time, five stages after raw.valid.
+module abq_tdc_lookup (
+    input logic clk,
+    input logic rst_n,
+    input logic event_valid,
+    input abq_pkg::raw_event_t event_hit,
+    input logic active_bank,
+    output logic [abq_pkg::TABLE_ADDR_W-1:0] read_addr,
+    input logic [abq_pkg::TABLE_W-1:0] bank0_rdata,
+    input logic [abq_pkg::TABLE_W-1:0] bank1_rdata,
+    input logic signed [abq_pkg::SKEW_W-1:0] skew,
+    input logic [abq_pkg::DEAD_TIME_W-1:0] dead_time,
+    input logic enable_at_take,
+    output logic timed_valid,
+    output abq_pkg::timed_event_t timed_event,
+    output logic dead_time_drop
+);
+  import abq_pkg::*;
+
+  localparam int unsigned OFFSET_W = SKEW_W + 1;
+  localparam logic [GAP_W-1:0] GAP_MAX = '1;
+
+  typedef logic signed [OFFSET_W-1:0] offset_t;
+
+  logic read_valid;
+  logic read_bank;
+  logic [CODE_W-1:0] read_code;
+  coarse_t read_coarse;
+  logic [TABLE_W-1:0] entry;
+
+  logic offset_valid;
+  logic offset_bank;
+  logic [CODE_W-1:0] offset_code;
+  coarse_t offset_coarse;
+  offset_t offset;
+
+  logic stamp_valid;
+  logic stamp_bank;
+  logic [CODE_W-1:0] stamp_code;
+  time_t stamp_time;
+
+  logic decide_valid;
+  logic decide_bank;
+  logic [CODE_W-1:0] decide_code;
+  time_t decide_time;
+
+  logic have_last;
+  time_t last_time;
+  coarse_t cycles_since;
+  logic [DEAD_TIME_W-1:0] dead_cycles;
+  logic far_enough;
+  logic accept;
+  logic [GAP_W-1:0] gap;
+
+  logic timed_valid_q;
+  logic dead_time_drop_q;
+  timed_event_t timed_event_q;
+
+  // Stage 0: table address
+  assign read_addr = (event_hit.code == '0) ? '0 : TABLE_ADDR_W'(event_hit.code - 1'b1);
+
+  // Stage 1: entry of the bank that was read
+  always_ff @(posedge clk) begin
+    read_bank   <= active_bank;
+    read_code   <= event_hit.code;
+    read_coarse <= event_hit.coarse;
+  end
+
+  assign entry = read_bank ? bank1_rdata : bank0_rdata;
+
+  // Stage 2: skew minus entry
+  always_ff @(posedge clk) begin
+    offset_bank <= read_bank;
+    offset_code <= read_code;
+    offset_coarse <= read_coarse;
+    offset <= OFFSET_W'(skew) - offset_t'({1'b0, entry});
+  end
+
+  // Stage 3: full-resolution time
+  always_ff @(posedge clk) begin
+    stamp_bank <= offset_bank;
+    stamp_code <= offset_code;
+    stamp_time <= {offset_coarse, FINE_W'(0)} + TIME_W'(offset);
+  end
+
+  // Stage 4: distance to the last accepted event
+  always_ff @(posedge clk) begin
+    decide_bank  <= stamp_bank;
+    decide_code  <= stamp_code;
+    decide_time  <= stamp_time;
+    cycles_since <= COARSE_W'((stamp_time - last_time) >> FINE_W);
+  end
+
+  // Stage 5: dead-time mask and gap
+  assign dead_cycles = (dead_time < DEAD_TIME_W'(DEAD_TIME_FLOOR)) ?
+      DEAD_TIME_W'(DEAD_TIME_FLOOR) : dead_time;
+  assign far_enough = (|cycles_since[COARSE_W-1:DEAD_TIME_W])
+      || (cycles_since[DEAD_TIME_W-1:0] >= dead_cycles);
+  assign accept = !have_last || far_enough;
+
+  always_comb begin
+    if (!have_last || (|cycles_since[COARSE_W-1:GAP_W])) begin
+      gap = GAP_MAX;
+    end else begin
+      gap = cycles_since[GAP_W-1:0];
+    end
+  end
+
+  // The distance is taken one stage ahead of the decision that updates
+  // last_time. An event two cycles behind another still sees that update,
+  // and the two-cycle floor of the front end guarantees the spacing.
+  always_ff @(posedge clk) begin
+    if (decide_valid && accept) begin
+      last_time <= decide_time;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    timed_event_q.time_stamp <= decide_time;
+    timed_event_q.code <= decide_code;
+    timed_event_q.gap <= gap;
+    timed_event_q.bank <= decide_bank;
+  end
+
+  // Valid bits and history
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      read_valid <= 1'b0;
+      offset_valid <= 1'b0;
+      stamp_valid <= 1'b0;
+      decide_valid <= 1'b0;
+      have_last <= 1'b0;
+      timed_valid_q <= 1'b0;
+      dead_time_drop_q <= 1'b0;
+    end else begin
+      read_valid <= event_valid;
+      offset_valid <= read_valid;
+      stamp_valid <= offset_valid;
+      decide_valid <= stamp_valid;
+      timed_valid_q <= decide_valid && accept;
+      dead_time_drop_q <= decide_valid && !accept;
+      if (!enable_at_take) begin
+        have_last <= 1'b0;
+      end else if (decide_valid && accept) begin
+        have_last <= 1'b1;
+      end
+    end
+  end
+
+  assign timed_valid = timed_valid_q;
+  assign timed_event = timed_event_q;
+  assign dead_time_drop = dead_time_drop_q;
+
+endmodule
