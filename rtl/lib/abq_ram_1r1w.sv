@@ -3,9 +3,9 @@
 // A read enabled by re returns its word in the next cycle, and rdata holds
 // while re is low. A read of the address written in the same cycle returns
 // the old word. Arrays up to 4,096 bits are flops. Larger shapes go into the
-// 128 x 64 register-file macro, folding a deep narrow array into lanes of the
-// wide word selected by the upper address bits, so 384 x 13 takes three
-// lanes; the macro's bit mask writes one lane alone.
+// 128 x 64 register-file macro. A deep narrow array is folded into lanes of
+// the wide word, selected by the upper address bits (384 x 13 takes three
+// lanes), and the macro's bit mask writes one lane alone.
 module abq_ram_1r1w #(
     parameter int unsigned DEPTH = 128,
     parameter int unsigned WIDTH = 16

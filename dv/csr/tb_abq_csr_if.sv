@@ -1,0 +1,7 @@
+// Clock, reset and bench controls of the register-file testbench
+interface tb_abq_csr_if;
+  logic clk;
+  logic rst_n;
+  logic irq;
+  logic preset;
+endinterface

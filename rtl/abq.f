@@ -1,0 +1,53 @@
+pkg/abq_pkg.sv
+dma/abq_dma_pkg.sv
+slot/abq_slot_pkg.sv
+if/abq_apb_if.sv
+if/abq_axi_wr_if.sv
+if/abq_bg_sample_if.sv
+if/abq_dma_ctl_if.sv
+if/abq_epoch_if.sv
+if/abq_fsync_ctl_if.sv
+if/abq_lane_if.sv
+if/abq_merge_ctl_if.sv
+if/abq_offset_if.sv
+if/abq_raw_event_if.sv
+if/abq_record_if.sv
+if/abq_residual_if.sv
+if/abq_servo_ctl_if.sv
+if/abq_slot_ctl_if.sv
+if/abq_tdc_ctl_if.sv
+if/abq_timed_event_if.sv
+lib/abq_sync.sv
+lib/abq_ram_sp.sv
+lib/abq_ram_1r1w.sv
+tdc/abq_timebase.sv
+tdc/abq_ones_count.sv
+tdc/abq_tdc_fe.sv
+tdc/abq_tdc_table_init.sv
+tdc/abq_tdc_table_window.sv
+tdc/abq_tdc_lookup.sv
+tdc/abq_tdc_cal.sv
+merge/abq_merge_queue.sv
+merge/abq_merge_order.sv
+merge/abq_merge_select.sv
+merge/abq_merge.sv
+servo/abq_recip.sv
+servo/abq_epoch_gen.sv
+servo/abq_servo.sv
+slot/abq_slot_queue.sv
+slot/abq_slot_lane.sv
+slot/abq_frame_track.sv
+slot/abq_slot_out.sv
+slot/abq_slot_map.sv
+dma/abq_dma_admit.sv
+dma/abq_dma_pack.sv
+dma/abq_dma_axi.sv
+dma/abq_dma_report.sv
+dma/abq_dma.sv
+csr/abq_csr_irq.sv
+csr/abq_csr_tdc.sv
+csr/abq_csr_servo.sv
+csr/abq_csr_slot.sv
+csr/abq_csr_dma.sv
+csr/abq_csr.sv
+abq_top.sv

@@ -1,0 +1,224 @@
+// Photon-timing and synchronization receiver, top level
+//
+// Nine front ends time-stamp the delay-line snapshots against one coarse
+// count, the calibration turns codes into fine times, the merge sorts the
+// nine streams onto two lanes, and the slot map turns each detection into a
+// record for the DMA. The servo publishes the epochs the slot map needs, and
+// the register file drives every unit. Frame sync and acquisition are not
+// built, so their inputs are tied off here.
+module abq_top (
+    input logic clk,
+    input logic rst_n,
+
+    // Delay-line latches
+    input logic [abq_pkg::NUM_INPUTS-1:0][abq_pkg::TAPS-1:0] lat_therm,
+    input logic [abq_pkg::NUM_INPUTS-1:0]                    lat_hit,
+
+    // APB4 completer
+    input  logic                           psel,
+    input  logic                           penable,
+    input  logic                           pwrite,
+    input  logic [abq_pkg::APB_ADDR_W-1:0] paddr,
+    input  logic [abq_pkg::APB_DATA_W-1:0] pwdata,
+    input  logic [                    3:0] pstrb,
+    input  logic [                    2:0] pprot,
+    output logic [abq_pkg::APB_DATA_W-1:0] prdata,
+    output logic                           pready,
+    output logic                           pslverr,
+
+    // AXI4 write manager
+    output logic [  abq_pkg::AXI_ID_W-1:0] m_axi_awid,
+    output logic [abq_pkg::AXI_ADDR_W-1:0] m_axi_awaddr,
+    output logic [ abq_pkg::AXI_LEN_W-1:0] m_axi_awlen,
+    output logic [                    2:0] m_axi_awsize,
+    output logic [                    1:0] m_axi_awburst,
+    output logic [                    3:0] m_axi_awcache,
+    output logic [                    2:0] m_axi_awprot,
+    output logic                           m_axi_awvalid,
+    input  logic                           m_axi_awready,
+    output logic [abq_pkg::AXI_DATA_W-1:0] m_axi_wdata,
+    output logic [abq_pkg::AXI_STRB_W-1:0] m_axi_wstrb,
+    output logic                           m_axi_wlast,
+    output logic                           m_axi_wvalid,
+    input  logic                           m_axi_wready,
+    input  logic [  abq_pkg::AXI_ID_W-1:0] m_axi_bid,
+    input  logic [                    1:0] m_axi_bresp,
+    input  logic                           m_axi_bvalid,
+    output logic                           m_axi_bready,
+
+    // DCO steering
+    output logic signed [abq_pkg::DCO_W-1:0] dco_word,
+    output logic                             dco_strobe,
+
+    output logic irq
+);
+  import abq_pkg::*;
+
+  localparam int unsigned MERGE_DEPTH = 16;
+
+  coarse_t count;
+
+  abq_tdc_ctl_if tdc_ctl ();
+  abq_raw_event_if raw[NUM_INPUTS] ();
+  abq_timed_event_if timed ();
+  abq_lane_if lanes ();
+  abq_epoch_if epoch ();
+  abq_record_if rec ();
+  abq_bg_sample_if bg ();
+  abq_residual_if resid ();
+  abq_offset_if offset ();
+  abq_apb_if apb ();
+  abq_axi_wr_if axi ();
+  abq_merge_ctl_if merge_ctl ();
+  abq_servo_ctl_if servo_ctl ();
+  abq_slot_ctl_if slot_ctl ();
+  abq_dma_ctl_if dma_ctl ();
+  abq_fsync_ctl_if fsync_ctl ();
+
+  // APB
+  assign apb.psel = psel;
+  assign apb.penable = penable;
+  assign apb.pwrite = pwrite;
+  assign apb.paddr = paddr;
+  assign apb.pwdata = pwdata;
+  assign apb.pstrb = pstrb;
+  assign apb.pprot = pprot;
+  assign prdata = apb.prdata;
+  assign pready = apb.pready;
+  assign pslverr = apb.pslverr;
+
+  // AXI
+  assign m_axi_awid = axi.awid;
+  assign m_axi_awaddr = axi.awaddr;
+  assign m_axi_awlen = axi.awlen;
+  assign m_axi_awsize = axi.awsize;
+  assign m_axi_awburst = axi.awburst;
+  assign m_axi_awcache = axi.awcache;
+  assign m_axi_awprot = axi.awprot;
+  assign m_axi_awvalid = axi.awvalid;
+  assign axi.awready = m_axi_awready;
+  assign m_axi_wdata = axi.wdata;
+  assign m_axi_wstrb = axi.wstrb;
+  assign m_axi_wlast = axi.wlast;
+  assign m_axi_wvalid = axi.wvalid;
+  assign axi.wready = m_axi_wready;
+  assign axi.bid = m_axi_bid;
+  assign axi.bresp = m_axi_bresp;
+  assign axi.bvalid = m_axi_bvalid;
+  assign m_axi_bready = axi.bready;
+
+  // Frame sync is not built: no offsets, no status
+  assign offset.arm = 1'b0;
+  assign offset.offset = '0;
+  assign fsync_ctl.fs_locked = 1'b0;
+  assign fsync_ctl.fs_busy = 1'b0;
+  assign fsync_ctl.fs_peak_offset = '0;
+  assign fsync_ctl.fs_peak_count = '0;
+  assign fsync_ctl.fs_lock_pulse = 1'b0;
+  assign fsync_ctl.fs_miss_pulse = 1'b0;
+  assign fsync_ctl.fs_slip_pulse = 1'b0;
+
+  // Acquisition is not built
+  assign servo_ctl.acq_busy = 1'b0;
+  assign servo_ctl.acq_done = 1'b0;
+  assign servo_ctl.acq_fail = 1'b0;
+  assign servo_ctl.acq_pass = '0;
+  assign servo_ctl.acq_done_pulse = 1'b0;
+  assign servo_ctl.acq_fail_pulse = 1'b0;
+  assign servo_ctl.acq_freq_ppb = '0;
+  assign servo_ctl.acq_phase = '0;
+
+  // Time base and front ends
+  abq_timebase u_timebase (
+      .clk  (clk),
+      .rst_n(rst_n),
+      .ctl  (tdc_ctl),
+      .count(count)
+  );
+
+  for (genvar i = 0; i < NUM_INPUTS; i++) begin : g_fe
+    abq_tdc_fe u_fe (
+        .clk   (clk),
+        .rst_n (rst_n),
+        .therm (lat_therm[i]),
+        .hit   (lat_hit[i]),
+        .count (count),
+        .enable(tdc_ctl.ch_en[i]),
+        .raw   (raw[i])
+    );
+  end
+
+  // Calibration and lookup
+  abq_tdc_cal u_tdc_cal (
+      .clk  (clk),
+      .rst_n(rst_n),
+      .raw  (raw),
+      .count(count),
+      .ctl  (tdc_ctl),
+      .bg   (bg),
+      .timed(timed)
+  );
+
+  // Merge onto two lanes
+  abq_merge #(
+      .DEPTH (MERGE_DEPTH),
+      .INPUTS(NUM_INPUTS)
+  ) u_merge (
+      .clk  (clk),
+      .rst_n(rst_n),
+      .timed(timed),
+      .lanes(lanes),
+      .ctl  (merge_ctl)
+  );
+
+  // Epochs
+  abq_servo u_servo (
+      .clk       (clk),
+      .rst_n     (rst_n),
+      .lanes     (lanes),
+      .ctl       (servo_ctl),
+      .epoch     (epoch),
+      .resid     (resid),
+      .dco_word  (dco_word),
+      .dco_strobe(dco_strobe)
+  );
+
+  // Records
+  abq_slot_map u_slot_map (
+      .clk   (clk),
+      .rst_n (rst_n),
+      .lanes (lanes),
+      .epoch (epoch),
+      .ctl   (slot_ctl),
+      .offset(offset),
+      .rec   (rec),
+      .bg    (bg),
+      .resid (resid)
+  );
+
+  abq_dma #(
+      .BUFFER_BEATS(DMA_BUFFER_BEATS),
+      .MAX_BURSTS  (MAX_BURSTS)
+  ) u_dma (
+      .clk  (clk),
+      .rst_n(rst_n),
+      .rec  (rec),
+      .ctl  (dma_ctl),
+      .axi  (axi)
+  );
+
+  // Registers and interrupt
+  abq_csr u_csr (
+      .clk  (clk),
+      .rst_n(rst_n),
+      .apb  (apb),
+      .tdc  (tdc_ctl),
+      .merge(merge_ctl),
+      .servo(servo_ctl),
+      .slot (slot_ctl),
+      .dma  (dma_ctl),
+      .fsync(fsync_ctl),
+      .irq  (irq)
+  );
+
+endmodule

@@ -1,0 +1,93 @@
+// Assertions on the register file, bound into abq_csr
+module abq_csr_chk #(
+    parameter int unsigned PULSES = 1
+) (
+    input logic clk,
+    input logic rst_n,
+
+    // APB
+    input logic                           psel,
+    input logic                           penable,
+    input logic                           pwrite,
+    input logic [abq_pkg::APB_ADDR_W-1:0] paddr,
+    input logic [abq_pkg::APB_DATA_W-1:0] pwdata,
+    input logic [abq_pkg::APB_DATA_W-1:0] prdata,
+    input logic                           pready,
+    input logic                           pslverr,
+
+    // Interrupt
+    input logic                      irq,
+    input logic [abq_pkg::IRQ_W-1:0] irq_cause,
+    input logic [abq_pkg::IRQ_W-1:0] irq_mask,
+
+    // Self-clearing commands
+    input logic [PULSES-1:0] pulses
+);
+
+  // Completer
+  ready_low_in_reset :
+  assert property (@(posedge clk) !rst_n |-> !pready);
+
+  error_only_with_ready :
+  assert property (@(posedge clk) pslverr |-> pready);
+
+  ready_only_in_access :
+  assert property (@(posedge clk) pready |-> psel && penable);
+
+  rdata_moves_only_for_transfer :
+  assert property (@(posedge clk) rst_n && !psel |=> $stable(prdata));
+
+  // Requester, as the completer relies on it
+  request_held_until_ready :
+  assert property (@(posedge clk) disable iff (!rst_n) psel && !pready |=> psel && $stable(
+      paddr
+  ) && $stable(
+      pwrite
+  ) && $stable(
+      pwdata
+  ));
+
+  enable_only_after_setup :
+  assert property (@(posedge clk) disable iff (!rst_n) psel && !penable |=> penable);
+
+  // Interrupt follows the masked causes by one cycle
+  irq_is_masked_or :
+  assert property (@(posedge clk) rst_n |=> irq == $past(|(irq_cause & irq_mask)));
+
+  // Commands last one cycle
+  for (genvar i = 0; i < PULSES; i++) begin : g_pulse
+    pulse_one_cycle :
+    assert property (@(posedge clk) rst_n && pulses[i] |=> !pulses[i]);
+  end
+
+endmodule
+
+bind abq_csr abq_csr_chk #(
+    .PULSES(10)
+) u_abq_csr_chk (
+    .clk(clk),
+    .rst_n(rst_n),
+    .psel(apb.psel),
+    .penable(apb.penable),
+    .pwrite(apb.pwrite),
+    .paddr(apb.paddr),
+    .pwdata(apb.pwdata),
+    .prdata(apb.prdata),
+    .pready(apb.pready),
+    .pslverr(apb.pslverr),
+    .irq(irq),
+    .irq_cause(irq_cause),
+    .irq_mask(irq_mask),
+    .pulses({
+      tdc.preload_load,
+      tdc.cal_start,
+      tdc.cal_swap,
+      tdc.table_request,
+      servo.acq_start,
+      servo.acq_abort,
+      servo.restart,
+      slot.offset_arm,
+      dma.ring_rd_write,
+      dma.error_clear
+    })
+);

@@ -1,0 +1,261 @@
+// APB4 register file of the receiver
+//
+// The completer decodes a transfer in its setup cycle, registers the read
+// data and the error, and answers with PREADY in the first access cycle. A
+// write takes effect at the edge that ends the access. TBL_DATA instead sends
+// one request to the calibration and holds PREADY low until the table
+// answers. The registers live in one bank per unit, and each bank returns its
+// read image and error for the address on the bus.
+module abq_csr (
+    input logic clk,
+    input logic rst_n,
+    abq_apb_if.completer apb,
+    abq_tdc_ctl_if.csr tdc,
+    abq_merge_ctl_if.csr merge,
+    abq_servo_ctl_if.csr servo,
+    abq_slot_ctl_if.csr slot,
+    abq_dma_ctl_if.csr dma,
+    abq_fsync_ctl_if.csr fsync,
+    output logic irq
+);
+  import abq_pkg::*;
+
+  typedef enum logic [1:0] {
+    APB_IDLE,
+    APB_TABLE,
+    APB_DONE
+  } apb_state_e;
+
+  apb_state_e state;
+  logic [APB_DATA_W-1:0] rdata_q;
+  logic error_q;
+
+  // Bus access
+  logic [APB_DATA_W-1:0] wmask;
+  logic decode;
+  logic read_sample;
+  logic write_commit;
+  logic table_start;
+  logic [APB_DATA_W-1:0] read_data;
+  logic access_error;
+
+  // Banks
+  logic [APB_DATA_W-1:0] core_rdata;
+  logic core_hit;
+  logic core_read_only;
+  logic [APB_DATA_W-1:0] irq_rdata;
+  logic irq_hit;
+  logic [APB_DATA_W-1:0] tdc_rdata;
+  logic tdc_hit;
+  logic tdc_error;
+  logic [APB_DATA_W-1:0] servo_rdata;
+  logic servo_hit;
+  logic servo_error;
+  logic [APB_DATA_W-1:0] slot_rdata;
+  logic slot_hit;
+  logic slot_error;
+  logic [APB_DATA_W-1:0] dma_rdata;
+  logic dma_hit;
+  logic dma_error;
+
+  logic table_hit;
+  logic table_done;
+  logic table_error;
+  logic [TABLE_W-1:0] table_rdata;
+
+  logic run;
+  logic [IRQ_W-1:0] cause_set;
+
+  // Read by the bound checker only
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic [IRQ_W-1:0] irq_cause;
+  logic [IRQ_W-1:0] irq_mask;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  always_comb begin
+    for (int b = 0; b < APB_DATA_W / 8; b++) begin
+      wmask[8*b+:8] = {8{apb.pstrb[b]}};
+    end
+  end
+
+  assign decode = state == APB_IDLE && apb.psel;
+  assign read_sample = decode && !apb.pwrite;
+  assign table_start = decode && table_hit;
+  assign write_commit = state == APB_DONE && apb.psel && apb.penable && apb.pwrite && !error_q;
+
+  // Completer
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      state   <= APB_IDLE;
+      rdata_q <= '0;
+      error_q <= 1'b0;
+    end else begin
+      case (state)
+        APB_IDLE: begin
+          if (apb.psel) begin
+            rdata_q <= read_data;
+            error_q <= access_error;
+            state   <= table_start ? APB_TABLE : APB_DONE;
+          end
+        end
+        APB_TABLE: begin
+          if (table_done) begin
+            rdata_q <= APB_DATA_W'(table_rdata);
+            error_q <= table_error;
+            state   <= APB_DONE;
+          end
+        end
+        default: state <= APB_IDLE;
+      endcase
+    end
+  end
+
+  // PREADY is gated by the reset so that no transfer completes while the
+  // registers behind it are held in reset.
+  assign apb.pready = state == APB_DONE && rst_n;
+  assign apb.pslverr = apb.pready && error_q;
+  assign apb.prdata = rdata_q;
+
+  assign read_data = core_rdata | irq_rdata | tdc_rdata | servo_rdata | slot_rdata | dma_rdata;
+  assign access_error = !(core_hit || irq_hit || tdc_hit || servo_hit || slot_hit || dma_hit)
+      || (apb.pwrite && core_hit && core_read_only)
+      || tdc_error || servo_error || slot_error || dma_error;
+
+  // Identity, RUN and STATUS
+  always_comb begin
+    core_rdata = '0;
+    core_hit = 1'b1;
+    core_read_only = 1'b1;
+    case (apb.paddr)
+      REG_ID: core_rdata = ID_VALUE;
+      REG_VERSION: core_rdata = VERSION_VALUE;
+      REG_RUN: begin
+        core_rdata[0]  = run;
+        core_read_only = 1'b0;
+      end
+      REG_STATUS: begin
+        core_rdata[0] = tdc.tables_ready;
+        core_rdata[1] = dma.idle;
+        core_rdata[2] = dma.error;
+        core_rdata[3] = servo.locked;
+        core_rdata[4] = fsync.fs_locked;
+        core_rdata[5] = tdc.cal_busy;
+        core_rdata[6] = servo.acq_busy;
+        core_rdata[7] = slot.offset_pending;
+        core_rdata[12:8] = dma.bursts_outstanding;
+      end
+      default: core_hit = 1'b0;
+    endcase
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      run <= 1'b0;
+    end else if (write_commit && apb.paddr == REG_RUN && apb.pstrb[0]) begin
+      run <= apb.pwdata[0];
+    end
+  end
+
+  // Interrupt causes
+  always_comb begin
+    cause_set = '0;
+    cause_set[IRQ_RING] = dma.ring_pulse;
+    cause_set[IRQ_DMA_ERROR] = dma.error_pulse;
+    cause_set[IRQ_RING_DROP] = dma.ring_drop_pulse;
+    cause_set[IRQ_BUFFER_DROP] = dma.buffer_drop_pulse;
+    cause_set[IRQ_MERGE_OVERFLOW] = |merge.overflow;
+    cause_set[IRQ_PRELOAD_REFUSED] = tdc.preload_refused;
+    cause_set[IRQ_CAL_DONE] = tdc.cal_done_pulse;
+    cause_set[IRQ_ACQ_DONE] = servo.acq_done_pulse;
+    cause_set[IRQ_ACQ_FAIL] = servo.acq_fail_pulse;
+    cause_set[IRQ_LOCK_GAINED] = servo.lock_gained_pulse;
+    cause_set[IRQ_LOCK_LOST] = servo.lock_lost_pulse;
+    cause_set[IRQ_FRAME_LOCK] = fsync.fs_lock_pulse;
+    cause_set[IRQ_FRAME_MISS] = fsync.fs_miss_pulse;
+    cause_set[IRQ_SLIP] = fsync.fs_slip_pulse;
+  end
+
+  abq_csr_irq u_irq (
+      .clk         (clk),
+      .rst_n       (rst_n),
+      .addr        (apb.paddr),
+      .wdata       (apb.pwdata[IRQ_W-1:0]),
+      .wmask       (wmask[IRQ_W-1:0]),
+      .write_commit(write_commit),
+      .rdata       (irq_rdata),
+      .hit         (irq_hit),
+      .cause_set   (cause_set),
+      .cause       (irq_cause),
+      .mask        (irq_mask),
+      .irq         (irq)
+  );
+
+  abq_csr_tdc u_tdc (
+      .clk         (clk),
+      .rst_n       (rst_n),
+      .addr        (apb.paddr),
+      .write       (apb.pwrite),
+      .wdata       (apb.pwdata),
+      .wmask       (wmask),
+      .read_sample (read_sample),
+      .write_commit(write_commit),
+      .rdata       (tdc_rdata),
+      .hit         (tdc_hit),
+      .error       (tdc_error),
+      .table_hit   (table_hit),
+      .table_start (table_start),
+      .table_done  (table_done),
+      .table_error (table_error),
+      .table_rdata (table_rdata),
+      .run         (run),
+      .tdc         (tdc),
+      .merge       (merge)
+  );
+
+  abq_csr_servo u_servo (
+      .clk         (clk),
+      .rst_n       (rst_n),
+      .addr        (apb.paddr),
+      .write       (apb.pwrite),
+      .wdata       (apb.pwdata),
+      .wmask       (wmask),
+      .write_commit(write_commit),
+      .rdata       (servo_rdata),
+      .hit         (servo_hit),
+      .error       (servo_error),
+      .servo       (servo)
+  );
+
+  abq_csr_slot u_slot (
+      .clk         (clk),
+      .rst_n       (rst_n),
+      .addr        (apb.paddr),
+      .write       (apb.pwrite),
+      .wdata       (apb.pwdata),
+      .wmask       (wmask),
+      .read_sample (read_sample),
+      .write_commit(write_commit),
+      .rdata       (slot_rdata),
+      .hit         (slot_hit),
+      .error       (slot_error),
+      .run         (run),
+      .slot        (slot),
+      .fsync       (fsync)
+  );
+
+  abq_csr_dma u_dma (
+      .clk         (clk),
+      .rst_n       (rst_n),
+      .addr        (apb.paddr),
+      .write       (apb.pwrite),
+      .wdata       (apb.pwdata),
+      .wmask       (wmask),
+      .write_commit(write_commit),
+      .rdata       (dma_rdata),
+      .hit         (dma_hit),
+      .error       (dma_error),
+      .run         (run),
+      .dma         (dma)
+  );
+
+endmodule
