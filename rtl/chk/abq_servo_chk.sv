@@ -1,0 +1,119 @@
+// Checker of the servo: epochs advance by exactly 256 periods, each with an
+// exact reciprocal, and the DCO strobe is a single cycle per epoch
+module abq_servo_chk (
+    input logic clk,
+    input logic rst_n,
+
+    input logic                                           publish,
+    input logic                                           restart,
+    input abq_pkg::epoch_bundle_t                         bundle,
+    input logic                                           ctl_restart,
+    input abq_pkg::servo_state_e                          state,
+    input logic                                           dco_strobe,
+    input logic signed            [   abq_pkg::DCO_W-1:0] dco_word,
+    input logic                   [                 31:0] epoch_count,
+    input logic                                           recip_done,
+    input logic                   [abq_pkg::PERIOD_W-1:0] recip_period,
+    input logic                   [ abq_pkg::RECIP_W-1:0] recip_value
+);
+  import abq_pkg::*;
+
+  localparam int unsigned FIXED_W = TIME_W + EPOCH_FRAC_W;
+  localparam int unsigned WIDE_W = 2 * RECIP_W + 1;
+  localparam logic [WIDE_W-1:0] TWO_63 = WIDE_W'(1) << 63;
+
+  // R = floor(2^63 / period), or all ones where that needs 33 bits
+  function automatic logic recip_exact(input logic [PERIOD_W-1:0] period,
+                                       input logic [RECIP_W-1:0] recip);
+    logic [WIDE_W-1:0] below;
+    logic [WIDE_W-1:0] above;
+    below = WIDE_W'(recip) * WIDE_W'(period);
+    above = below + WIDE_W'(period);
+    if (period <= PERIOD_W'(1) << (PERIOD_W - 1)) begin
+      return recip == '1;
+    end
+    return below <= TWO_63 && above > TWO_63;
+  endfunction
+
+  assert property (@(posedge clk) disable iff (!rst_n) dco_strobe |=> !dco_strobe)
+  else $error("servo: DCO strobe longer than one cycle");
+
+  assert property (@(posedge clk) disable iff (!rst_n) dco_strobe == publish)
+  else $error("servo: DCO strobe not with an epoch");
+
+  assert property (@(posedge clk) disable iff (!rst_n) publish |-> dco_word == bundle.dco_word)
+  else $error("servo: DCO word differs from the epoch's");
+
+  assert property (@(posedge clk) disable iff (!rst_n) ctl_restart |=> restart && !publish)
+  else $error("servo: restart not passed on, or an epoch published with it");
+
+  assert property (@(posedge clk) disable iff (!rst_n) publish |-> recip_exact(
+      bundle.period, bundle.recip
+  ) && bundle.state == SERVO_OPEN_LOOP)
+  else $error("servo: epoch with a wrong reciprocal or state");
+
+  assert property (@(posedge clk) disable iff (!rst_n) recip_done |-> recip_exact(
+      recip_period, recip_value
+  ))
+  else $error("servo: reciprocal of %h is %h", recip_period, recip_value);
+
+  assert property (@(posedge clk) disable iff (!rst_n)
+      publish |-> state == SERVO_OPEN_LOOP && !bundle.locked && bundle.phase_error == '0)
+  else $error("servo: open-loop epoch published while idle, locked or with a phase error");
+
+  assert property (@(posedge clk) disable iff (!rst_n) epoch_count == $past(
+      epoch_count
+  ) + 32'(publish))
+  else $error("servo: epoch count does not follow the epochs");
+
+  // Each epoch is 256 periods of the previous one after it
+  logic have_last;
+  logic [FIXED_W-1:0] last_epoch;
+  logic [PERIOD_W-1:0] last_period;
+  logic [PILOT_INDEX_W-1:0] last_index;
+  logic [FIXED_W-1:0] expected;
+  logic [FIXED_W-1:0] advance;
+
+  assign expected = last_epoch + (FIXED_W'(last_period) << 8);
+  assign advance  = {bundle.epoch, bundle.epoch_frac} - last_epoch;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n || restart) begin
+      have_last <= 1'b0;
+    end else if (publish) begin
+      have_last <= 1'b1;
+    end
+    if (publish) begin
+      last_epoch  <= {bundle.epoch, bundle.epoch_frac};
+      last_period <= bundle.period;
+      last_index  <= bundle.pilot_index;
+    end
+  end
+
+  assert property (@(posedge clk) disable iff (!rst_n)
+      publish && !have_last |-> bundle.pilot_index == '0 && bundle.epoch_frac == '0)
+  else $error("servo: epoch 0 with index %0d", bundle.pilot_index);
+
+  assert property (@(posedge clk) disable iff (!rst_n)
+      publish && have_last |-> {bundle.epoch, bundle.epoch_frac} == expected
+          && bundle.pilot_index == last_index + 1'b1
+          && (last_period == '0 || !advance[FIXED_W-1] && advance != '0))
+  else $error("servo: epoch %h does not follow %h", bundle.epoch, last_epoch[FIXED_W-1-:TIME_W]);
+
+endmodule
+
+bind abq_servo abq_servo_chk u_servo_chk (
+    .clk         (clk),
+    .rst_n       (rst_n),
+    .publish     (epoch.publish),
+    .restart     (epoch.restart),
+    .bundle      (epoch.bundle),
+    .ctl_restart (ctl.restart),
+    .state       (state),
+    .dco_strobe  (dco_strobe),
+    .dco_word    (dco_word),
+    .epoch_count (epoch_count),
+    .recip_done  (recip_done),
+    .recip_period(recip_period),
+    .recip_value (recip_value)
+);

@@ -1,0 +1,202 @@
+// Checker of the slot map: merge hold, record order and pairing, the
+// frame counter, the skid queue and epoch coverage
+module abq_slot_map_chk (
+    input logic clk,
+    input logic rst_n,
+
+    input logic ready,
+    input logic run,
+    input logic [abq_pkg::LANES-1:0] rec_valid,
+    input abq_pkg::record_t [abq_pkg::LANES-1:0] rec_word,
+    input logic [abq_pkg::LANES-1:0][abq_pkg::SLOT_W-1:0] rec_mapped_slot,
+    input logic rec_frame_start,
+    input abq_slot_pkg::len_t out_len,
+    input logic [abq_pkg::FRAME_W-1:0] frame_number,
+    input logic queue_overflow,
+
+    // Epoch selection
+    input logic [abq_pkg::LANES-1:0] select_valid,
+    input logic [abq_pkg::LANES-1:0][abq_pkg::TIME_W-1:0] select_time,
+    input logic new_valid,
+    input logic old_valid,
+    input abq_pkg::time_t new_epoch,
+    input abq_pkg::time_t old_epoch,
+    input logic epoch_publish,
+    input logic epoch_restart,
+    input abq_pkg::time_t publish_epoch
+);
+  import abq_pkg::*;
+
+  // Merge hold is one cycle at a time
+  assert property (@(posedge clk) disable iff (!rst_n) !ready |=> ready)
+  else $error("slot map: merge held for two cycles in a row");
+
+  // Lane 1 only with lane 0, and frame starts as one pair of words
+  assert property (@(posedge clk) disable iff (!rst_n) rec_valid[1] |-> rec_valid[0])
+  else $error("slot map: record lane 1 valid without lane 0");
+
+  assert property (@(posedge clk) disable iff (!rst_n)
+      rec_frame_start |-> rec_valid == 2'b11 && is_frame_first(
+      rec_word[0]
+  ) && rec_word[1][REC_INPUT_LSB+:INPUT_W] == REC_CODE_FRAME &&
+      rec_word[1][REC_FLAGS_LSB+FRAME_FLAG_SECOND])
+  else $error("slot map: frame-start words not paired on lanes 0 and 1");
+
+  for (genvar lane = 0; lane < LANES; lane++) begin : g_lane
+    assert property (@(posedge clk) disable iff (!rst_n)
+        rec_valid[lane] && !rec_frame_start |->
+            rec_word[lane][REC_INPUT_LSB+:INPUT_W] < INPUT_W'(NUM_DATA_INPUTS)
+            && abq_slot_pkg::len_t'(rec_mapped_slot[lane]) < $past(
+        out_len
+    ))
+    else $error("slot map: detection word %0d has a bad input or mapped slot", lane);
+  end
+
+  // The frame counter moves by one at a time
+  assert property (@(posedge clk) disable iff (!rst_n) frame_number == $past(
+      frame_number
+  ) || frame_number == $past(
+      frame_number
+  ) + 1'b1)
+  else $error("slot map: frame number jumped from %0d to %0d", $past(frame_number), frame_number);
+
+  assert property (@(posedge clk) disable iff (!rst_n) !queue_overflow)
+  else $error("slot map: skid queue overflow");
+
+  // Output order: each frame start is one more than the previous, and
+  // slots never fall within a frame; a RUN gap restarts the comparison
+  logic have_frame;
+  logic have_slot;
+  logic [FRAME_W-1:0] out_frame;
+  logic [SLOT_W-1:0] out_slot;
+  logic order_error;
+  logic pair_error;
+  logic [FRAME_W-1:0] next_frame;
+  logic next_have_frame;
+  logic next_have_slot;
+  logic [SLOT_W-1:0] next_slot;
+
+  always_comb begin
+    order_error = 1'b0;
+    pair_error = 1'b0;
+    next_frame = out_frame;
+    next_have_frame = have_frame;
+    next_have_slot = have_slot;
+    next_slot = out_slot;
+    if (rec_frame_start) begin
+      if (next_have_frame && rec_word[0][FRAME_W-1:0] != next_frame + 1'b1) begin
+        order_error = 1'b1;
+      end
+      next_frame = rec_word[0][FRAME_W-1:0];
+      next_have_frame = 1'b1;
+      next_have_slot = 1'b0;
+    end else begin
+      for (int lane = 0; lane < LANES; lane++) begin
+        if (rec_valid[lane]) begin
+          if (next_have_frame
+              && rec_word[lane][FRAME_LOW_W-1:0] != next_frame[FRAME_LOW_W-1:0]) begin
+            pair_error = 1'b1;
+          end
+          if (next_have_slot && rec_word[lane][REC_SLOT_LSB+:SLOT_W] < next_slot) begin
+            order_error = 1'b1;
+          end
+          next_have_slot = 1'b1;
+          next_slot = rec_word[lane][REC_SLOT_LSB+:SLOT_W];
+        end
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n || !run) begin
+      have_frame <= 1'b0;
+      have_slot  <= 1'b0;
+    end else begin
+      have_frame <= next_have_frame;
+      have_slot  <= next_have_slot;
+    end
+    out_frame <= next_frame;
+    out_slot  <= next_slot;
+  end
+
+  assert property (@(posedge clk) disable iff (!rst_n) !order_error)
+  else $error("slot map: frame number or slot in frame out of order");
+
+  assert property (@(posedge clk) disable iff (!rst_n) !pair_error)
+  else $error("slot map: detection carries another frame number than its frame start");
+
+  // Epoch 0 is held before any event after it is selected. A detection
+  // tied with the pilot goes ahead of it and may be selected earlier.
+  logic  uncovered_seen;
+  time_t uncovered_last;
+  logic  early_event;
+  logic  late_epoch;
+  logic  seen_now;
+  time_t last_now;
+
+  always_comb begin
+    early_event = 1'b0;
+    seen_now = uncovered_seen;
+    last_now = uncovered_last;
+    for (int lane = 0; lane < LANES; lane++) begin
+      if (select_valid[lane] && new_valid && old_valid && time_before(
+              select_time[lane], new_epoch
+          ) && time_before(
+              select_time[lane], old_epoch
+          )) begin
+        early_event = 1'b1;
+      end
+      if (select_valid[lane] && !new_valid) begin
+        seen_now = 1'b1;
+        last_now = select_time[lane];
+      end
+    end
+    late_epoch = epoch_publish && !epoch_restart && !new_valid && seen_now &&
+        time_before(publish_epoch, last_now);
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n || epoch_restart || epoch_publish) begin
+      uncovered_seen <= 1'b0;
+    end else if (!new_valid && |select_valid) begin
+      uncovered_seen <= 1'b1;
+    end
+    if (!new_valid) begin
+      for (int lane = 0; lane < LANES; lane++) begin
+        if (select_valid[lane]) begin
+          uncovered_last <= select_time[lane];
+        end
+      end
+    end
+  end
+
+  assert property (@(posedge clk) disable iff (!rst_n) !early_event)
+  else $error("slot map: an event older than both held epochs was selected");
+
+  assert property (@(posedge clk) disable iff (!rst_n) !late_epoch)
+  else $error("slot map: an event after epoch 0 was selected before epoch 0 was held");
+
+endmodule
+
+bind abq_slot_map abq_slot_map_chk u_slot_map_chk (
+    .clk            (clk),
+    .rst_n          (rst_n),
+    .ready          (ready),
+    .run            (ctl.run),
+    .rec_valid      (rec.valid),
+    .rec_word       (rec.word),
+    .rec_mapped_slot(rec.mapped_slot),
+    .rec_frame_start(rec.frame_start),
+    .out_len        (u_out.len),
+    .frame_number   (ctl.frame_number),
+    .queue_overflow (queue_overflow),
+    .select_valid   (det_valid[DELAY-1]),
+    .select_time    (det_time[DELAY-1]),
+    .new_valid      (new_valid),
+    .old_valid      (old_valid),
+    .new_epoch      (held_new.epoch),
+    .old_epoch      (held_old.epoch),
+    .epoch_publish  (epoch.publish),
+    .epoch_restart  (epoch.restart),
+    .publish_epoch  (epoch.bundle.epoch)
+);

@@ -1,0 +1,118 @@
+// Output stage of the slot map: flags, record words and the mapped slot,
+// with the configuration each record's frame committed; background samples
+// and residuals go out whatever RUN is
+module abq_slot_out (
+    input logic clk,
+    input logic rst_n,
+    input logic run,
+
+    input abq_slot_pkg::placed_cycle_t placed,
+
+    abq_record_if.slot    rec,
+    abq_bg_sample_if.slot bg,
+    abq_residual_if.slot  resid
+);
+  import abq_pkg::*;
+  import abq_slot_pkg::*;
+
+  localparam int unsigned SUM_W = POS_W + 1;
+
+  function automatic logic in_window(input logic [PHASE_W-1:0] phase,
+                                     input logic [PHASE_W-1:0] start,
+                                     input logic [PHASE_W-1:0] stop);
+    if (start == stop) begin
+      return 1'b1;
+    end else if (start < stop) begin
+      return phase >= start && phase < stop;
+    end else begin
+      return phase >= start || phase < stop;
+    end
+  endfunction
+
+  // Mapped slot m = (slot_raw + offset) mod LEN; slot_raw lies within
+  // (-LEN, 2 LEN) of the frame start, even in a held frame
+  function automatic logic [SLOT_W-1:0] mapped(
+      input pos_t slot_raw, input logic [SLOT_W-1:0] frame_offset, input len_t frame_slots);
+    logic signed [SUM_W-1:0] sum;
+    logic signed [SUM_W-1:0] len_wide;
+    sum = SUM_W'($signed(slot_raw)) + $signed(SUM_W'(frame_offset));
+    len_wide = $signed(SUM_W'(frame_slots));
+    if (sum < 0) begin
+      return SLOT_W'(sum + len_wide);
+    end else if (sum < len_wide) begin
+      return SLOT_W'(sum);
+    end else if (sum < 2 * len_wide) begin
+      return SLOT_W'(sum - len_wide);
+    end else begin
+      return SLOT_W'(sum - 2 * len_wide);
+    end
+  endfunction
+
+  len_t len;
+  logic [PHASE_W-1:0] centre;
+  logic [LANES-1:0] in_gate;
+  record_flags_t [LANES-1:0] flags;
+  record_t [LANES-1:0] word;
+  logic [LANES-1:0][SLOT_W-1:0] slot_mapped;
+
+  assign len = frame_len(placed.cfg.len_pilots_m1);
+  assign centre = placed.cfg.gate_start + ((placed.cfg.gate_end - placed.cfg.gate_start) >> 1);
+
+  always_comb begin
+    for (int lane = 0; lane < LANES; lane++) begin
+      in_gate[lane] = in_window(placed.rec[lane].phase, placed.cfg.gate_start, placed.cfg.gate_end);
+      flags[lane].in_gate = in_gate[lane];
+      flags[lane].in_marker = placed.rec[lane].slot < SLOT_W'(placed.cfg.marker_len);
+      flags[lane].afterpulse = placed.rec[lane].tag.gap < placed.cfg.ap_window;
+      flags[lane].unlocked = placed.rec[lane].unlocked;
+      word[lane] = pack_detection(
+        placed.rec[lane].tag.input_id,
+        flags[lane],
+        placed.rec[lane].phase,
+        placed.rec[lane].slot,
+        placed.frame
+      );
+      slot_mapped[lane] = mapped(placed.rec[lane].slot_raw, placed.offset, len);
+    end
+
+    if (placed.frame_start) begin
+      word[0] = pack_frame_first(placed.realign, !servo_is_locked(placed.info.state), placed.frame);
+      word[1] = pack_frame_second(placed.info.state, placed.info.dco_word, placed.info.phase_error);
+      slot_mapped = '0;
+    end
+  end
+
+  // Records, gated by RUN
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      rec.valid <= '0;
+      rec.frame_start <= 1'b0;
+    end else begin
+      rec.frame_start <= placed.frame_start && run;
+      for (int lane = 0; lane < LANES; lane++) begin
+        rec.valid[lane] <= (placed.frame_start || placed.rec[lane].valid) && run;
+      end
+    end
+    rec.word <= word;
+    rec.mapped_slot <= slot_mapped;
+  end
+
+  // Background samples and residuals of covered detections
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      bg.valid <= '0;
+      resid.valid <= '0;
+    end else begin
+      for (int lane = 0; lane < LANES; lane++) begin
+        bg.valid[lane] <= placed.rec[lane].valid && placed.rec[lane].covered && !in_gate[lane];
+        resid.valid[lane] <= placed.rec[lane].valid && placed.rec[lane].covered && in_gate[lane];
+      end
+    end
+    for (int lane = 0; lane < LANES; lane++) begin
+      bg.input_id[lane] <= placed.rec[lane].tag.input_id;
+      bg.code[lane] <= placed.rec[lane].tag.code;
+      resid.residual[lane] <= placed.rec[lane].phase - centre;
+    end
+  end
+
+endmodule
