@@ -1,0 +1,134 @@
+#!/usr/bin/env python3
+"""Apply each mutant of dv/mutants/mutants.tsv to a copy and run its test."""
+
+import argparse
+import concurrent.futures
+import os
+import shutil
+import sys
+from pathlib import Path
+
+sys.path.insert(0, str(Path(__file__).resolve().parent))
+import run_tests  # noqa: E402
+
+COLUMNS = ("id", "unit", "file", "line", "old", "new", "kind", "test")
+MAX_WAIVERS = 2
+
+
+def read_words(path):
+    words = []
+    for raw in path.read_text().splitlines():
+        text = raw.split("#", 1)[0].strip()
+        if text:
+            words.append(text)
+    return words
+
+
+def read_table(path):
+    rows, problems = [], []
+    for number, raw in enumerate(path.read_text().splitlines(), 1):
+        if not raw.strip() or raw.startswith("#"):
+            continue
+        cells = raw.split("\t")
+        if len(cells) != len(COLUMNS) or not cells[3].isdigit():
+            problems.append(f"{path.name}:{number}: expected {len(COLUMNS)} tab-separated columns")
+            continue
+        rows.append(dict(zip(COLUMNS, cells)))
+    return rows, problems
+
+
+def read_waivers(path):
+    waivers = {}
+    if path.exists():
+        for text in read_words(path):
+            mutant, _, reason = text.partition(":")
+            waivers[mutant.strip()] = reason.strip()
+    return waivers
+
+
+def run_mutant(root, row, out_dir, timeout, threads):
+    """Returns (result, detail); result is KILLED, SURVIVED, STALE, BUILD, TIMEOUT or ERROR."""
+    shutil.rmtree(out_dir, ignore_errors=True)
+    copy = out_dir / "tree"
+    copy.mkdir(parents=True)
+    for folder in ("rtl", "dv"):
+        shutil.copytree(root / folder, copy / folder, symlinks=True)
+
+    target = copy / row["file"]
+    if not target.is_file():
+        return "STALE", f"{row['file']} is gone"
+    lines = target.read_text().split("\n")
+    index = int(row["line"]) - 1
+    if index >= len(lines) or lines[index] != row["old"]:
+        return "STALE", f"{row['file']}:{row['line']} no longer reads as the table says"
+    lines[index] = row["new"]
+    target.write_text("\n".join(lines))
+
+    tests = [test for test in run_tests.parse_lists(copy) if test.name == row["test"]]
+    if len(tests) != 1:
+        return "ERROR", f"test {row['test']} found {len(tests)} times"
+    outcome = run_tests.run_one(copy, tests[0], out_dir / "test", timeout, "poppy", threads)
+    if outcome.status == "fail":
+        return "KILLED", outcome.detail
+    if outcome.status == "pass":
+        return "SURVIVED", ""
+    return outcome.status.upper(), outcome.detail
+
+
+def main():
+    parser = argparse.ArgumentParser(description=__doc__)
+    parser.add_argument("--root", default=".")
+    parser.add_argument("--out", default="build/mutants")
+    parser.add_argument("--jobs", type=int, default=os.cpu_count() or 1)
+    parser.add_argument("--timeout", type=float, default=run_tests.DEFAULT_TIMEOUT)
+    args = parser.parse_args()
+
+    root = Path(args.root).resolve()
+    out_root = Path(args.out).resolve()
+    folder = root / "dv" / "mutants"
+    for needed in ("mutants.tsv", "units.txt"):
+        if not (folder / needed).is_file():
+            print(f"missing dv/mutants/{needed}")
+            return 1
+    rows, problems = read_table(folder / "mutants.tsv")
+    units = set(read_words(folder / "units.txt"))
+    waivers = read_waivers(folder / "waivers.txt")
+    if len(waivers) > MAX_WAIVERS:
+        problems.append(f"waivers.txt lists {len(waivers)} survivors, at most {MAX_WAIVERS} may be waived")
+    for problem in problems:
+        print(problem)
+
+    selected = [row for row in rows if row["unit"] in units]
+    skipped = len(rows) - len(selected)
+    jobs = max(1, min(args.jobs, len(selected) or 1))
+    threads = max(1, args.jobs // jobs)
+    counts = {}
+    failed = bool(problems)
+
+    with concurrent.futures.ThreadPoolExecutor(max_workers=jobs) as pool:
+        futures = {pool.submit(run_mutant, root, row, out_root / row["id"], args.timeout,
+                               threads): row for row in selected}
+        for future in concurrent.futures.as_completed(futures):
+            row = futures[future]
+            try:
+                result, detail = future.result()
+            except Exception as problem:  # a runner fault is never a kill
+                result, detail = "ERROR", repr(problem)
+            if result == "SURVIVED" and row["id"] in waivers:
+                result, detail = "WAIVED", waivers[row["id"]]
+            if result not in ("KILLED", "WAIVED"):
+                failed = True
+            counts[result] = counts.get(result, 0) + 1
+            where = f"{row['file']}:{row['line']}"
+            print(f"{row['id']:<6} {result:<8} {row['unit']:<10} {where:<40} {row['test']}"
+                  + (f"  ({detail})" if detail else ""), flush=True)
+
+    order = ("KILLED", "SURVIVED", "WAIVED", "STALE", "BUILD", "TIMEOUT", "ERROR")
+    summary = ", ".join(f"{counts.get(key, 0)} {key.lower()}" for key in order if counts.get(key)
+                        or key in ("KILLED", "SURVIVED"))
+    print(f"mutants: {summary}; {skipped} not run (unit not in units.txt)")
+    return 1 if failed else 0
+
+
+if __name__ == "__main__":
+    sys.exit(main())

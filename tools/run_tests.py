@@ -1,0 +1,330 @@
+#!/usr/bin/env python3
+"""Run every test of dv/*/tests.list with Poppy (or Verilator) and report."""
+
+import argparse
+import concurrent.futures
+import fnmatch
+import hashlib
+import os
+import re
+import shutil
+import signal
+import subprocess
+import sys
+import threading
+import time
+from dataclasses import dataclass, field
+from pathlib import Path
+
+PASS_LINE = "TEST PASSED"
+DEFAULT_TIMEOUT = 600
+
+
+@dataclass
+class Test:
+    name: str
+    filelist: str
+    top: str
+    seed: int
+    randinit: str = ""
+    case: str = ""
+    plusargs: list = field(default_factory=list)
+    origin: str = ""
+    error: str = ""
+
+
+@dataclass
+class Outcome:
+    # pass, fail (a check failed), build, timeout or error
+    status: str
+    seconds: float
+    detail: str = ""
+
+
+def parse_lists(root, lists=None):
+    tests = []
+    paths = lists if lists else sorted(root.glob("dv/*/tests.list"))
+    for path in paths:
+        path = Path(path).resolve()
+        for number, raw in enumerate(path.read_text().splitlines(), 1):
+            text = raw.split("#", 1)[0].strip()
+            if not text:
+                continue
+            origin = f"{os.path.relpath(path, root)}:{number}"
+            words = text.split()
+            if len(words) < 5:
+                tests.append(Test(origin, "", "", 0, origin=origin,
+                                  error="expected: name filelist top seed flags plusargs..."))
+                continue
+            name, filelist, top, seed, flags = words[:5]
+            test = Test(name, filelist, top, 0, plusargs=words[5:], origin=origin)
+            if not re.fullmatch(r"[A-Za-z0-9_.-]+", name):
+                test.error = f"name is not a plain word: {name}"
+            if not re.fullmatch(r"\d+", seed):
+                test.error = f"seed is not a number: {seed}"
+            else:
+                test.seed = int(seed)
+            for flag in flags.split(","):
+                if flag == "-":
+                    continue
+                key, _, value = flag.partition("=")
+                if key == "randinit" and value:
+                    test.randinit = value
+                elif key == "model" and value:
+                    test.case = value
+                else:
+                    test.error = f"unknown flag: {flag}"
+            for word in test.plusargs:
+                if not word.startswith("+"):
+                    test.error = f"not a plusarg: {word}"
+            tests.append(test)
+    return tests
+
+
+def read_known_failures(root):
+    known = {}
+    path = root / "dv" / "known_failures.txt"
+    if path.exists():
+        for raw in path.read_text().splitlines():
+            text = raw.strip()
+            if text and not text.startswith("#"):
+                name, _, reason = text.partition(":")
+                known[name.strip()] = reason.strip()
+    return known
+
+
+def last_testbench_line(log_text, sim):
+    for line in reversed(log_text.splitlines()):
+        line = line.strip()
+        if not line:
+            continue
+        if sim == "poppy" and line.startswith("poppy:"):
+            continue
+        if sim == "verilator" and line.startswith("- "):
+            continue
+        return line
+    return ""
+
+
+def run_step(command, log_path, cwd, deadline):
+    """Run one command into a log; returns the exit code or None on time-out."""
+    remaining = deadline - time.monotonic()
+    if remaining <= 0:
+        return None
+    with open(log_path, "w") as log:
+        log.write("$ " + " ".join(str(word) for word in command) + "\n")
+        log.flush()
+        process = subprocess.Popen([str(word) for word in command], cwd=cwd,
+                                   stdout=log, stderr=subprocess.STDOUT,
+                                   stdin=subprocess.DEVNULL, start_new_session=True)
+        try:
+            return process.wait(timeout=remaining)
+        except subprocess.TimeoutExpired:
+            os.killpg(process.pid, signal.SIGKILL)
+            process.wait()
+            return None
+
+
+def poppy_command(root, test, threads, status_path):
+    command = ["poppy", "sim", "-F", root / test.filelist, "--top", test.top,
+               "--seed", str(test.seed), "--threads", str(threads),
+               "--build-threads", str(threads), "--status", status_path, "--status-ended"]
+    if test.randinit:
+        command += [f"--two-state=random:{test.seed}", "--two-state-module", test.randinit]
+    return command
+
+
+_verilator_lock = threading.Lock()
+_verilator_builds = {}
+
+
+def verilator_binary(root, test, out_root, threads, deadline):
+    """Build the test's bench once per (filelist, top, randinit) and share it."""
+    key = f"{test.filelist}|{test.top}|{test.randinit}"
+    with _verilator_lock:
+        entry = _verilator_builds.setdefault(key, {"lock": threading.Lock()})
+    with entry["lock"]:
+        if "result" not in entry:
+            digest = hashlib.sha1(key.encode()).hexdigest()[:12]
+            build_dir = out_root / "_verilator" / digest
+            shutil.rmtree(build_dir, ignore_errors=True)
+            build_dir.mkdir(parents=True)
+            command = ["verilator", "--binary", "--timing", "--assert", "-Wno-fatal",
+                       "--top-module", test.top, "-F", root / test.filelist,
+                       "-Mdir", build_dir, "-o", "sim", "--build-jobs", str(threads)]
+            if test.randinit:
+                command += ["--x-assign", "unique", "--x-initial", "unique"]
+            code = run_step(command, build_dir / "build.log", build_dir, deadline)
+            entry["result"] = (code, build_dir)
+        return entry["result"]
+
+
+def run_one(root, test, out_dir, timeout=DEFAULT_TIMEOUT, sim="poppy", threads=1, out_root=None):
+    """Run one test in out_dir; root is the tree whose rtl/ and dv/ are used."""
+    start = time.monotonic()
+    deadline = start + timeout
+
+    def done(status, detail=""):
+        log_path = Path(out_dir) / "sim.log"
+        if status != "pass" and fresh and log_path.exists():
+            for line in log_path.read_text(errors="replace").splitlines()[1:]:
+                if re.search(r"error|fatal", line, re.IGNORECASE):
+                    detail += f" | {line.strip()[:160]}"
+                    break
+        return Outcome(status, time.monotonic() - start, detail)
+
+    fresh = False
+    if test.error:
+        return done("error", f"{test.origin}: {test.error}")
+    root = Path(root).resolve()
+    out_dir = Path(out_dir).resolve()
+    shutil.rmtree(out_dir, ignore_errors=True)
+    out_dir.mkdir(parents=True)
+    fresh = True
+    if not (root / test.filelist).is_file():
+        return done("error", f"missing file list {test.filelist}")
+
+    plusargs = list(test.plusargs)
+    model = root / "dv" / "model" / "abq_model.py"
+    if test.case:
+        case = root / "dv" / "tests" / "cases" / f"{test.case}.json"
+        for needed in (model, case):
+            if not needed.is_file():
+                return done("error", f"missing {needed.relative_to(root)}")
+        code = run_step([sys.executable, model, "gen", "--case", case, "--out", out_dir],
+                        out_dir / "gen.log", root, deadline)
+        if code is None:
+            return done("timeout", "model gen")
+        if code != 0:
+            return done("error", f"model gen exit {code}")
+        plusargs.append(f"+dir={out_dir}")
+
+    log_path = out_dir / "sim.log"
+    ending = ""
+    if sim == "poppy":
+        status_path = out_dir / "sim.status"
+        command = poppy_command(root, test, threads, status_path) + plusargs
+        code = run_step(command, log_path, out_dir, deadline)
+        if code is None:
+            return done("timeout", "simulation")
+        status = status_path.read_text().split() if status_path.exists() else []
+        if not status:
+            return done("error", f"simulator exit {code}, no status")
+        if status[0] == "refused":
+            return done("build", "compile error")
+        ending = status[2] if len(status) > 2 else ""
+        if ending not in ("finish", "fatal"):
+            return done("error", f"simulator exit {code}, ended by {ending or 'nothing'}")
+    else:
+        build_code, build_dir = verilator_binary(root, test, out_root or out_dir.parent,
+                                                 threads, deadline)
+        if build_code is None:
+            return done("timeout", "verilator build")
+        if build_code != 0:
+            return done("build", f"see {build_dir / 'build.log'}")
+        command = [build_dir / "sim", f"+verilator+seed+{test.seed}"]
+        if test.randinit:
+            command.append("+verilator+rand+reset+2")
+        code = run_step(command + plusargs, log_path, out_dir, deadline)
+        if code is None:
+            return done("timeout", "simulation")
+        if code not in (0, 1):
+            return done("error", f"simulation crashed, exit {code}")
+
+    if code != 0:
+        cause = {"fatal": "$fatal", "finish": "$error or assertion"}.get(ending, "")
+        return done("fail", f"simulator exit {code}" + (f", {cause}" if cause else ""))
+    if last_testbench_line(log_path.read_text(errors="replace"), sim) != PASS_LINE:
+        return done("fail", f"last line is not {PASS_LINE}")
+
+    if test.case:
+        code = run_step([sys.executable, model, "check", "--out", out_dir],
+                        out_dir / "check.log", root, deadline)
+        if code is None:
+            return done("timeout", "model check")
+        if code != 0:
+            return done("fail", f"model check exit {code}")
+    return done("pass")
+
+
+def select(tests, pattern):
+    if not pattern:
+        return tests
+    if any(char in pattern for char in "*?["):
+        return [test for test in tests if fnmatch.fnmatchcase(test.name, pattern)]
+    return [test for test in tests if re.search(pattern, test.name)]
+
+
+def main():
+    parser = argparse.ArgumentParser(description=__doc__)
+    parser.add_argument("--root", default=".", help="repository root")
+    parser.add_argument("--out", default="build/test", help="output folder")
+    parser.add_argument("--jobs", type=int, default=os.cpu_count() or 1)
+    parser.add_argument("--timeout", type=float, default=DEFAULT_TIMEOUT,
+                        help="wall-clock seconds per test")
+    parser.add_argument("--filter", default="", help="regular expression or glob on names")
+    parser.add_argument("--sim", choices=("poppy", "verilator"), default="poppy")
+    parser.add_argument("lists", nargs="*", help="tests.list files (default: dv/*/tests.list)")
+    args = parser.parse_args()
+
+    root = Path(args.root).resolve()
+    out_root = Path(args.out).resolve()
+    tests = select(parse_lists(root, args.lists), args.filter)
+    out_root.mkdir(parents=True, exist_ok=True)
+    if not tests:
+        print("no test found" + (f" matching {args.filter}" if args.filter else ""))
+        (out_root / "summary.txt").write_text("0 passed, 1 failed\n")
+        print("0 passed, 1 failed")
+        return 1
+
+    names = {}
+    for test in tests:
+        if test.name in names and not test.error:
+            test.error = f"name also used at {names[test.name]}"
+        names.setdefault(test.name, test.origin)
+    known = read_known_failures(root)
+    jobs = max(1, min(args.jobs, len(tests)))
+    threads = max(1, args.jobs // jobs)
+
+    counts = {"passed": 0, "failed": 0, "xfail": 0}
+    xpassed = []
+    rows = []
+    width = max(len(test.name) for test in tests)
+
+    def report(test, outcome):
+        passed = outcome.status == "pass"
+        if test.name in known:
+            result = "XPASS" if passed else "XFAIL"
+            if passed:
+                xpassed.append(test.name)
+        else:
+            result = "PASS" if passed else "FAIL"
+        counts["passed" if passed else "xfail" if result == "XFAIL" else "failed"] += 1
+        detail = "" if passed else f"  {outcome.status}: {outcome.detail}"
+        print(f"{test.name:<{width}}  {result:<5}  {outcome.seconds:7.1f}s{detail}", flush=True)
+        rows.append(f"{test.name}\t{result}\t{outcome.seconds:.1f}\t{test.origin}")
+
+    with concurrent.futures.ThreadPoolExecutor(max_workers=jobs) as pool:
+        futures = {pool.submit(run_one, root, test, out_root / test.name, args.timeout,
+                               args.sim, threads, out_root): test for test in tests}
+        for future in concurrent.futures.as_completed(futures):
+            test = futures[future]
+            try:
+                outcome = future.result()
+            except Exception as problem:  # a runner fault fails the test, never passes it
+                outcome = Outcome("error", 0.0, repr(problem))
+            report(test, outcome)
+
+    (out_root / "results.tsv").write_text("".join(row + "\n" for row in sorted(rows)))
+    for name in xpassed:
+        print(f"note: {name} passed but is listed in dv/known_failures.txt")
+    summary = f"{counts['passed']} passed, {counts['failed']} failed"
+    if counts["xfail"]:
+        summary += f", {counts['xfail']} xfail"
+    (out_root / "summary.txt").write_text(summary + "\n")
+    print(summary)
+    return 1 if counts["failed"] else 0
+
+
+if __name__ == "__main__":
+    sys.exit(main())
