@@ -1,0 +1,8 @@
+chk/abq_csr_chk.sv
+chk/abq_dma_chk.sv
+chk/abq_merge_chk.sv
+chk/abq_servo_chk.sv
+chk/abq_slot_map_chk.sv
+chk/abq_tdc_cal_chk.sv
+chk/abq_tdc_fe_chk.sv
+chk/abq_timebase_chk.sv

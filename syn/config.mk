@@ -1,0 +1,32 @@
+# Layout flow settings for abq_top on ASAP7
+
+ABQ_ROOT := $(abspath $(dir $(lastword $(MAKEFILE_LIST)))/..)
+ABQ_FILELIST ?= $(ABQ_ROOT)/rtl/abq.f
+
+export PLATFORM = asap7
+export DESIGN_NAME = abq_top
+export DESIGN_NICKNAME = abq
+
+# Sources in the order of the file list; the macro models stay out
+export VERILOG_FILES = $(filter-out %/models/%,$(addprefix $(dir $(ABQ_FILELIST)),\
+  $(shell sed -e 's@//.*@@' -e 's@#.*@@' $(ABQ_FILELIST) | grep -v '^[[:space:]]*[-+]')))
+export SYNTH_HDL_FRONTEND = slang
+export SDC_FILE = $(ABQ_ROOT)/syn/abq.sdc
+
+# Macros: every RAM macro the wrappers may pick
+ABQ_MACROS = $(basename $(notdir $(wildcard $(ABQ_ROOT)/rtl/models/*.sv)))
+export ADDITIONAL_LEFS = $(foreach macro,$(ABQ_MACROS),$(PLATFORM_DIR)/lef/$(macro).lef)
+export ADDITIONAL_LIBS = $(foreach macro,$(ABQ_MACROS),$(LIB_DIR)/$(macro).lib)
+export GDS_ALLOW_EMPTY = fake.*
+export MACRO_PLACE_HALO = 2 2
+
+# Corners: setup at the slow corner, hold at the fast one
+export CORNER = WC
+export CORNERS = WC BC
+export WC_LIB_FILES = $(WC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
+export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
+
+# Floorplan and placement
+export CORE_UTILIZATION = 40
+export CORE_ASPECT_RATIO = 1
+export PLACE_DENSITY = 0.55
