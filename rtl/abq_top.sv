@@ -60,13 +60,13 @@ module abq_top (
 
   abq_tdc_ctl_if tdc_ctl ();
   abq_raw_event_if raw[NUM_INPUTS] ();
-  abq_timed_event_if timed ();
+  abq_timed_event_if timed_bus ();
   abq_lane_if lanes ();
   abq_epoch_if epoch ();
   abq_record_if rec ();
   abq_bg_sample_if bg ();
   abq_residual_if resid ();
-  abq_offset_if offset ();
+  abq_offset_if offset_bus ();
   abq_apb_if apb ();
   abq_axi_wr_if axi ();
   abq_merge_ctl_if merge_ctl ();
@@ -108,8 +108,8 @@ module abq_top (
   assign m_axi_bready = axi.bready;
 
   // Frame sync is not built: no offsets, no status
-  assign offset.arm = 1'b0;
-  assign offset.offset = '0;
+  assign offset_bus.arm = 1'b0;
+  assign offset_bus.offset = '0;
   assign fsync_ctl.fs_locked = 1'b0;
   assign fsync_ctl.fs_busy = 1'b0;
   assign fsync_ctl.fs_peak_offset = '0;
@@ -156,7 +156,7 @@ module abq_top (
       .count(count),
       .ctl  (tdc_ctl),
       .bg   (bg),
-      .timed(timed)
+      .timed(timed_bus)
   );
 
   // Merge onto two lanes
@@ -166,7 +166,7 @@ module abq_top (
   ) u_merge (
       .clk  (clk),
       .rst_n(rst_n),
-      .timed(timed),
+      .timed(timed_bus),
       .lanes(lanes),
       .ctl  (merge_ctl)
   );
@@ -190,7 +190,7 @@ module abq_top (
       .lanes (lanes),
       .epoch (epoch),
       .ctl   (slot_ctl),
-      .offset(offset),
+      .offset(offset_bus),
       .rec   (rec),
       .bg    (bg),
       .resid (resid)
