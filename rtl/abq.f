@@ -26,6 +26,8 @@ tdc/abq_tdc_fe.sv
 tdc/abq_tdc_table_init.sv
 tdc/abq_tdc_table_window.sv
 tdc/abq_tdc_lookup.sv
+tdc/abq_tdc_hist.sv
+tdc/abq_tdc_build_ctl.sv
 tdc/abq_tdc_cal.sv
 merge/abq_merge_queue.sv
 merge/abq_merge_order.sv

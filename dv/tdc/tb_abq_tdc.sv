@@ -1,4 +1,4 @@
-// Time base, nine front ends and the calibration lookup, wired as at the top
+// Time base, nine front ends and the calibration, wired as at the top
 module tb_abq_tdc;
   import abq_pkg::*;
   import tdc_tb_pkg::*;
@@ -20,6 +20,36 @@ module tb_abq_tdc;
   localparam logic [GAP_W-1:0] GAP_MAX = '1;
   localparam coarse_t COARSE_TOP = '1;
 
+  // Calibration run timing: the clear sweep, the cycles from the H-th counted
+  // hit to the last cycle before the build, and the build with its writes
+  localparam int CLEAR_CYCLES = TABLE_DEPTH;
+  localparam int BUILD_DELAY = 2;
+  localparam int BUILD_CYCLES = TABLE_DEPTH + 3;
+  localparam int HITS_LOG2_MIN = 8;
+  localparam int HITS_LOG2_MAX = 24;
+  localparam longint BIN_MAX = (64'd1 << HIST_W) - 1;
+  localparam int MIN_CODE_HITS = 20;
+
+  // One fine unit in picoseconds, at 384 MHz
+  localparam real UNIT_PS = 1.0e6 / 384.0 / 4096.0;
+  localparam real INL_LIMIT_PS = 4.0;
+  localparam real RMS_MARGIN_PS = 1.0;
+
+  typedef enum {
+    CAL_IDLE,
+    CAL_RUN,
+    CAL_BACKGROUND,
+    CAL_HOLD
+  } cal_state_e;
+
+  typedef enum {
+    UNIT_IDLE,
+    UNIT_CLEAR,
+    UNIT_COUNT,
+    UNIT_BUILD,
+    UNIT_BUILT
+  } unit_state_e;
+
   typedef struct {
     longint due;
     bit accepted;
@@ -30,6 +60,7 @@ module tb_abq_tdc;
     coarse_t coarse;
     int unsigned entry;
     int signed skew;
+    longint elapsed;
   } expect_t;
 
   typedef struct {
@@ -115,10 +146,13 @@ module tb_abq_tdc;
   bit floor_on;
   bit bubbles_on;
   bit junk_on;
+  bit background_on;
+  int unsigned background_permille;
   int unsigned rate_permille[NUM_INPUTS];
   bit floor_phase[NUM_INPUTS];
   bit planned[NUM_INPUTS];
   logic [TAPS-1:0] planned_therm[NUM_INPUTS];
+  longint driven_elapsed[NUM_INPUTS];
 
   // Explicit checks of some tests
   bit check_all_equal;
@@ -142,7 +176,44 @@ module tb_abq_tdc;
   logic [NUM_INPUTS-1:0] enable_hist[HISTORY];
   logic [NUM_INPUTS-1:0] take_hist[HISTORY];
   logic [CODE_W-1:0] code_hist[HISTORY][NUM_INPUTS];
+  longint elapsed_hist[HISTORY][NUM_INPUTS];
   expect_t expect_q[NUM_INPUTS][$];
+
+  // Calibration model
+  unit_state_e unit_state[NUM_INPUTS];
+  longint unit_until[NUM_INPUTS];
+  bit unit_restart[NUM_INPUTS];
+  int unit_log2[NUM_INPUTS];
+  int unit_next_log2[NUM_INPUTS];
+  longint unit_hits[NUM_INPUTS];
+  longint hist_model[NUM_INPUTS][TABLE_DEPTH];
+  int unsigned span_pending[NUM_INPUTS];
+  int unsigned model_span[NUM_INPUTS];
+  bit built_bank[NUM_INPUTS];
+  longint builds_done[NUM_INPUTS];
+  cal_state_e cal_state_model;
+  bit run_model;
+  bit done_model;
+  bit done_pulse_model;
+  logic [NUM_INPUTS-1:0] run_mask_model;
+  int run_log2_model;
+  bit swap_pending_model;
+  bit raw_valid_now[NUM_INPUTS];
+  logic [CODE_W-1:0] raw_code_now[NUM_INPUTS];
+  bit background_valid_model[NUM_INPUTS];
+  logic [CODE_W-1:0] background_code_model[NUM_INPUTS];
+  longint last_counted[NUM_INPUTS];
+  longint swaps_deferred;
+  longint auto_swaps;
+  longint background_counted;
+  longint background_skipped;
+  longint done_pulses;
+
+  // Accuracy figures
+  bit accuracy_on;
+  real error_sum[NUM_INPUTS][TAPS+1];
+  longint error_count[NUM_INPUTS][TAPS+1];
+  real error_square[NUM_INPUTS];
 
   function automatic void fail(input string message);
     errors++;
@@ -176,6 +247,7 @@ module tb_abq_tdc;
   function automatic void apply_hits();
     bit strobe;
     for (int i = 0; i < NUM_INPUTS; i++) begin
+      driven_elapsed[i] = -1;
       if (planned[i]) begin
         hit[i] = 1'b1;
         therm[i] = planned_therm[i];
@@ -190,9 +262,28 @@ module tb_abq_tdc;
           strobe = ($urandom_range(999, 0) < rate_permille[i]);
         end
         hit[i] = strobe;
-        therm[i] = strobe ? line[i].snapshot(line[i].random_elapsed(), bubbles_on) :
-            idle_snapshot();
+        if (strobe) begin
+          driven_elapsed[i] = line[i].random_elapsed();
+          therm[i] = line[i].snapshot(driven_elapsed[i], bubbles_on);
+        end else begin
+          therm[i] = idle_snapshot();
+        end
       end
+    end
+  endfunction
+
+  // Out-of-gate samples as the slot map gives them, sometimes one input on
+  // both lanes
+  function automatic void apply_background();
+    int unsigned input_index;
+    for (int lane = 0; lane < LANES; lane++) begin
+      bg.valid[lane] = background_on && ($urandom_range(999, 0) < background_permille);
+      input_index = $urandom_range(NUM_DATA_INPUTS - 1, 0);
+      if (lane == 1 && bg.valid[0] && $urandom_range(3, 0) == 0) begin
+        input_index = bg.input_id[0];
+      end
+      bg.input_id[lane] = INPUT_W'(input_index);
+      bg.code[lane] = CODE_W'(line[input_index].code_of(line[input_index].random_elapsed()));
     end
   endfunction
 
@@ -200,6 +291,7 @@ module tb_abq_tdc;
     @(posedge clk);
     #2;
     apply_hits();
+    apply_background();
   end
 
   // Model of the time base, the take rule, the lookup and the dead time
@@ -213,7 +305,8 @@ module tb_abq_tdc;
     end
   endfunction
 
-  function automatic void lookup(input int i, input coarse_t coarse, input logic [CODE_W-1:0] code);
+  function automatic void lookup(input int i, input coarse_t coarse, input logic [CODE_W-1:0] code,
+                                 input longint elapsed);
     expect_t item;
     int unsigned dead_cycles;
     time_t distance;
@@ -221,6 +314,7 @@ module tb_abq_tdc;
     item.due = cycle_count + LOOKUP_LATENCY;
     item.code = code;
     item.coarse = coarse;
+    item.elapsed = elapsed;
     item.bank = model_bank[i];
     item.entry = model_table[i][item.bank][table_address(code)];
     item.skew = int'($signed(ctl.skew[i]));
@@ -310,6 +404,9 @@ module tb_abq_tdc;
                ));
         end
       end
+      if (accuracy_on && item.accepted && item.elapsed >= 0) begin
+        record_error(i, item);
+      end
       if (log_on) begin
         seen_q[i].push_back('{item.accepted, timed.timed[i].time_stamp, timed.timed[i].gap,
                             timed.timed[i].bank});
@@ -377,9 +474,22 @@ module tb_abq_tdc;
     if (ctl.active_bank !== model_bank) begin
       fail($sformatf("active_bank %b, expected %b", ctl.active_bank, model_bank));
     end
-    if (ctl.cal_busy !== 1'b0 || ctl.cal_done !== 1'b0 || ctl.cal_done_pulse !== 1'b0
-        || ctl.span_taps !== '0) begin
-      fail("calibration-run status is not tied off");
+    if (ctl.cal_busy !== run_model || ctl.cal_done !== done_model
+        || ctl.cal_done_pulse !== done_pulse_model) begin
+      fail($sformatf(
+           "busy %b done %b done pulse %b, expected %b %b %b",
+           ctl.cal_busy,
+           ctl.cal_done,
+           ctl.cal_done_pulse,
+           run_model,
+           done_model,
+           done_pulse_model
+           ));
+    end
+    for (int i = 0; i < NUM_INPUTS; i++) begin
+      if (ctl.span_taps[i] !== CODE_W'(model_span[i])) begin
+        fail($sformatf("input %0d: span %0d, expected %0d", i, ctl.span_taps[i], model_span[i]));
+      end
     end
   endfunction
 
@@ -399,6 +509,303 @@ module tb_abq_tdc;
     model_count = '0;
     model_refused = 1'b0;
     reset_tables();
+    for (int i = 0; i < NUM_INPUTS; i++) begin
+      unit_state[i] = UNIT_IDLE;
+      unit_restart[i] = 1'b0;
+      unit_log2[i] = HITS_LOG2_MIN;
+      unit_next_log2[i] = HITS_LOG2_MIN;
+      model_span[i] = 0;
+    end
+    cal_state_model = CAL_IDLE;
+    run_model = 1'b0;
+    done_model = 1'b0;
+    done_pulse_model = 1'b0;
+    run_mask_model = '0;
+    run_log2_model = HITS_LOG2_MIN;
+    swap_pending_model = 1'b0;
+    for (int i = 0; i < NUM_INPUTS; i++) begin
+      background_valid_model[i] = 1'b0;
+      raw_valid_now[i] = 1'b0;
+      last_counted[i] = -10;
+    end
+  endfunction
+
+  // Histogram arithmetic of the specification:
+  // c[a] = min(4096, ((2 * sum_{k<a} h_k + h_a) * 2048) >> HITS_LOG2)
+  function automatic void build_table(input int i);
+    longint sum;
+    longint value;
+    longint entry;
+    int unsigned span;
+    built_bank[i] = !model_bank[i];
+    sum = 0;
+    span = 0;
+    for (int addr = 0; addr < TABLE_DEPTH; addr++) begin
+      value = 2 * sum + hist_model[i][addr];
+      entry = (value * 2048) >> unit_log2[i];
+      model_table[i][built_bank[i]][addr] = (entry > TABLE_MAX) ? TABLE_MAX : int'(entry);
+      sum += hist_model[i][addr];
+      if (hist_model[i][addr] != 0) begin
+        span = addr + 1;
+      end
+    end
+    span_pending[i] = span;
+  endfunction
+
+  function automatic int clamp_log2(input int value);
+    return (value < HITS_LOG2_MIN) ? HITS_LOG2_MIN : (value > HITS_LOG2_MAX) ? HITS_LOG2_MAX : value;
+  endfunction
+
+  // A hit that reaches the calibration in this cycle
+  function automatic void count_hit(input int i, input logic [CODE_W-1:0] code);
+    raw_valid_now[i] = 1'b1;
+    raw_code_now[i]  = code;
+  endfunction
+
+  // One sample into a unit's histogram. A sample right behind a counted one
+  // finds the histogram port busy and is skipped.
+  function automatic void count_sample(input int i, input logic [CODE_W-1:0] code,
+                                       input bit from_background);
+    int unsigned addr;
+    if (unit_state[i] != UNIT_COUNT || unit_hits[i] >= (64'd1 << unit_log2[i])) begin
+      return;
+    end
+    if (last_counted[i] == cycle_count - 1) begin
+      if (from_background) begin
+        background_skipped++;
+      end else begin
+        fail($sformatf("input %0d: two hits counted in consecutive cycles", i));
+      end
+      return;
+    end
+    addr = table_address(code);
+    if (hist_model[i][addr] < BIN_MAX) begin
+      hist_model[i][addr]++;
+    end
+    unit_hits[i]++;
+    last_counted[i] = cycle_count;
+    if (from_background) begin
+      background_counted++;
+    end
+    if (unit_hits[i] == (64'd1 << unit_log2[i])) begin
+      unit_until[i] = cycle_count;
+    end
+  endfunction
+
+  // Runs, background passes, units and swaps, from this cycle to the next
+  function automatic void cal_model_step();
+    logic [NUM_INPUTS-1:0] background_mask;
+    logic [NUM_INPUTS-1:0] unit_start;
+    logic [NUM_INPUTS-1:0] unit_stop;
+    bit start;
+    bit building_any;
+    bit swap_request;
+    bit swap_now;
+    bit run_built;
+    bit background_built;
+    bit background_active;
+    bit background_enable;
+    bit background_go;
+    bit background_again;
+    bit auto_request;
+    int clamped;
+
+    start = (ctl.cal_start === 1'b1);
+    background_enable = (ctl.cal_bg_enable === 1'b1);
+    background_mask = run_mask_model & NUM_INPUTS'((1 << NUM_DATA_INPUTS) - 1);
+    building_any = 1'b0;
+    run_built = 1'b1;
+    background_built = 1'b1;
+    for (int i = 0; i < NUM_INPUTS; i++) begin
+      if (unit_state[i] == UNIT_BUILD) begin
+        building_any = 1'b1;
+      end
+      if (run_mask_model[i] && unit_state[i] != UNIT_BUILT) begin
+        run_built = 1'b0;
+      end
+      if (background_mask[i] && unit_state[i] != UNIT_BUILT) begin
+        background_built = 1'b0;
+      end
+    end
+    background_active = (cal_state_model == CAL_BACKGROUND) || (cal_state_model == CAL_HOLD);
+    background_go = (cal_state_model == CAL_IDLE) && done_model && background_enable
+        && (background_mask != '0);
+    auto_request = background_active && background_enable && background_built
+        && (ctl.cal_auto_swap === 1'b1);
+
+    // A swap waits while any shadow bank is being built
+    swap_request = (ctl.cal_swap === 1'b1) || auto_request;
+    swap_now = 1'b0;
+    if (building_any) begin
+      if (swap_request) begin
+        swaps_deferred++;
+      end
+      swap_pending_model ^= swap_request;
+    end else begin
+      swap_now = swap_pending_model ^ swap_request;
+      if (swap_now) begin
+        model_bank = ~model_bank;
+        if (auto_request) begin
+          auto_swaps++;
+        end
+      end
+      swap_pending_model = 1'b0;
+    end
+    background_again = background_active && background_enable && background_built
+        && ((ctl.cal_auto_swap === 1'b1) || swap_now);
+
+    // Unit commands
+    unit_start = '0;
+    unit_stop = '0;
+    if (start) begin
+      unit_start = ctl.cal_mask;
+      unit_stop  = ~ctl.cal_mask;
+    end else if (background_go || background_again) begin
+      unit_start = background_mask;
+    end else if (background_active && !background_enable) begin
+      unit_stop = background_mask;
+    end
+
+    // Samples of this cycle
+    for (int i = 0; i < NUM_INPUTS; i++) begin
+      if (!unit_start[i] && !unit_stop[i]) begin
+        if (background_active && background_valid_model[i]) begin
+          count_sample(i, background_code_model[i], 1'b1);
+        end else if (!background_active && raw_valid_now[i]) begin
+          count_sample(i, raw_code_now[i], 1'b0);
+        end
+      end
+      raw_valid_now[i] = 1'b0;
+    end
+
+    // Background samples for the next cycle, lane 0 first
+    for (int i = 0; i < NUM_INPUTS; i++) begin
+      background_valid_model[i] = 1'b0;
+      for (int lane = LANES - 1; lane >= 0; lane--) begin
+        if (bg.valid[lane] === 1'b1 && bg.input_id[lane] == INPUT_W'(i)) begin
+          background_valid_model[i] = 1'b1;
+          background_code_model[i]  = bg.code[lane];
+        end
+      end
+    end
+
+    // Run status
+    clamped = clamp_log2(int'(ctl.cal_hits_log2));
+    done_pulse_model = 1'b0;
+    if (start) begin
+      cal_state_model = CAL_RUN;
+      done_model = 1'b0;
+      run_mask_model = ctl.cal_mask;
+      run_log2_model = clamped;
+    end else begin
+      case (cal_state_model)
+        CAL_RUN: begin
+          if (run_built) begin
+            cal_state_model = CAL_IDLE;
+            done_model = 1'b1;
+            done_pulse_model = 1'b1;
+            done_pulses++;
+          end
+        end
+        CAL_IDLE: begin
+          if (background_go) begin
+            cal_state_model = CAL_BACKGROUND;
+          end
+        end
+        CAL_BACKGROUND: begin
+          if (!background_enable) begin
+            cal_state_model = CAL_IDLE;
+          end else if (background_built && !background_again) begin
+            cal_state_model = CAL_HOLD;
+          end
+        end
+        default: begin
+          if (!background_enable) begin
+            cal_state_model = CAL_IDLE;
+          end else if (background_again) begin
+            cal_state_model = CAL_BACKGROUND;
+          end
+        end
+      endcase
+    end
+    run_model = (cal_state_model == CAL_RUN);
+
+    // Units
+    for (int i = 0; i < NUM_INPUTS; i++) begin
+      case (unit_state[i])
+        UNIT_BUILD: begin
+          if (unit_start[i]) begin
+            unit_restart[i]   = 1'b1;
+            unit_next_log2[i] = start ? clamped : run_log2_model;
+          end else if (unit_stop[i]) begin
+            unit_restart[i] = 1'b0;
+          end
+          if (cycle_count == unit_until[i]) begin
+            model_span[i] = span_pending[i];
+            builds_done[i]++;
+            if (unit_restart[i]) begin
+              unit_state[i] = UNIT_CLEAR;
+              unit_until[i] = cycle_count + CLEAR_CYCLES;
+              unit_log2[i]  = unit_next_log2[i];
+            end else begin
+              unit_state[i] = UNIT_BUILT;
+            end
+            unit_restart[i] = 1'b0;
+          end
+        end
+        UNIT_COUNT: begin
+          if (unit_start[i]) begin
+            unit_state[i] = UNIT_CLEAR;
+            unit_until[i] = cycle_count + CLEAR_CYCLES;
+            unit_log2[i]  = start ? clamped : run_log2_model;
+          end else if (unit_stop[i]) begin
+            unit_state[i] = UNIT_IDLE;
+          end else if (unit_hits[i] == (64'd1 << unit_log2[i])
+                       && cycle_count == unit_until[i] + BUILD_DELAY) begin
+            unit_state[i] = UNIT_BUILD;
+            unit_until[i] = cycle_count + BUILD_CYCLES;
+            build_table(i);
+          end
+        end
+        UNIT_CLEAR: begin
+          if (unit_start[i]) begin
+            unit_until[i] = cycle_count + CLEAR_CYCLES;
+            unit_log2[i]  = start ? clamped : run_log2_model;
+          end else if (unit_stop[i]) begin
+            unit_state[i] = UNIT_IDLE;
+          end else if (cycle_count == unit_until[i]) begin
+            unit_state[i] = UNIT_COUNT;
+            unit_hits[i]  = 0;
+            for (int addr = 0; addr < TABLE_DEPTH; addr++) begin
+              hist_model[i][addr] = 0;
+            end
+          end
+        end
+        default: begin
+          if (unit_start[i]) begin
+            unit_state[i] = UNIT_CLEAR;
+            unit_until[i] = cycle_count + CLEAR_CYCLES;
+            unit_log2[i]  = start ? clamped : run_log2_model;
+          end else if (unit_stop[i]) begin
+            unit_state[i] = UNIT_IDLE;
+          end
+        end
+      endcase
+    end
+  endfunction
+
+  // Timestamp error against the latch model's true edge, in fine units.
+  // The skew is zero, so the error is (elapsed - D_0) - c[a].
+  function automatic void record_error(input int i, input expect_t item);
+    time_t offset;
+    longint measured;
+    real error;
+    offset = item.stamp - {item.coarse, FINE_W'(0)};
+    measured = longint'({{(64 - TIME_W) {offset[TIME_W-1]}}, offset});
+    error = real'(item.elapsed - line[i].first_tap()) / 65536.0 + real'(measured);
+    error_sum[i][item.code] += error;
+    error_count[i][item.code]++;
+    error_square[i] += error * error;
   endfunction
 
   function automatic void model_step();
@@ -427,6 +834,7 @@ module tb_abq_tdc;
     enable_hist[slot] = ctl.ch_en;
     for (int i = 0; i < NUM_INPUTS; i++) begin
       code_hist[slot][i] = CODE_W'($countones(therm[i]));
+      elapsed_hist[slot][i] = driven_elapsed[i];
     end
 
     // Take stage
@@ -446,7 +854,8 @@ module tb_abq_tdc;
       port_slot = history_slot(cycle_count - FE_LATENCY);
       for (int i = 0; i < NUM_INPUTS; i++) begin
         if (take_hist[take_slot][i]) begin
-          lookup(i, count_hist[port_slot], code_hist[port_slot][i]);
+          lookup(i, count_hist[port_slot], code_hist[port_slot][i], elapsed_hist[port_slot][i]);
+          count_hit(i, code_hist[port_slot][i]);
         end
         if (!enable_hist[take_slot][i]) begin
           has_last[i] = 1'b0;
@@ -471,9 +880,7 @@ module tb_abq_tdc;
         end
         model_count = model_count + 1'b1;
       end
-      if (ctl.cal_swap) begin
-        model_bank = ~model_bank;
-      end
+      cal_model_step();
     end
   endfunction
 
@@ -557,11 +964,18 @@ module tb_abq_tdc;
     cycle();
   endtask
 
+  function automatic bit building_bank(input int unsigned input_index, input bit bank);
+    return (input_index < NUM_INPUTS) && (unit_state[input_index] == UNIT_BUILD)
+        && (bank != model_bank[input_index]);
+  endfunction
+
   task automatic window_access(input bit write, input int unsigned input_index, input bit bank,
                                input int unsigned addr, input int unsigned wdata, output bit error,
                                output int unsigned rdata);
     bit ready_at_request;
     bit expect_error;
+    bit bank_built;
+    bit read_waits;
     int waited;
     ready_at_request = (ctl.tables_ready === 1'b1);
     ctl.table_request = 1'b1;
@@ -572,10 +986,19 @@ module tb_abq_tdc;
     ctl.table_wdata = TABLE_W'(wdata);
     cycle();
     ctl.table_request = 1'b0;
+
+    // The bank a build is writing is closed while it is written. A read
+    // waits a cycle behind a lookup of its input, and is checked then.
+    bank_built = building_bank(input_index, bank);
+    read_waits = !write && (input_index < NUM_INPUTS) &&
+        take_hist[history_slot(cycle_count-(FE_LATENCY-TAKE_DELAY))][input_index];
     waited = 1;
     while (ctl.table_ack !== 1'b1) begin
       cycle();
       waited++;
+      if (waited == 2 && read_waits) begin
+        bank_built = building_bank(input_index, bank);
+      end
       if (waited > WINDOW_TIMEOUT) begin
         $fatal(1, "table window gave no answer in %0d cycles", WINDOW_TIMEOUT);
       end
@@ -584,6 +1007,9 @@ module tb_abq_tdc;
     rdata = ctl.table_rdata;
     expect_error = (input_index >= NUM_INPUTS) || (addr >= TABLE_DEPTH);
     if (!expect_error && write && bank == model_bank[input_index]) begin
+      expect_error = 1'b1;
+    end
+    if (bank_built) begin
       expect_error = 1'b1;
     end
     if (error !== expect_error) begin
@@ -998,6 +1424,373 @@ module tb_abq_tdc;
     end
   endtask
 
+  // Calibration runs
+  task automatic cal_start(input logic [NUM_INPUTS-1:0] mask, input int hits_log2);
+    ctl.cal_mask = mask;
+    ctl.cal_hits_log2 = 5'(hits_log2);
+    ctl.cal_start = 1'b1;
+    cycle();
+    ctl.cal_start = 1'b0;
+  endtask
+
+  task automatic wait_done(input longint bound);
+    longint waited;
+    waited = 0;
+    while (ctl.cal_done !== 1'b1) begin
+      cycle();
+      waited++;
+      if (waited > bound) begin
+        $fatal(1, "calibration run not done after %0d cycles", bound);
+      end
+    end
+  endtask
+
+  task automatic wait_building(input int i, input int cycles_left);
+    while (!(unit_state[i] == UNIT_BUILD && unit_until[i] - cycle_count >= cycles_left)) begin
+      cycle();
+    end
+  endtask
+
+  function automatic bit any_building();
+    for (int i = 0; i < NUM_INPUTS; i++) begin
+      if (unit_state[i] == UNIT_BUILD) begin
+        return 1'b1;
+      end
+    end
+    return 1'b0;
+  endfunction
+
+  // Every entry of the banks the runs built, through the window
+  task automatic check_built_tables(input logic [NUM_INPUTS-1:0] mask);
+    bit error;
+    int unsigned rdata;
+    int unsigned previous;
+    for (int i = 0; i < NUM_INPUTS; i++) begin
+      if (!mask[i]) begin
+        continue;
+      end
+      previous = 0;
+      for (int addr = 0; addr < TABLE_DEPTH; addr++) begin
+        window_access(1'b0, i, built_bank[i], addr, 0, error, rdata);
+        require(!error, $sformatf("input %0d: built table read refused", i));
+        require(rdata >= previous, $sformatf(
+                "input %0d: built table falls at %0d (%0d after %0d)", i, addr, rdata, previous));
+        previous = rdata;
+      end
+    end
+  endtask
+
+  // Spans against the latch model: the highest code of the line, less a
+  // narrow top bin that drew no hit, or one more after a bubble
+  function automatic void check_spans(input logic [NUM_INPUTS-1:0] mask, input bit bubbles);
+    int unsigned top;
+    for (int i = 0; i < NUM_INPUTS; i++) begin
+      if (!mask[i]) begin
+        continue;
+      end
+      top = line[i].max_code();
+      require(ctl.span_taps[i] <= top + (bubbles ? 1 : 0) && ctl.span_taps[i] + 2 >= top, $sformatf(
+              "input %0d: span %0d, line top code %0d", i, ctl.span_taps[i], top));
+    end
+  endfunction
+
+  function automatic void clear_errors();
+    for (int i = 0; i < NUM_INPUTS; i++) begin
+      error_square[i] = 0.0;
+      for (int code = 0; code <= TAPS; code++) begin
+        error_sum[i][code]   = 0.0;
+        error_count[i][code] = 0;
+      end
+    end
+  endfunction
+
+  // INL per code is the mean error of its hits less the mean over all codes
+  function automatic void report_accuracy(input bit enforce);
+    real mean;
+    real inl;
+    real inl_max;
+    real rms;
+    real bound;
+    real total_sum;
+    longint total;
+    real worst_inl;
+    real worst_excess;
+    real worst_rms;
+    real worst_bound;
+    worst_inl = 0.0;
+    worst_excess = -1.0e9;
+    worst_rms = 0.0;
+    worst_bound = 0.0;
+    for (int i = 0; i < NUM_INPUTS; i++) begin
+      total = 0;
+      total_sum = 0.0;
+      for (int code = 0; code <= TAPS; code++) begin
+        total += error_count[i][code];
+        total_sum += error_sum[i][code];
+      end
+      if (total == 0) begin
+        fail($sformatf("input %0d: no hits measured", i));
+        continue;
+      end
+      mean = total_sum / real'(total);
+      inl_max = 0.0;
+      for (int code = 0; code <= TAPS; code++) begin
+        if (error_count[i][code] >= MIN_CODE_HITS) begin
+          inl = (error_sum[i][code] / real'(error_count[i][code]) - mean) * UNIT_PS;
+          if (inl < 0.0) begin
+            inl = -inl;
+          end
+          if (inl > inl_max) begin
+            inl_max = inl;
+          end
+        end
+      end
+      rms   = $sqrt(error_square[i] / real'(total)) * UNIT_PS;
+      bound = line[i].quantization_rms() / 65536.0 * UNIT_PS;
+      $display(
+          "input %0d: %0d hits, mean error %0.3f ps, INL max %0.3f ps, RMS %0.3f ps, bound %0.3f ps",
+          i, total, mean * UNIT_PS, inl_max, rms, bound);
+      if (inl_max > worst_inl) begin
+        worst_inl = inl_max;
+      end
+      if (rms - bound > worst_excess) begin
+        worst_excess = rms - bound;
+        worst_rms = rms;
+        worst_bound = bound;
+      end
+    end
+    $display("FIGURE inl_max_ps=%0.3f rms_ps=%0.3f bound_ps=%0.3f", worst_inl, worst_rms,
+             worst_bound);
+    if (enforce) begin
+      require(worst_inl <= INL_LIMIT_PS, $sformatf(
+              "INL %0.3f ps above %0.1f ps", worst_inl, INL_LIMIT_PS));
+      require(worst_excess <= RMS_MARGIN_PS, $sformatf(
+              "RMS %0.3f ps more than %0.1f ps above the bound %0.3f ps",
+              worst_rms,
+              RMS_MARGIN_PS,
+              worst_bound
+              ));
+    end
+  endfunction
+
+  // A run on all nine inputs at the two-cycle floor, then SWAP and the
+  // accuracy of the new tables on fresh hits
+  task automatic test_calibrate(input bit enforce);
+    int hits_log2;
+    longint measure;
+    if (!$value$plusargs("hits_log2=%d", hits_log2)) begin
+      hits_log2 = 14;
+    end
+    if (!$value$plusargs("measure=%d", measure)) begin
+      measure = 100000;
+    end
+    ctl.ch_en = '1;
+    ctl.dead_time = 2;
+    ctl.skew = '0;
+    start();
+    bubbles_on = !enforce;
+    floor_on   = 1'b1;
+    traffic_on = 1'b1;
+    cal_start('1, hits_log2);
+    require(ctl.cal_busy === 1'b1, "BUSY not set by START");
+    wait_done((64'd4 << hits_log2) + 2000);
+    require(done_pulses == 1, $sformatf("%0d done pulses", done_pulses));
+    check_spans('1, bubbles_on);
+    check_built_tables('1);
+    swap();
+
+    // Fresh hits below the floor rate, so few meet the dead time
+    floor_on = 1'b0;
+    for (int i = 0; i < NUM_INPUTS; i++) begin
+      rate_permille[i] = 250;
+    end
+    cycle(TOTAL_LATENCY + 4);
+    clear_errors();
+    accuracy_on = 1'b1;
+    cycle(int'(measure));
+    drain();
+    accuracy_on = 1'b0;
+    report_accuracy(enforce);
+  endtask
+
+  // SWAP at random under full load through runs, with builds on the inputs
+  // staggered by their rates
+  task automatic test_cal_swap();
+    ctl.ch_en = '1;
+    ctl.dead_time = 2;
+    random_skews();
+    start();
+    bubbles_on = 1'b1;
+    traffic_on = 1'b1;
+    for (int run = 0; run < 3; run++) begin
+      for (int i = 0; i < NUM_INPUTS; i++) begin
+        rate_permille[i] = $urandom_range(1000, 400);
+      end
+      cal_start((run == 0) ? '1 : NUM_INPUTS'($urandom()), 10);
+      while (ctl.cal_done !== 1'b1) begin
+        cycle($urandom_range(40, 3));
+        swap();
+      end
+      cycle($urandom_range(40, 3));
+      check_built_tables(run_mask_model);
+    end
+    drain();
+    require(swaps_deferred > 5, $sformatf("only %0d swaps deferred", swaps_deferred));
+    require(done_pulses == 3, $sformatf("%0d done pulses", done_pulses));
+  endtask
+
+  // START while busy, in the clear, the count and a build, with HITS_LOG2
+  // out of range, an empty mask, START right after reset and a reset mid-run
+  task automatic test_cal_restart();
+    ctl.ch_en = '1;
+    ctl.dead_time = 2;
+    random_skews();
+    start();
+    bubbles_on = 1'b1;
+    floor_on   = 1'b1;
+    traffic_on = 1'b1;
+    cal_start('1, 12);
+    cycle(100);
+    cal_start('1, 12);
+    cycle(CLEAR_CYCLES + 3000);
+    cal_start(9'h0F3, 3);
+    wait_building(0, 100);
+    cycle(20);
+    cal_start(9'h1AC, 9);
+    require(any_building(), "no build in progress at the restart");
+    wait_done(20000);
+    check_built_tables(9'h1AC);
+    require(done_pulses == 1, $sformatf("%0d done pulses", done_pulses));
+
+    // Empty mask, done at once
+    cal_start('0, 8);
+    cycle(3);
+    require(ctl.cal_done === 1'b1, "a run with no input did not finish");
+
+    // Reset in the middle of a count, then START in the first cycle after it
+    cal_start(9'h155, 8);
+    cycle(CLEAR_CYCLES + 200);
+    reset_dut(2);
+    cal_start(9'h0AA, 0);
+    wait_done(20000);
+    check_built_tables(9'h0AA);
+    require(done_pulses == 3, $sformatf("%0d done pulses", done_pulses));
+  endtask
+
+  // Table-window accesses while builds write the shadow banks
+  task automatic test_cal_window();
+    int other;
+    ctl.ch_en = '1;
+    ctl.dead_time = 2;
+    ctl.skew = '0;
+    start();
+    floor_on   = 1'b1;
+    traffic_on = 1'b1;
+
+    // Input 8 starts late, so it still counts while the others build
+    cal_start(9'h0FF, 9);
+    cycle(2000);
+    cal_start(9'h1FF, 9);
+    for (int i = 0; i < NUM_INPUTS - 1; i++) begin
+      rate_permille[i] = 1000;
+    end
+    wait_building(3, 60);
+    other = -1;
+    for (int i = 0; i < NUM_INPUTS; i++) begin
+      if (unit_state[i] == UNIT_COUNT || unit_state[i] == UNIT_CLEAR) begin
+        other = i;
+      end
+    end
+    table_write(3, !model_bank[3], 10, 100);
+    table_read(3, !model_bank[3], 11);
+    table_read(3, model_bank[3], 12);
+    table_write(3, model_bank[3], 13, 100);
+    if (other >= 0) begin
+      table_write(other, !model_bank[other], 5, 1234);
+      table_read(other, !model_bank[other], 5);
+    end
+    wait_building(5, 2);
+    for (int addr = 0; addr < 20; addr++) begin
+      table_write(5, !model_bank[5], addr, addr);
+    end
+    wait_done(20000);
+    check_built_tables('1);
+    require(window_refusals >= 24, $sformatf("%0d refusals", window_refusals));
+  endtask
+
+  // Background passes after a run: automatic swaps, a hold for SWAP, START
+  // during a pass and BG_EN cleared during a pass
+  task automatic test_cal_background();
+    longint bound;
+    ctl.ch_en = '1;
+    ctl.dead_time = 2;
+    random_skews();
+    start();
+    bubbles_on = 1'b1;
+    traffic_on = 1'b1;
+    for (int i = 0; i < NUM_INPUTS; i++) begin
+      rate_permille[i] = 300;
+    end
+    cal_start('1, 8);
+    wait_done(20000);
+    check_built_tables('1);
+    swap();
+
+    // Automatic swaps
+    background_permille = 800;
+    background_on = 1'b1;
+    ctl.cal_auto_swap = 1'b1;
+    ctl.cal_bg_enable = 1'b1;
+    bound = cycle_count + 40000;
+    while (auto_swaps < 3 && cycle_count < bound) begin
+      cycle();
+    end
+    require(auto_swaps == 3, $sformatf("%0d automatic swaps", auto_swaps));
+
+    // Without AUTO_SWAP the built tables wait for SWAP
+    ctl.cal_auto_swap = 1'b0;
+    while (cal_state_model != CAL_HOLD && cycle_count < bound) begin
+      cycle();
+    end
+    require(cal_state_model == CAL_HOLD, "background pass never held for SWAP");
+    cycle(500);
+    require(cal_state_model == CAL_HOLD, "background pass left the hold without SWAP");
+    require(auto_swaps == 3, "automatic swap without AUTO_SWAP");
+    swap();
+    cycle(CLEAR_CYCLES + 400);
+
+    // START during a pass, then background on its own mask
+    cal_start(9'h10F, 8);
+    cycle(CLEAR_CYCLES + 100);
+    ctl.cal_bg_enable = 1'b0;
+    wait_done(20000);
+    check_built_tables(9'h10F);
+    ctl.cal_auto_swap = 1'b1;
+    ctl.cal_bg_enable = 1'b1;
+    while (auto_swaps < 5 && cycle_count < bound + 40000) begin
+      cycle();
+    end
+    require(auto_swaps == 5, $sformatf("%0d automatic swaps", auto_swaps));
+
+    // BG_EN cleared in mid-pass
+    cycle(CLEAR_CYCLES + 100);
+    ctl.cal_bg_enable = 1'b0;
+    while (any_building()) begin
+      cycle();
+    end
+    cycle(300);
+    require(cal_state_model == CAL_IDLE, "background did not stop");
+    for (int i = 0; i < NUM_INPUTS; i++) begin
+      require(unit_state[i] == UNIT_IDLE || unit_state[i] == UNIT_BUILT, $sformatf(
+              "input %0d still counts", i));
+    end
+    check_built_tables(9'h00F);
+    background_on = 1'b0;
+    require(background_skipped > 0, "no background sample was skipped");
+    $display("background: %0d samples counted, %0d skipped, %0d swaps deferred",
+             background_counted, background_skipped, swaps_deferred);
+  endtask
+
   task automatic test_random();
     int rounds;
     int length;
@@ -1046,6 +1839,8 @@ module tb_abq_tdc;
           ctl.ch_en = '0;
         end else if (choice < 31) begin
           ctl.ch_en = '1;
+        end else if (choice < 33) begin
+          cal_start(NUM_INPUTS'($urandom()), $urandom_range(10, 0));
         end
         cycle();
       end
@@ -1104,6 +1899,12 @@ module tb_abq_tdc;
       "preload_refused": test_preload_refused();
       "swap_load": test_swap_load();
       "window_errors": test_window_errors();
+      "calibrate": test_calibrate(1'b0);
+      "accuracy": test_calibrate(1'b1);
+      "cal_swap": test_cal_swap();
+      "cal_restart": test_cal_restart();
+      "cal_window": test_cal_window();
+      "cal_background": test_cal_background();
       "random": test_random();
       default: $fatal(1, "unknown test %s", test_name);
     endcase
@@ -1112,6 +1913,8 @@ module tb_abq_tdc;
     $display("%s: %0d events, %0d dead-time drops, %0d table accesses (%0d refused), %0d cycles",
              test_name, events_checked, drops_checked, window_accesses, window_refusals,
              cycle_count);
+    $display("%s: %0d calibration runs done, %0d swaps deferred", test_name, done_pulses,
+             swaps_deferred);
     if (errors != 0) begin
       $fatal(1, "TEST FAILED: %0d errors", errors);
     end

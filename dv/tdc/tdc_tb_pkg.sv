@@ -55,12 +55,9 @@ package tdc_tb_pkg;
       return tap_end[0] + 1 + longint'($urandom_range(int'(TICKS_PER_PERIOD - 1), 0));
     endfunction
 
+    // Tap ends increase, so the set bits are exactly the lowest code_of ones
     function logic [TAPS-1:0] clean_snapshot(input longint elapsed);
-      logic [TAPS-1:0] bits;
-      for (int k = 0; k < TAPS; k++) begin
-        bits[k] = (elapsed > tap_end[k]);
-      end
-      return bits;
+      return code_snapshot(code_of(elapsed));
     endfunction
 
     // Bubbles near the transition: a swapped pair keeps the count, a flipped
@@ -84,6 +81,52 @@ package tdc_tb_pkg;
         end
       end
       return bits;
+    endfunction
+
+    // Clean code of an elapsed time by bisection over the tap ends
+    function int unsigned code_of(input longint elapsed);
+      int low;
+      int high;
+      int middle;
+      low  = 0;
+      high = TAPS;
+      while (low < high) begin
+        middle = (low + high) / 2;
+        if (elapsed > tap_end[middle]) begin
+          low = middle + 1;
+        end else begin
+          high = middle;
+        end
+      end
+      return low;
+    endfunction
+
+    function logic [TAPS-1:0] code_snapshot(input int unsigned code);
+      logic [TAPS-1:0] bits;
+      bits = '1;
+      return (code >= TAPS) ? bits : ~(bits << code);
+    endfunction
+
+    // RMS error, in ticks, of the table that puts every code at the centre
+    // of its bin, for elapsed times uniform over (D_0, D_0 + P]
+    function real quantization_rms();
+      real sum;
+      real width;
+      longint low;
+      longint high;
+      longint window_end;
+      sum = 0.0;
+      window_end = tap_end[0] + TICKS_PER_PERIOD;
+      for (int code = 1; code <= TAPS; code++) begin
+        low  = tap_end[code-1];
+        high = (code < TAPS && tap_end[code] < window_end) ? tap_end[code] : window_end;
+        if (high > low) begin
+          width = real'(high - low);
+          sum += width * width * width / 12.0;
+        end
+        if (high == window_end) break;
+      end
+      return $sqrt(sum / real'(TICKS_PER_PERIOD));
     endfunction
 
     // Largest code a strobe can show, at an elapsed time of D_0 + P

@@ -1,4 +1,4 @@
-// Calibration checks: one whole table per event, fill and window rules
+// Calibration checks: one whole table per event, fill, window and build rules
 module abq_tdc_cal_chk #(
     parameter int unsigned LOOKUP_LATENCY = 5,
     parameter int unsigned CAPTURE_DELAY  = 9
@@ -18,14 +18,25 @@ module abq_tdc_cal_chk #(
     input logic [abq_pkg::NUM_INPUTS-1:0] bank1_read,
     input logic [abq_pkg::NUM_INPUTS-1:0] lookup_bank0_read,
     input logic [abq_pkg::NUM_INPUTS-1:0] lookup_bank1_read,
-    input logic [abq_pkg::TABLE_ADDR_W-1:0] table_waddr,
+    input logic [abq_pkg::NUM_INPUTS-1:0][abq_pkg::TABLE_ADDR_W-1:0] table_waddr,
     input logic [abq_pkg::NUM_INPUTS-1:0][abq_pkg::TABLE_ADDR_W-1:0] table_raddr,
     input logic [abq_pkg::NUM_INPUTS-1:0] timed_valid,
     input abq_pkg::timed_event_t [abq_pkg::NUM_INPUTS-1:0] timed_event,
     input logic [abq_pkg::NUM_INPUTS-1:0] dead_time_drop,
     input logic window_request,
     input logic window_ack,
-    input logic window_error
+    input logic window_error,
+    input logic cal_start,
+    input logic cal_busy,
+    input logic cal_done,
+    input logic cal_done_pulse,
+    input logic swap_now,
+    input logic [abq_pkg::NUM_INPUTS-1:0] building,
+    input logic [abq_pkg::NUM_INPUTS-1:0] sample_valid,
+    input logic [abq_pkg::NUM_INPUTS-1:0][abq_pkg::CODE_W-1:0] sample_code,
+    input logic [abq_pkg::NUM_INPUTS-1:0] build_write,
+    input logic [abq_pkg::NUM_INPUTS-1:0][abq_pkg::TABLE_ADDR_W-1:0] build_addr,
+    input logic [abq_pkg::NUM_INPUTS-1:0][abq_pkg::TABLE_W-1:0] build_data
 );
   import abq_pkg::*;
 
@@ -34,8 +45,12 @@ module abq_tdc_cal_chk #(
 
   localparam int unsigned SINCE_RESET_MAX = ACK_BOUND + CAPTURE_DELAY;
 
+  // A build reads 192 bins and writes three cycles behind the reads
+  localparam int unsigned BUILD_CYCLES = TABLE_DEPTH + 3;
+
   logic window_outstanding;
   int unsigned cycles_since_reset;
+  logic [NUM_INPUTS-1:0][TABLE_W-1:0] last_entry;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -49,6 +64,14 @@ module abq_tdc_cal_chk #(
       end
       if (cycles_since_reset < SINCE_RESET_MAX) begin
         cycles_since_reset <= cycles_since_reset + 1;
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    for (int i = 0; i < NUM_INPUTS; i++) begin
+      if (build_write[i]) begin
+        last_entry[i] <= build_data[i];
       end
     end
   end
@@ -85,6 +108,28 @@ module abq_tdc_cal_chk #(
 
   a_error_with_ack :
   assert property (@(posedge clk) disable iff (!rst_n) window_error |-> window_ack);
+
+  // Run status
+  a_done_pulse_once :
+  assert property (@(posedge clk) disable iff (!rst_n) cal_done_pulse |=> !cal_done_pulse);
+
+  a_done_pulse_rises :
+  assert property (@(posedge clk) disable iff (!rst_n) cal_done_pulse |-> cal_done && $past(
+      !cal_done
+  ));
+
+  a_start_clears_done :
+  assert property (@(posedge clk) disable iff (!rst_n) cal_start |=> cal_busy && !cal_done);
+
+  a_busy_or_done :
+  assert property (@(posedge clk) disable iff (!rst_n) !(cal_busy && cal_done));
+
+  // No swap while a shadow bank is written
+  a_swap_after_build :
+  assert property (@(posedge clk) disable iff (!rst_n) swap_now |-> building == '0);
+
+  a_bank_stable_in_build :
+  assert property (@(posedge clk) disable iff (!rst_n) (|building) |=> $stable(active_bank));
 
   // Capture count
   a_capture_count :
@@ -128,11 +173,57 @@ module abq_tdc_cal_chk #(
 
     a_same_address0 :
     assert property (@(posedge clk) disable iff (!rst_n)
-                     bank0_write[i] && bank0_read[i] |-> table_waddr != table_raddr[i]);
+                     bank0_write[i] && bank0_read[i] |-> table_waddr[i] != table_raddr[i]);
 
     a_same_address1 :
     assert property (@(posedge clk) disable iff (!rst_n)
-                     bank1_write[i] && bank1_read[i] |-> table_waddr != table_raddr[i]);
+                     bank1_write[i] && bank1_read[i] |-> table_waddr[i] != table_raddr[i]);
+
+    // Histogram samples
+    a_sample_code :
+    assert property (@(posedge clk) disable iff (!rst_n)
+                     sample_valid[i] |-> sample_code[i] <= CODE_W'(TAPS));
+
+    // Table build: sequential, into the shadow bank, monotone
+    a_build_in_build :
+    assert property (@(posedge clk) disable iff (!rst_n) build_write[i] |-> building[i]);
+
+    a_build_not_fill :
+    assert property (@(posedge clk) disable iff (!rst_n) build_write[i] |-> !fill_write);
+
+    a_build_shadow :
+    assert property (@(posedge clk) disable iff (!rst_n) build_write[i]
+                     |-> (active_bank[i] ? bank0_write[i] && !bank1_write[i] :
+                          bank1_write[i] && !bank0_write[i]));
+
+    a_build_write_port :
+    assert property (@(posedge clk) disable iff (!rst_n) build_write[i]
+                     |-> table_waddr[i] == build_addr[i]);
+
+    a_build_entry_range :
+    assert property (@(posedge clk) disable iff (!rst_n)
+                     build_write[i] |-> build_data[i] <= TABLE_W'(TABLE_MAX));
+
+    a_build_sequential :
+    assert property (@(posedge clk) disable iff (!rst_n)
+                     build_write[i] && build_addr[i] != TABLE_ADDR_W'(TABLE_DEPTH - 1)
+                     |=> build_write[i] && build_addr[i] == $past(
+        build_addr[i]
+    ) + 1'b1);
+
+    a_build_starts_at_zero :
+    assert property (@(posedge clk) disable iff (!rst_n) build_write[i] && !$past(
+        build_write[i]
+    ) |-> build_addr[i] == '0);
+
+    a_build_monotone :
+    assert property (@(posedge clk) disable iff (!rst_n)
+                     build_write[i] && build_addr[i] != '0 |-> build_data[i] >= last_entry[i]);
+
+    a_build_ends :
+    assert property (@(posedge clk) disable iff (!rst_n) $rose(
+        building[i]
+    ) |-> ##[1:BUILD_CYCLES] !building[i]);
 
     // Outputs
     a_valid_or_drop :
@@ -178,5 +269,16 @@ bind abq_tdc_cal abq_tdc_cal_chk #(
     .dead_time_drop   (dead_time_drop),
     .window_request   (window_request),
     .window_ack       (window_ack),
-    .window_error     (window_error)
+    .window_error     (window_error),
+    .cal_start        (ctl.cal_start),
+    .cal_busy         (ctl.cal_busy),
+    .cal_done         (ctl.cal_done),
+    .cal_done_pulse   (ctl.cal_done_pulse),
+    .swap_now         (swap_now),
+    .building         (building),
+    .sample_valid     (sample_valid),
+    .sample_code      (sample_code),
+    .build_write      (build_write),
+    .build_addr       (build_addr),
+    .build_data       (build_data)
 );

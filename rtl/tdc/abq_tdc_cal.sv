@@ -1,8 +1,10 @@
-// Calibration tables and timestamp lookup for all nine inputs.
+// Calibration tables, timestamp lookup and calibration runs for all nine inputs.
 // Every input owns two table banks, and its events read only the active one,
-// so writes from the register window (and later the table build) always go
-// to the shadow bank and an event never sees half a table. After reset both
-// banks are filled with the linear table before any hit is taken.
+// so writes from the register window and from the table build always go to
+// the shadow bank and an event never sees half a table. After reset both
+// banks are filled with the linear table before any hit is taken. Each input
+// also has a code histogram that a run fills from front-end hits, or a
+// background pass from out-of-gate samples, before it builds a new table.
 module abq_tdc_cal (
     input logic clk,
     input logic rst_n,
@@ -22,6 +24,7 @@ module abq_tdc_cal (
   localparam int unsigned LOOKUP_LATENCY = 5;
   localparam int unsigned CAPTURE_DELAY = FE_LATENCY + LOOKUP_LATENCY;
   localparam int unsigned ENABLE_DELAY = FE_LATENCY - FE_TAKE_STAGE + LOOKUP_LATENCY - 1;
+  localparam int unsigned HITS_LOG2_W = 5;
 
   logic [NUM_INPUTS-1:0] event_valid;
   raw_event_t [NUM_INPUTS-1:0] event_hit;
@@ -39,14 +42,30 @@ module abq_tdc_cal (
   logic [TABLE_ADDR_W-1:0] window_addr;
   logic [TABLE_W-1:0] window_wdata;
 
+  logic swap_now;
+  logic [NUM_INPUTS-1:0] unit_start;
+  logic [NUM_INPUTS-1:0] unit_stop;
+  logic [HITS_LOG2_W-1:0] unit_hits_log2;
+  logic from_background;
+  logic [NUM_INPUTS-1:0] building;
+  logic [NUM_INPUTS-1:0] built;
+  logic [NUM_INPUTS-1:0][CODE_W-1:0] span;
+  logic [NUM_INPUTS-1:0] background_valid;
+  logic [NUM_INPUTS-1:0][CODE_W-1:0] background_code;
+  logic [NUM_INPUTS-1:0] sample_valid;
+  logic [NUM_INPUTS-1:0][CODE_W-1:0] sample_code;
+  logic [NUM_INPUTS-1:0] build_write;
+  logic [NUM_INPUTS-1:0][TABLE_ADDR_W-1:0] build_addr;
+  logic [NUM_INPUTS-1:0][TABLE_W-1:0] build_data;
+
   logic [NUM_INPUTS-1:0] bank0_write;
   logic [NUM_INPUTS-1:0] bank1_write;
   logic [NUM_INPUTS-1:0] bank0_read;
   logic [NUM_INPUTS-1:0] bank1_read;
   logic [NUM_INPUTS-1:0] lookup_bank0_read;
   logic [NUM_INPUTS-1:0] lookup_bank1_read;
-  logic [TABLE_ADDR_W-1:0] table_waddr;
-  logic [TABLE_W-1:0] table_wdata;
+  logic [NUM_INPUTS-1:0][TABLE_ADDR_W-1:0] table_waddr;
+  logic [NUM_INPUTS-1:0][TABLE_W-1:0] table_wdata;
   logic [NUM_INPUTS-1:0][TABLE_ADDR_W-1:0] lookup_addr;
   logic [NUM_INPUTS-1:0][TABLE_ADDR_W-1:0] table_raddr;
   logic [NUM_INPUTS-1:0][TABLE_W-1:0] bank0_rdata;
@@ -84,7 +103,7 @@ module abq_tdc_cal (
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       active_bank <= '0;
-    end else if (ctl.cal_swap) begin
+    end else if (swap_now) begin
       active_bank <= ~active_bank;
     end
   end
@@ -98,6 +117,7 @@ module abq_tdc_cal (
       .tables_ready (tables_ready),
       .active_bank  (active_bank),
       .event_valid  (event_valid),
+      .building     (building),
       .request      (window_request),
       .request_write(ctl.table_write),
       .request_input(ctl.table_input),
@@ -118,11 +138,25 @@ module abq_tdc_cal (
   );
 
   // Table ports. The fill and the window never overlap, because the window
-  // waits for tables_ready.
-  assign table_waddr = fill_write ? fill_addr : window_addr;
-  assign table_wdata = fill_write ? fill_data : window_wdata;
-  assign bank0_write = {NUM_INPUTS{fill_write}} | window_bank0_write;
-  assign bank1_write = {NUM_INPUTS{fill_write}} | window_bank1_write;
+  // waits for tables_ready, and the build and the window never write one
+  // bank together, because the window refuses the bank being built.
+  for (genvar i = 0; i < NUM_INPUTS; i++) begin : g_table_write
+    always_comb begin
+      if (fill_write) begin
+        table_waddr[i] = fill_addr;
+        table_wdata[i] = fill_data;
+      end else if (build_write[i]) begin
+        table_waddr[i] = build_addr[i];
+        table_wdata[i] = build_data[i];
+      end else begin
+        table_waddr[i] = window_addr;
+        table_wdata[i] = window_wdata;
+      end
+    end
+  end
+
+  assign bank0_write = {NUM_INPUTS{fill_write}} | (build_write & active_bank) | window_bank0_write;
+  assign bank1_write = {NUM_INPUTS{fill_write}} | (build_write & ~active_bank) | window_bank1_write;
   assign lookup_bank0_read = event_valid & ~active_bank;
   assign lookup_bank1_read = event_valid & active_bank;
   assign bank0_read = lookup_bank0_read | window_bank0_read;
@@ -137,8 +171,8 @@ module abq_tdc_cal (
     ) u_bank0 (
         .clk  (clk),
         .we   (bank0_write[i]),
-        .waddr(table_waddr),
-        .wdata(table_wdata),
+        .waddr(table_waddr[i]),
+        .wdata(table_wdata[i]),
         .re   (bank0_read[i]),
         .raddr(table_raddr[i]),
         .rdata(bank0_rdata[i])
@@ -150,8 +184,8 @@ module abq_tdc_cal (
     ) u_bank1 (
         .clk  (clk),
         .we   (bank1_write[i]),
-        .waddr(table_waddr),
-        .wdata(table_wdata),
+        .waddr(table_waddr[i]),
+        .wdata(table_wdata[i]),
         .re   (bank1_read[i]),
         .raddr(table_raddr[i]),
         .rdata(bank1_rdata[i])
@@ -217,11 +251,74 @@ module abq_tdc_cal (
   assign ctl.table_ack = window_ack;
   assign ctl.table_error = window_error;
 
-  // The calibration run is not built. Its commands are accepted and do
-  // nothing, and background samples are ignored.
-  assign ctl.cal_busy = 1'b0;
-  assign ctl.cal_done = 1'b0;
-  assign ctl.cal_done_pulse = 1'b0;
-  assign ctl.span_taps = '0;
+  // Run and swap sequencing
+  abq_tdc_build_ctl #(
+      .HITS_LOG2_W(HITS_LOG2_W)
+  ) u_build_ctl (
+      .clk              (clk),
+      .rst_n            (rst_n),
+      .start            (ctl.cal_start),
+      .swap             (ctl.cal_swap),
+      .auto_swap        (ctl.cal_auto_swap),
+      .background_enable(ctl.cal_bg_enable),
+      .mask             (ctl.cal_mask),
+      .hits_log2        (ctl.cal_hits_log2),
+      .busy             (ctl.cal_busy),
+      .done             (ctl.cal_done),
+      .done_pulse       (ctl.cal_done_pulse),
+      .swap_now         (swap_now),
+      .unit_start       (unit_start),
+      .unit_stop        (unit_stop),
+      .unit_hits_log2   (unit_hits_log2),
+      .from_background  (from_background),
+      .unit_building    (building),
+      .unit_built       (built)
+  );
+
+  // Background samples, lane 0 first when both lanes carry one input. The
+  // choice depends on the lane alone, never on the code.
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      background_valid <= '0;
+    end else begin
+      for (int i = 0; i < NUM_INPUTS; i++) begin
+        background_valid[i] <= (bg.valid[0] && (bg.input_id[0] == INPUT_W'(i)))
+            || (bg.valid[1] && (bg.input_id[1] == INPUT_W'(i)));
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    for (int i = 0; i < NUM_INPUTS; i++) begin
+      background_code[i] <= (bg.valid[0] && (bg.input_id[0] == INPUT_W'(i))) ?
+          bg.code[0] : bg.code[1];
+    end
+  end
+
+  // Histograms
+  for (genvar i = 0; i < NUM_INPUTS; i++) begin : g_hist
+    assign sample_valid[i] = from_background ? background_valid[i] : event_valid[i];
+    assign sample_code[i]  = from_background ? background_code[i] : event_hit[i].code;
+
+    abq_tdc_hist #(
+        .HITS_LOG2_W(HITS_LOG2_W)
+    ) u_hist (
+        .clk         (clk),
+        .rst_n       (rst_n),
+        .start       (unit_start[i]),
+        .stop        (unit_stop[i]),
+        .hits_log2   (unit_hits_log2),
+        .building    (building[i]),
+        .built       (built[i]),
+        .span        (span[i]),
+        .sample_valid(sample_valid[i]),
+        .sample_code (sample_code[i]),
+        .build_write (build_write[i]),
+        .build_addr  (build_addr[i]),
+        .build_data  (build_data[i])
+    );
+  end
+
+  assign ctl.span_taps = span;
 
 endmodule

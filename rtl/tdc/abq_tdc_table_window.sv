@@ -2,13 +2,15 @@
 // A request is held until the fill after reset is done, then checked and
 // carried out. A write goes straight to the shadow bank it names, and a read
 // waits for a cycle in which its input has no lookup, at most one cycle
-// because hits on one input are two cycles apart.
+// because hits on one input are two cycles apart. The bank that a table
+// build is writing is closed to both.
 module abq_tdc_table_window (
     input logic clk,
     input logic rst_n,
     input logic tables_ready,
     input logic [abq_pkg::NUM_INPUTS-1:0] active_bank,
     input logic [abq_pkg::NUM_INPUTS-1:0] event_valid,
+    input logic [abq_pkg::NUM_INPUTS-1:0] building,
 
     // Request and answer
     input logic request,
@@ -45,6 +47,7 @@ module abq_tdc_table_window (
   logic addr_ok;
   logic bank_active;
   logic input_busy;
+  logic input_building;
   logic refuse;
   logic serve;
   logic refuse_now;
@@ -91,7 +94,9 @@ module abq_tdc_table_window (
   assign addr_ok = (pending_addr < TABLE_ADDR_W'(TABLE_DEPTH));
   assign bank_active = |(input_select & ~(active_bank ^{NUM_INPUTS{pending_bank}}));
   assign input_busy = |(input_select & event_valid);
-  assign refuse = !input_ok || !addr_ok || (pending_write && bank_active);
+  assign input_building = |(input_select & building);
+  assign refuse = !input_ok || !addr_ok || (pending_write && bank_active)
+      || (input_building && !bank_active);
 
   assign serve = pending && tables_ready;
   assign refuse_now = serve && refuse;
