@@ -1,0 +1,1044 @@
+Abaco-QKD interface specification
+==================================
+
+Abaco-QKD time-stamps photon detections from eight SNSPD inputs and one
+pilot input, maps every detection onto the transmitter's slot grid and
+writes one 64-bit record per detection into a ring in host memory. This
+document states everything that can be seen at the ports and in the
+registers, with enough detail to predict every record bit for bit. Where
+two requests can meet on one register or resource, it gives the outcome
+or says that the order is free.
+
+Units that are specified here but not yet in the RTL are marked
+*not built*. Their registers exist and hold their values, and their
+status reads zero.
+
+Clock and reset
+---------------
+
+The block has one clock, ``clk``, at 384 MHz. Its period P = 2.604 ns is
+also the coarse period of the TDC. APB, AXI, the delay-line snapshots and
+all logic run on it, so there is no clock crossing inside the block. The
+slot rate of the transmitter is recovered numerically and is never a
+clock.
+
+``rst_n`` is a synchronous, active-low reset for the whole block. It
+resets all control state, and the RAM contents are not reset. While
+``rst_n`` is low, ``pready``, ``m_axi_awvalid``, ``m_axi_wvalid`` and
+``m_axi_bready`` are low and hit strobes are ignored. The AXI subordinate
+is expected to share the reset, because a reset abandons every
+outstanding write without waiting for its response. An APB transfer or
+an AXI handshake in the first cycle after reset is served normally.
+
+After reset the calibration tables are filled with the linear table
+(about 200 cycles, see `Calibration tables`_). Until then no hit is
+taken. Everything else is ready in the first cycle.
+
+Ports
+-----
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 10 10 58
+
+   * - Port
+     - Dir
+     - Width
+     - Meaning
+   * - ``clk``
+     - in
+     - 1
+     - 384 MHz clock
+   * - ``rst_n``
+     - in
+     - 1
+     - synchronous reset, active low
+   * - ``lat_therm[i]``
+     - in
+     - 9 x 192
+     - thermometer snapshot of input i (i = 8 is the pilot), tap k in bit k
+   * - ``lat_hit[i]``
+     - in
+     - 9
+     - hit strobe of input i
+   * - ``psel``, ``penable``, ``pwrite``
+     - in
+     - 1 each
+     - APB4 control
+   * - ``paddr``
+     - in
+     - 16
+     - APB byte address
+   * - ``pwdata``, ``pstrb``, ``pprot``
+     - in
+     - 32, 4, 3
+     - APB write data, byte strobes, protection (ignored)
+   * - ``prdata``, ``pready``, ``pslverr``
+     - out
+     - 32, 1, 1
+     - APB read data, ready, error
+   * - ``m_axi_aw*``
+     - out/in
+     - see text
+     - AXI4 write address: ``awid`` 4, ``awaddr`` 40, ``awlen`` 8,
+       ``awsize`` 3, ``awburst`` 2, ``awcache`` 4, ``awprot`` 3,
+       ``awvalid``, ``awready`` (in)
+   * - ``m_axi_w*``
+     - out/in
+     - see text
+     - AXI4 write data: ``wdata`` 128, ``wstrb`` 16, ``wlast``,
+       ``wvalid``, ``wready`` (in)
+   * - ``m_axi_b*``
+     - in/out
+     - see text
+     - AXI4 write response: ``bid`` 4, ``bresp`` 2, ``bvalid`` (in),
+       ``bready`` (out)
+   * - ``dco_word``
+     - out
+     - 24
+     - signed steering word for an external oscillator
+   * - ``dco_strobe``
+     - out
+     - 1
+     - one-cycle strobe with each new ``dco_word``
+   * - ``irq``
+     - out
+     - 1
+     - level interrupt
+
+Time
+----
+
+A time is a 60-bit number, a 48-bit coarse count above 12 fine bits. The
+fine unit is u = P / 4096 = 0.6358 ps. Times are taken modulo 2^60, and
+a time a is before a time b when the most significant bit of
+(a - b) mod 2^60 is set. Every comparison in the block is made this way,
+so the 48-bit wrap of the coarse count is ordinary operation. Equal times
+are ordered by input number, lowest first.
+
+The time base is a 48-bit register, ``count``. At every rising edge it
+becomes 0 when ``rst_n`` is low, PRELOAD when a load is accepted, and
+``count + 1`` otherwise. A load (TB_CTRL.LOAD) is accepted only while
+RUN = 0 and CH_EN = 0. Otherwise it is refused, the count is untouched
+and the PRELOAD_REFUSED cause is set. The count runs whatever RUN and
+CH_EN are, and COUNT_LO and COUNT_HI read it.
+
+The delay lines
+~~~~~~~~~~~~~~~
+
+The latches are outside the block. At each rising edge at time T, bit k
+of an input's snapshot is 1 when T - t_hit > D_k, where t_hit is the time
+of the photon edge and D_k the delay to the end of tap k. The strobe is
+high in the first snapshot in which bit 0 is set, so the elapsed time
+T - t_hit lies in (D_0, D_0 + P]. The line spans 1.1 to 1.4 P, so it
+always covers that window. Near the transition the latches may flip a
+few bits (bubbles).
+
+The snapshot and strobe seen at the ports in one cycle were latched at
+the edge T = count x P, where count is the value of the time base in
+that port cycle. That count is the hit's coarse count. A strobe in the
+cycle right after a strobe that was taken on the same input is ignored,
+because two hits within two cycles cannot be resolved. A strobe is taken
+only when the input is enabled in CH_EN and the tables are ready.
+
+Codes and timestamps
+~~~~~~~~~~~~~~~~~~~~
+
+The code N of a hit is the number of ones in its snapshot (0 to 192).
+Counting ones makes the code tolerant of bubbles. The table address is
+a = max(N, 1) - 1, so 0 to 191. The timestamp is
+
+   t = {coarse, 12'b0} - c[a] + SKEW[input]   (mod 2^60)
+
+where c is the active table of that input and SKEW a signed 14-bit value
+(-8192 to 8191 u) that includes -D_0 and any cable delay. Table entries
+are 13 bits and lie in [0, 4096]. The subtraction and a negative skew
+borrow one or two periods from the coarse count, which is how an edge
+that falls past the period end is carried into the 48-bit count.
+
+For example, a hit latched at count 1000 with N = 96 on the linear table
+has c[95] = (191 x 2731) >> 8 = 2037, so with SKEW = -20 its time is
+1000 x 4096 - 2037 - 20 = 4,093,943 u.
+
+Dead time and gap
+~~~~~~~~~~~~~~~~~
+
+The dead-time mask works on full-resolution timestamps, after the
+lookup. An event is accepted when it is the first accepted on its input
+since reset or since the input was enabled, or when
+t - t_last >= max(DEAD_TIME, 2) x 4096, where t_last is the time of the
+previous accepted event on that input. A rejected event is dropped and
+counted in DT_DROP. Each accepted event carries the gap
+min(65535, (t - t_last) >> 12) in cycles, or 65535 for the first one.
+The slot map sets the afterpulse flag from this gap.
+
+We mask after the lookup because a mask in whole cycles drops hits
+unevenly across the coarse period. With 20 ns of dead time and
+DEAD_TIME = 8, hits 7.68 to 8 periods after an accepted one may be
+captured seven cycles later, so a cycle mask removes them only from the
+last third of the period and biases a code-density histogram by tens of
+picoseconds.
+
+Latency of the timing path
+~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+A hit reaches the merge nine cycles after its port cycle, four in the
+front end and five in the lookup. CH_EN and TABLES_READY are sampled two
+cycles after the port cycle. The code that travels with an event is the
+ones count N, not the table address. A write to SKEW or DEAD_TIME while
+events flow applies from some event of each input within a few cycles,
+and which event is first is free, so firmware changes them while the
+inputs are disabled.
+
+Calibration tables
+~~~~~~~~~~~~~~~~~~
+
+Each input has two table banks of 192 entries. ACTIVE_BANK (one bit per
+input, reset 0) selects the bank that events read. After reset both
+banks of every input are filled with the linear table
+c[a] = ((2a + 1) x 2731) >> 8, and TABLES_READY is set when the fill is
+done. CAL_CTRL.SWAP toggles the active bank of every input at once. A
+swap takes effect between two events of each input. Every event reads
+exactly one whole table, and it carries the bank it read.
+
+The table window gives firmware access to every table. TBL_ADDR selects
+input, bank and address, and each TBL_DATA access reads or writes that
+entry, then steps the address. A write to the active bank is refused
+with PSLVERR, so a table is always loaded into the shadow bank and
+swapped in. A window access during the fill after reset waits until the
+fill is done, with PREADY low, and a read with INPUT above 8 or ADDR
+above 191 is refused like a write.
+
+Calibration run
+~~~~~~~~~~~~~~~
+
+CAL_CTRL.START runs a code-density calibration on the inputs selected by
+CH_MASK. Each selected input has a 192-bin histogram of 24 bits. The run
+first clears the histograms in a sweep of 192 cycles, then counts every
+hit the front end takes on each selected input at its table address,
+before the dead-time mask, until H = 2^HITS_LOG2 hits were counted on
+that input. HITS_LOG2 values below 8 act as 8 and values above 24 act
+as 24. A bin stops at 2^24 - 1. With a cycle s for the START at the
+unit, the sweep runs in cycles s+1 to s+192, BUSY is set and DONE
+cleared from s+1, and a hit is counted if it reaches the calibration
+(four cycles after its port cycle) at s+193 or later.
+
+When an input has counted H hits it builds its shadow table in one pass
+over the bins, a prefix sum:
+
+   c[a] = min(4096, floor((2 x sum_{k<a} h_k + h_a) x 2048 / 2^HITS_LOG2))
+
+With r the cycle in which the H-th hit is counted, the build writes
+addresses 0 to 191 of the shadow bank in cycles r+6 to r+197 and then
+sets SPAN_TAPS to the highest code N = a + 1 with a non-zero count.
+DONE rises, and the CAL_DONE cause is set, 199 cycles after the last
+selected input counted its H-th hit. BUSY covers the run only. Inputs
+outside CH_MASK keep their tables. A selected input that takes no hits
+keeps the run busy until a new START or a reset.
+
+A SWAP while any input is building is held and applied right after the
+last build write, so no event ever reads a half-built table. Two held
+SWAPs cancel. A TBL_DATA access to a bank being built is refused with
+PSLVERR. START while busy restarts the inputs that are clearing or
+counting at once, and an input in its build finishes it first. A reset
+abandons the run and clears DONE, BUSY and SPAN_TAPS. SWAP is global, so
+an input left out of CH_MASK also swaps to whatever its shadow bank
+holds. Firmware either loads those shadow banks or selects every input.
+
+With BG_EN set, background recalibration starts once DONE is set. It
+counts the out-of-gate codes that the slot map sends back, on the data
+inputs of the last run's mask with the last run's HITS_LOG2. A sample is
+used one cycle after it arrives, lane 0 wins when both lanes carry the
+same input, and a sample in the cycle right after a counted one on the
+same input is skipped. When every input of the pass has built, AUTO_SWAP
+swaps the tables and starts the next pass, and without AUTO_SWAP the
+pass waits for SWAP. Clearing BG_EN stops counting at once and lets a
+build in progress finish. A START during background recalibration runs
+normally, and background passes resume after it while BG_EN is set.
+
+Merge order and the watermark
+-----------------------------
+
+The nine streams of accepted events are merged into two lanes in global
+time order. Lane 0 carries the older of the two events of a cycle, and
+lane 1 is used only together with lane 0.
+
+An event is released only when no later-arriving event can be older.
+Every event still to come from the front ends is at or after the capture
+bound B = {C, 12'b0} - 8192, where C is the newest capture count that has
+reached the merge and -8192 is the most negative skew the register
+allows. An event is eligible when it is before B. The merge gives lane 0
+the oldest eligible event, and lane 1 the next oldest eligible event,
+which may be the second event of the same input.
+
+The merge also publishes a watermark W. No event emitted after W is
+published is before W, and W never decreases. The servo and the slot
+map use W for anything that must happen without an event, such as a
+missing pilot or an empty frame. A load of the time base, which is taken only while
+every input is disabled, restarts W from the new count.
+
+Each input has a FIFO in the merge. When an event arrives at a full FIFO
+it is dropped, counted in OVF_COUNT and the MERGE_OVERFLOW cause is set.
+
+Epochs
+------
+
+The servo publishes the recovered time base as epochs. Epoch k is the
+time of slot 0 of pilot period k, with a 22-bit fraction. Each epoch
+carries its own slot period and reciprocal, and the slot map uses only
+the integer 60 bits of the epoch. The slot period T_s is a 10.22 fixed-point number of fine
+units and the reciprocal R = floor(2^63 / T_s) is exact. The nominal
+T_s of 400 ps is 629.1456 u (SLOT_PERIOD = 0x9D495183). R saturates to
+2^32 - 1 for SLOT_PERIOD at or below 2^31 (512 u), so the supported range
+is above that. A new SLOT_PERIOD takes about 46 cycles to reach the
+epochs, because the reciprocal is iterated. Until then the old period
+and reciprocal stay in use as a pair, and E_{k+1} = E_k + 256 times the
+period of epoch k. No epoch is published before the first reciprocal
+exists, and pilot events before it are ignored.
+
+Open-loop mode
+~~~~~~~~~~~~~~
+
+This build runs the servo in open-loop mode. The first pilot event
+(input 8) after reset or SERVO_CTRL.RESTART gives epoch 0 at its own
+time, fraction 0, pilot index 0. Every later epoch adds 256 x SLOT_PERIOD
+in 60.22 fixed point, modulo 2^60, so the epoch wraps with the coarse
+count and never saturates. Epoch k+1 is published when W reaches
+E_k + 128 x T_s, which is long before any event can need it. The servo
+state reads OPEN_LOOP once epoch 0 exists and IDLE before. The DCO word
+is (SLOT_PERIOD - 0x9D495183) >>> DCO_SHIFT, saturated to signed 24
+bits, with a strobe at each epoch. Later pilot events do not steer the
+epochs in this mode.
+
+Closed loop (*not built*)
+~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The rules below bind the servo loop when it is built.
+
+* The phase error of pilot k is e_k = t_pilot + A - E_k for the pilot
+  event nearest E_k inside the acceptance window. A is a bounded
+  pilot-to-photon offset that accumulates Kf times the mean in-gate
+  residual. A is kept apart from the phase accumulator, because the
+  integrator would otherwise cancel the photon correction and wind the
+  phase accumulator up to its limit.
+* F (period) and phi (phase correction) are 64-bit accumulators that
+  saturate at programmed limits. The epoch is the modular sum N + phi and
+  never saturates.
+* A missing pilot (none by W > E_k + window) freezes both corrections
+  and advances E by 256 F.
+* Lock is gained after LOCK_N consecutive measured pilots within
+  LOCK_WIN. It is lost after LOCK_N consecutive measured pilots outside
+  LOCK_WIN, or after HOLDOVER_PILOTS consecutive missing pilots. Missing
+  pilots neither advance nor reset the count of bad measured pilots, and
+  any measured pilot resets the count of missing ones. So a 200 us
+  dropout (1,953 pilots) is bridged with lock held when HOLDOVER_PILOTS
+  is 4096.
+* In holdover a lone in-window event counts as a miss, and the loop
+  resumes after two consecutive pilots within LOCK_WIN of E that agree
+  with each other within LOCK_WIN.
+
+Slot mapping
+------------
+
+Each detection is mapped onto the slot grid with the newest epoch that
+is not after it. With dt = t - E (18 bits) and the 50-bit product
+dt x R, the slot is bits [49:41] and the in-slot phase bits [40:29]. A
+slot of 256 or more has 256 subtracted and adds one to k.
+The mapped slot is
+
+   m = 256 x (k mod LEN/256) + slot,   0 <= m < LEN
+
+where k is the number of the epoch counted from epoch 0 (the slot map
+counts epochs itself, so LEN/256 need not be a power of two) and LEN = 256 x (FRAME_CFG.LEN_PILOTS_M1 + 1) is the frame length in
+slots, up to 65,536.
+
+An event that no epoch covers is mapped just before the first epoch it
+can see. That is an event before epoch 0, or one whose dt does not fit
+in 18 bits. It gets m = 256 x ((k - 1) mod LEN/256) + 255 for
+the epoch k it was compared with, or m = LEN - 1 when there is no epoch
+yet, phase 0 and the servo-unlocked flag.
+
+The slot in frame is s = (m - d) mod LEN, where d < LEN is the frame
+offset in effect. The flags of a detection record are:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 20 80
+
+   * - Flag
+     - Set when
+   * - in gate
+     - the phase lies in [GATE_START, GATE_END) modulo 4096. The window
+       may wrap, and GATE_START = GATE_END means the whole slot.
+   * - in marker
+     - s < MARKER_LEN
+   * - afterpulse
+     - the event's gap is below AP_WINDOW
+   * - servo unlocked
+     - the event is not covered, or the epoch's servo state is neither
+       OPEN_LOOP nor LOCKED
+
+Pilot events make no record. Every out-of-gate detection also goes to
+the calibration as a background sample, and every covered in-gate
+detection gives the servo a residual, the phase minus the gate centre
+GATE_START + ((GATE_END - GATE_START) mod 4096) / 2, as a signed 12-bit
+number. Background samples and residuals are not gated by RUN.
+
+Frames
+------
+
+The slot map counts frames with a 48-bit frame number. After reset the
+frame number is 0 and the slot map stands at the last slot of frame 0.
+A frame starts wherever the slot in frame wraps below that of the
+previous point in the stream, which is at every m = d. Each frame start
+puts a two-word frame-start record into the stream with the new frame
+number. It follows every record of the old frame and precedes every
+record of the new one. It goes out when the first record of the new
+frame arrives, or when W, mapped like an event, is more than one slot
+past the boundary, whichever is first. The second word carries the
+servo state, DCO word and phase error of the newest epoch held when the
+record or watermark that placed it was mapped. A frame with no detection therefore still gets its frame
+start, and several boundaries in a row give several frame starts.
+
+With d = 1,000 and LEN = 65,536, a detection at m = 999 is the last slot
+of its frame (s = 65,535), and one at m = 1,000 starts the next frame
+with s = 0.
+
+Configuration commit
+~~~~~~~~~~~~~~~~~~~~
+
+FRAME_CFG (LEN and MARKER_LEN), GATE_CFG and AP_WINDOW are shadowed.
+A write changes the register at once, and the slot map takes the new
+values at the next frame start, so every record of the new frame uses
+them and every earlier record the old ones. While RUN = 0 the values
+are taken at once.
+
+Frame offsets
+~~~~~~~~~~~~~
+
+A new offset, written to OFFSET_ARM or sent by frame sync, is armed and
+not applied at once. A newer offset replaces an armed one, and when both
+sources arm in the same cycle OFFSET_ARM wins. An offset not below the
+LEN in effect stays armed until a larger LEN is committed, and an offset
+in effect that is not below a newly committed LEN becomes 0. The old numbering continues, with its slot in frame
+held at LEN - 1 instead of wrapping, until the first point after the last record where m equals the new
+offset. There the frame-start record goes out with the
+realign flag, the frame number rises by exactly one and the new offset
+takes effect. The frame in progress therefore ends one slot short for a
+-1 slip, and repeats its last slot once for a +1 slip. Slot numbers
+never decrease. While RUN = 0 an armed offset takes effect at once. The
+frame number then keeps its value and rises by one at the next boundary
+of the new numbering. Whether the point of the change itself counts as
+a boundary is free, so firmware that needs the frame number reads
+FRAME_NUM_LO and FRAME_NUM_HI after the change. The same holds for a
+change of LEN while RUN = 0.
+
+RUN
+~~~
+
+RUN gates the record path. While RUN = 0 the slot map emits no records,
+neither detections nor frame starts, but its numbering and frame number
+run on. The timing path (front ends, calibration, merge, servo) runs
+whenever its inputs are enabled.
+
+Records
+-------
+
+Records are 64 bits and little-endian in memory. Two records make one
+128-bit beat, the earlier in the low half. The top four bits say what a
+record is.
+
+.. list-table:: Detection record (input 0 to 7)
+   :header-rows: 1
+   :widths: 20 15 65
+
+   * - Field
+     - Bits
+     - Meaning
+   * - input
+     - 63:60
+     - detector input 0 to 7
+   * - flags
+     - 59:56
+     - in gate (59), in marker (58), afterpulse (57), servo unlocked (56)
+   * - phase
+     - 55:44
+     - in-slot phase in units of 1/4096 slot
+   * - slot
+     - 43:28
+     - slot in frame
+   * - frame
+     - 27:0
+     - frame number, low 28 bits
+
+.. list-table:: Frame-start record (code 15, two words)
+   :header-rows: 1
+   :widths: 20 15 65
+
+   * - Field
+     - Bits
+     - Meaning
+   * - code
+     - 63:60
+     - 15 in both words
+   * - second
+     - 59
+     - 0 in the first word, 1 in the second
+   * - realign
+     - 58 (first)
+     - the frame started at a new offset
+   * - unlocked
+     - 56 (first)
+     - no epoch yet, or the servo state is neither OPEN_LOOP nor LOCKED
+   * - frame
+     - 47:0 (first)
+     - full frame number
+   * - servo state
+     - 58:56 (second)
+     - 0 idle, 1 open loop, 2 acquiring, 3 pull-in, 4 locked,
+       5 holdover, 6 coasting
+   * - DCO word
+     - 55:32 (second)
+     - signed steering word
+   * - phase error
+     - 31:0 (second)
+     - signed servo phase error in fine units (0 in open loop)
+
+.. list-table:: Drop marker (code 14, one word)
+   :header-rows: 1
+   :widths: 20 15 65
+
+   * - Field
+     - Bits
+     - Meaning
+   * - code
+     - 63:60
+     - 14
+   * - reasons
+     - 58:56
+     - bus error (58), buffer full (57), ring full (56)
+   * - lost
+     - 31:0
+     - records lost since the previous marker, saturating (a frame start
+       counts as one record)
+
+The two words of a frame start are always written together and are never
+separated by any other word. One record is written per accepted
+detection, none is duplicated and the stream order is the time order.
+
+DMA and the host ring
+---------------------
+
+The ring is RING_SIZE bytes at RING_BASE in host memory. Both are
+multiples of 256 bytes. The host owns RING_RD and the block owns RING_WR.
+Both are byte offsets in steps of 8 bytes, one record word per entry.
+The ring is empty when they are equal, and the block never writes the
+entry at RING_RD, so at most RING_SIZE/8 - 1 entries are in use.
+
+Admission
+~~~~~~~~~
+
+The DMA takes up to two record words per cycle and never stalls the
+record path. A record (one word, or both words of a frame start) enters
+the 512 x 128-bit buffer only if the ring has room for it and any
+pending drop marker, counting every word already admitted and not yet
+reported, and if the buffer has room. Otherwise the record is dropped
+and counted in DROP_RING or DROP_BUFFER, and the RING_DROP or
+BUFFER_DROP cause is set. When room returns, a drop marker with the
+reasons and the number of records lost goes in ahead of the next record.
+
+Bursts
+~~~~~~
+
+The DMA writes INCR bursts of 16-byte beats (AWSIZE = 4) of up to 16
+beats, with AWID = 0, AWCACHE = 0011 and AWPROT = 000. A burst never
+crosses a 256-byte boundary, so it never crosses a 4 KB boundary or the
+ring end. Up to 16 bursts are outstanding. A burst goes out when its
+256-byte block is complete, or earlier on the moderation timeout or when
+RUN goes to 0. A beat that holds one word has WSTRB set for that half
+only, and its other half is written by a later burst.
+
+Reporting and the interrupt
+~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+RING_WR advances only after the B responses for every word up to it
+have returned, and only to a record boundary, never between the two
+words of a frame start. A report happens when IRQ_COUNT words are
+complete and unreported, or IRQ_TIMEOUT cycles after the oldest
+unreported word was admitted. The timeout also flushes a partial burst.
+At a report RING_WR is updated. With WB_EN set, the DMA then writes
+RING_WR as a 64-bit little-endian word to WB_ADDR (one beat, eight byte
+strobes) and sets the RING cause when that write's B returns. With
+WB_EN clear it sets the RING cause at once.
+
+Bus errors
+~~~~~~~~~~
+
+A response other than OKAY moves the DMA to its error state. It issues
+no new AW, sends the W beats of bursts already accepted, and collects
+every outstanding B. RING_WR never passes the start of the record that
+holds the failing burst's first word. The buffer is discarded, every
+lost record is counted in DROP_BUS, DMA_ERR and ERR_ADDR (the failing
+burst's AWADDR) are set and the DMA_ERROR cause is raised. RUN = 0 in
+the error state goes idle once every B is back. When DMA_ERR.ERROR is
+cleared with RUN = 1, the DMA resumes at that record, and the first word
+it writes there is a drop marker with the bus-error reason and the count.
+
+A record that spans two bursts is resumed whole. Take a frame start
+whose first word ends an OKAY burst and whose second word starts a
+failing one. RING_WR stays before the first word, and after recovery the
+drop marker is written where the first word was, so the host never reads
+a frame-start first word followed by anything but its second word.
+
+RUN = 0 outside the error state stops new records at the slot map,
+drains the buffer, reports and goes idle (DMA_STAT.IDLE).
+
+Registers
+---------
+
+Registers are 32 bits at byte addresses on APB. RW registers can be
+read and written, RO registers can only be read (a write gets PSLVERR),
+SC bits are commands that clear themselves and read 0, and W1C bits are
+cleared by writing 1. Bits not listed read 0 and ignore writes. PSTRB
+applies per byte, also to the W1C bits, and a command bit acts only when
+its byte strobe is set. An unmapped or misaligned address gets PSLVERR.
+PREADY is high in the first cycle in which PENABLE is high, so a
+transfer takes two cycles, except for TBL_DATA, which waits for the
+table. A transfer that the requester holds through a reset is served
+after it. COUNT_HI and FRAME_NUM_HI read 0 until their low half has been
+read once after reset. Every write of 1 to DMA_ERR.ERROR releases the
+error state, and a write to its RESP bits is ignored.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 10 18 56 16
+
+   * - Address
+     - Register
+     - Fields
+     - Reset
+   * - 0x000
+     - ID
+     - RO, 0x4142514B
+     -
+   * - 0x004
+     - VERSION
+     - RO, 0x00010000
+     -
+   * - 0x008
+     - RUN
+     - [0] RUN
+     - 0
+   * - 0x00C
+     - STATUS
+     - RO. [0] TABLES_READY, [1] DMA_IDLE, [2] DMA_ERROR, [3] PILOT_LOCK,
+       [4] FRAME_LOCK, [5] CAL_BUSY, [6] ACQ_BUSY, [7] OFFSET_PENDING,
+       [12:8] BURSTS_OUTSTANDING
+     -
+   * - 0x010
+     - IRQ_CAUSE
+     - W1C, [14:0] causes (see `Interrupts`_)
+     - 0
+   * - 0x014
+     - IRQ_MASK
+     - [14:0] enables
+     - 0
+   * - 0x018
+     - CH_EN
+     - [8:0] input enables, bit 8 the pilot
+     - 0x1FF
+   * - 0x01C
+     - DEAD_TIME
+     - [7:0] cycles, values below 2 act as 2
+     - 8
+   * - 0x020
+     - PRELOAD_LO
+     - [31:0] of the 48-bit preload
+     - 0
+   * - 0x024
+     - PRELOAD_HI
+     - [15:0] preload bits 47:32
+     - 0
+   * - 0x028
+     - TB_CTRL
+     - [0] LOAD (SC)
+     -
+   * - 0x02C
+     - COUNT_LO
+     - RO, count[31:0]. Reading it latches count[47:32] for COUNT_HI.
+     -
+   * - 0x030
+     - COUNT_HI
+     - RO, [15:0] the latched count[47:32]
+     -
+   * - 0x034
+     - CNT_CTRL
+     - [0] CLEAR (SC), clears OVF_COUNT and DT_DROP
+     -
+   * - 0x040 + 4i
+     - SKEW0..8
+     - [13:0] signed skew of input i, read sign-extended
+     - 0
+   * - 0x080 + 4i
+     - OVF_COUNT0..8
+     - RO, merge overflow drops of input i, saturating
+     - 0
+   * - 0x0C0 + 4i
+     - DT_DROP0..8
+     - RO, dead-time drops of input i, saturating
+     - 0
+   * - 0x100
+     - CAL_CTRL
+     - [0] START (SC), [1] SWAP (SC), [2] AUTO_SWAP, [3] BG_EN,
+       [12:4] CH_MASK, [20:16] HITS_LOG2. Fields written together with
+       START are used by that run.
+     - CH_MASK 0x1FF, HITS_LOG2 20
+   * - 0x104
+     - CAL_STAT
+     - RO. [0] DONE, [1] BUSY, [2] TABLES_READY, [24:16] ACTIVE_BANK
+     -
+   * - 0x108 + 4i
+     - SPAN_TAPS0..8
+     - RO, [7:0] taps per coarse period of input i
+     -
+   * - 0x130
+     - TBL_ADDR
+     - [7:0] ADDR (0 to 191), [8] BANK, [15:12] INPUT (0 to 8)
+     - 0
+   * - 0x134
+     - TBL_DATA
+     - [12:0] table entry at TBL_ADDR. A read or write steps ADDR
+       (191 wraps to 0). A write to the active bank, INPUT above 8 or
+       ADDR above 191 gets PSLVERR and changes nothing.
+     -
+   * - 0x200
+     - PILOT_CFG
+     - [9:0] PERIOD_SLOTS, [23:16] SPAN_PPM, [31:24] DWELL_US
+     - 256, 25, 100
+   * - 0x204
+     - ACQ_CTRL
+     - [0] START (SC), [1] ABORT (SC)
+     -
+   * - 0x208
+     - ACQ_STAT
+     - RO. [0] BUSY, [1] DONE, [2] FAIL, [6:4] PASS
+     -
+   * - 0x20C
+     - ACQ_TEST
+     - [7:0] RATIO (unsigned 4.4), [31:16] MIN_PEAK
+     - 0x30, 16
+   * - 0x210 + 4j
+     - TEMPLATE0..3
+     - four signed 8-bit taps, tap 4j + b in bits [8b+7:8b]
+     - 0
+   * - 0x220
+     - ACQ_FREQ
+     - RO, signed frequency found, ppb
+     -
+   * - 0x224
+     - ACQ_PHASE
+     - RO, phase found, fine units
+     -
+   * - 0x300
+     - SERVO_CFG
+     - [15:0] BW_HZ, [31:16] HOLDOVER_PILOTS
+     - 1000, 4096
+   * - 0x304
+     - SERVO_CTRL
+     - [0] CLOSED_LOOP, [1] RESTART (SC), [12:8] DCO_SHIFT
+     - 0, 0, 8
+   * - 0x308
+     - SLOT_PERIOD
+     - [31:0] slot period, fine units, unsigned 10.22
+     - 0x9D495183
+   * - 0x30C
+     - LOCK_CFG
+     - [7:0] LOCK_N, [31:16] LOCK_WIN (fine units)
+     - 64, 79
+   * - 0x310
+     - LOCK_STAT
+     - RO. [0] PILOT_LOCK, [3:1] STATE (as in the frame-start record)
+     -
+   * - 0x314
+     - LOCK_FREQ
+     - RO, FREQ_PPB, signed
+     -
+   * - 0x318
+     - LOCK_PHASE
+     - RO, PHASE_FS, signed
+     -
+   * - 0x31C
+     - DCO_WORD
+     - RO, signed 24 bits, read sign-extended
+     -
+   * - 0x320
+     - PILOT_MISS
+     - RO, missing pilots
+     -
+   * - 0x324
+     - PILOT_OUTLIER
+     - RO, pilots outside the window
+     -
+   * - 0x328
+     - LOCK_LOSS
+     - RO, losses of lock
+     -
+   * - 0x32C
+     - PHOTON_CFG
+     - [15:0] PHOTON_COUNT, [23:16] PHOTON_SHIFT
+     - 1024, 10
+   * - 0x330
+     - EPOCH_COUNT
+     - RO, epochs published
+     -
+   * - 0x400
+     - FRAME_CFG
+     - shadowed [7:0] LEN_PILOTS_M1 (LEN = 256 x (value + 1)),
+       shadowed [18:8] MARKER_LEN (0 to 1024), [31:24] FRAMES
+     - 0xFF, 1024, 64
+   * - 0x404
+     - GATE_CFG
+     - shadowed [11:0] GATE_START, [27:16] GATE_END
+     - 0, 0
+   * - 0x408
+     - AP_WINDOW
+     - shadowed [15:0] cycles
+     - 0
+   * - 0x40C
+     - FRAME_OFFSET
+     - RO, [15:0] offset in effect
+     -
+   * - 0x410
+     - FRAME_NUM_LO
+     - RO, frame number [31:0]. Reading it latches [47:32].
+     -
+   * - 0x414
+     - FRAME_NUM_HI
+     - RO, [15:0] the latched frame number [47:32]
+     -
+   * - 0x418
+     - OFFSET_ARM
+     - [15:0] arms this offset and reads back the last value written.
+       A value not below the LEN of FRAME_CFG gets PSLVERR.
+     - 0
+   * - 0x41C
+     - SLOT_STAT
+     - RO, [0] OFFSET_PENDING
+     -
+   * - 0x500
+     - FS_CTRL
+     - [0] ENABLE, [1] ALL_OFFSETS, [15:8] ACCUMULATE (frames)
+     - 0, 0, 8
+   * - 0x504
+     - FS_STAT
+     - RO. [0] LOCKED, [1] BUSY
+     -
+   * - 0x508
+     - FS_TEST
+     - [15:0] MIN_PEAK, [23:16] RATIO (unsigned 4.4)
+     - 8, 0x20
+   * - 0x50C
+     - FS_TRACK
+     - [7:0] WINDOW (frames), [15:8] BAD (windows)
+     - 4, 3
+   * - 0x510
+     - FS_PEAK
+     - RO. [15:0] offset, [31:16] count
+     -
+   * - 0x580 + 4i
+     - MARKER0..31
+     - bit j of word i is marker slot 32i + j
+     - 0
+   * - 0x700
+     - RING_BASE_LO
+     - [31:8] base address bits 31:8
+     - 0
+   * - 0x704
+     - RING_BASE_HI
+     - [7:0] base address bits 39:32
+     - 0
+   * - 0x708
+     - RING_SIZE
+     - [31:8] ring size in bytes
+     - 0
+   * - 0x70C
+     - RING_RD
+     - [31:3] host read offset
+     - 0
+   * - 0x710
+     - RING_WR
+     - RO, [31:3] block write offset
+     - 0
+   * - 0x714
+     - WB_ADDR_LO
+     - [31:3] writeback address bits 31:3
+     - 0
+   * - 0x718
+     - WB_ADDR_HI
+     - [7:0] writeback address bits 39:32
+     - 0
+   * - 0x71C
+     - DMA_CTRL
+     - [0] WB_EN
+     - 0
+   * - 0x720
+     - IRQ_COUNT
+     - [15:0] words per report
+     - 64
+   * - 0x724
+     - IRQ_TIMEOUT
+     - [23:0] cycles
+     - 3840
+   * - 0x728
+     - DMA_ERR
+     - [0] ERROR (W1C, clearing it releases the error state),
+       [2:1] RESP (RO)
+     - 0
+   * - 0x72C
+     - ERR_ADDR_LO
+     - RO, failing burst address [31:0]
+     -
+   * - 0x730
+     - ERR_ADDR_HI
+     - RO, [7:0] failing burst address [39:32]
+     -
+   * - 0x734
+     - DROP_RING
+     - RO, records dropped for a full ring, saturating
+     -
+   * - 0x738
+     - DROP_BUFFER
+     - RO, records dropped for a full buffer, saturating
+     -
+   * - 0x73C
+     - DROP_BUS
+     - RO, records lost to bus errors, saturating
+     -
+   * - 0x740
+     - DMA_STAT
+     - RO. [0] IDLE, [1] ERROR, [8:4] BURSTS_OUTSTANDING
+     -
+
+Commands act within 16 cycles of the write that gives them. That covers
+the SC bits, OFFSET_ARM, RING_RD and the clear of DMA_ERR, and a read in
+between may still show the old state.
+
+RING_BASE, RING_SIZE, WB_ADDR and DMA_CTRL can be written only while
+RUN = 0 and the DMA is idle. Otherwise the write gets PSLVERR and changes
+nothing. RING_RD can be written at any time. The stats registers (0x600
+to 0x6FF) are not mapped in this build.
+
+The driver sequence of the product brief uses these registers as
+follows. CAL_CTRL is written with START, CH_MASK = 0x1FF and
+HITS_LOG2 = 20. CAL_STAT gives DONE and SPAN_TAPS the spans. PILOT_CFG
+takes PERIOD_SLOTS = 256, SPAN_PPM = 25 and DWELL_US = 100. LOCK_STAT,
+LOCK_FREQ and LOCK_PHASE give PILOT_LOCK, FREQ_PPB and PHASE_FS.
+FRAME_CFG = 0x4004_00FF sets LEN = 65,536, MARKER_LEN = 1,024 and
+FRAMES = 64.
+
+Interrupts
+----------
+
+``irq`` is high when any cause bit is set whose IRQ_MASK bit is set. It
+is registered, so it follows the registers by one cycle.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 8 24 68
+
+   * - Bit
+     - Cause
+     - Set when
+   * - 0
+     - RING
+     - a report has completed (after the writeback's B with WB_EN set)
+   * - 1
+     - DMA_ERROR
+     - a non-OKAY write response
+   * - 2
+     - RING_DROP
+     - a record was dropped for a full ring
+   * - 3
+     - BUFFER_DROP
+     - a record was dropped for a full buffer
+   * - 4
+     - MERGE_OVERFLOW
+     - an event was dropped at a full merge FIFO
+   * - 5
+     - PRELOAD_REFUSED
+     - a load was refused
+   * - 6
+     - CAL_DONE
+     - a calibration run finished
+   * - 7
+     - ACQ_DONE
+     - an acquisition finished (*not built*)
+   * - 8
+     - ACQ_FAIL
+     - an acquisition failed its ratio test (*not built*)
+   * - 9
+     - LOCK_GAINED
+     - the servo locked (*not built*)
+   * - 10
+     - LOCK_LOST
+     - the servo lost lock (*not built*)
+   * - 11
+     - FRAME_LOCK
+     - frame sync locked (*not built*)
+   * - 12
+     - FRAME_MISS
+     - frame sync missed after FRAMES frames (*not built*)
+   * - 13
+     - SLIP
+     - frame sync corrected a slip (*not built*)
+   * - 14
+     - SNAPSHOT
+     - a stats snapshot is ready (*not built*)
+
+Where requests meet
+-------------------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 60
+
+   * - Requests
+     - Outcome
+   * - APB clear of a cause in the cycle the hardware sets it
+     - the cause stays set
+   * - CNT_CTRL.CLEAR in the cycle of an increment
+     - the counter reads 0 afterwards
+   * - a write to a shadowed register in the slot map's commit cycle
+     - the commit takes the values written up to the cycle before, and
+       the new value is taken at the next frame start
+   * - LOAD while RUN = 1 or CH_EN is not 0
+     - refused, count untouched, PRELOAD_REFUSED set
+   * - SWAP while events flow
+     - taken at once, between two events of each input
+   * - a TBL_DATA write to the active bank, or a SWAP that makes the
+       written bank active while the write waits
+     - the write is checked against the active bank when the table
+       answers, and refused with PSLVERR if it is active then
+   * - RING_RD written past RING_WR
+     - taken as given. The free space is (RING_RD - next write - 8) mod
+       RING_SIZE, so the block may overwrite entries the host has not
+       read. Firmware must not do this.
+   * - a write to RING_BASE, RING_SIZE, WB_ADDR or DMA_CTRL while
+       running
+     - PSLVERR, no change
+   * - OFFSET_ARM while an offset is armed
+     - the newer offset replaces the armed one
+   * - SERVO_CTRL.RESTART while running
+     - epochs are dropped and an armed offset takes effect. Events are
+       uncovered (m = LEN - 1, slot in frame held) until the next pilot
+       gives a new epoch 0. The frame number continues, and the next
+       frame starts at the first m = d after the new epoch 0.
+   * - reset in mid-traffic
+     - every outstanding AXI write is abandoned, records in flight are
+       lost, and the tables are refilled with the linear table
+
+Reset of one clock domain
+-------------------------
+
+The block has one clock domain and one reset, so there is no partial
+reset. A reset in mid-traffic clears every unit at once, as above.

@@ -1,0 +1,43 @@
+// Registers of the stats unit
+interface abq_stats_ctl_if;
+  import abq_pkg::*;
+
+  logic snapshot;
+  logic snapshot_pulse;
+  logic [NUM_DATA_INPUTS-1:0][31:0] count;
+  logic [NUM_DATA_INPUTS-1:0][31:0] gated;
+  logic [31:0] slips;
+  logic [31:0] lock_losses;
+  logic resid_request;
+  logic [INPUT_W-1:0] resid_input;
+  logic [7:0] resid_bin;
+  logic resid_ack;
+  logic [31:0] resid_rdata;
+
+  modport csr(
+      output snapshot,
+      input snapshot_pulse,
+      input count,
+      input gated,
+      input slips,
+      input lock_losses,
+      output resid_request,
+      output resid_input,
+      output resid_bin,
+      input resid_ack,
+      input resid_rdata
+  );
+  modport stats(
+      input snapshot,
+      output snapshot_pulse,
+      output count,
+      output gated,
+      output slips,
+      output lock_losses,
+      input resid_request,
+      input resid_input,
+      input resid_bin,
+      output resid_ack,
+      output resid_rdata
+  );
+endinterface
