@@ -15,6 +15,8 @@ if/abq_record_if.sv
 if/abq_residual_if.sv
 if/abq_servo_ctl_if.sv
 if/abq_slot_ctl_if.sv
+if/abq_stats_ctl_if.sv
+if/abq_acq_handoff_if.sv
 if/abq_tdc_ctl_if.sv
 if/abq_timed_event_if.sv
 lib/abq_sync.sv
@@ -51,5 +53,8 @@ csr/abq_csr_tdc.sv
 csr/abq_csr_servo.sv
 csr/abq_csr_slot.sv
 csr/abq_csr_dma.sv
+csr/abq_csr_stats.sv
 csr/abq_csr.sv
+stats/abq_stats_hist.sv
+stats/abq_stats.sv
 abq_top.sv

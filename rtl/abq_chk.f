@@ -6,3 +6,4 @@ chk/abq_slot_map_chk.sv
 chk/abq_tdc_cal_chk.sv
 chk/abq_tdc_fe_chk.sv
 chk/abq_timebase_chk.sv
+chk/abq_stats_chk.sv

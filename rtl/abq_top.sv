@@ -74,6 +74,7 @@ module abq_top (
   abq_slot_ctl_if slot_ctl ();
   abq_dma_ctl_if dma_ctl ();
   abq_fsync_ctl_if fsync_ctl ();
+  abq_stats_ctl_if stats_ctl ();
 
   // APB
   assign apb.psel = psel;
@@ -207,6 +208,16 @@ module abq_top (
       .axi  (axi)
   );
 
+  // Statistics
+  abq_stats u_stats (
+      .clk(clk),
+      .rst_n(rst_n),
+      .rec(rec),
+      .slip_pulse(fsync_ctl.fs_slip_pulse),
+      .lock_lost_pulse(servo_ctl.lock_lost_pulse),
+      .ctl(stats_ctl)
+  );
+
   // Registers and interrupt
   abq_csr u_csr (
       .clk  (clk),
@@ -218,6 +229,7 @@ module abq_top (
       .slot (slot_ctl),
       .dma  (dma_ctl),
       .fsync(fsync_ctl),
+      .stats(stats_ctl),
       .irq  (irq)
   );
 

@@ -4,7 +4,8 @@
 // interface. Expected values come from its own copy of the register table:
 // reset values, writable bits and access types, a mirror of every RW
 // register, and images of the status the bench drives. It answers the table
-// window itself, with random delays and the refusal rules of the table.
+// window itself, with random delays and the refusal rules of the table, and
+// the residual window of the stats unit from its own bin contents.
 // +test=NAME runs one group (all by default), and +transfers=N sizes the
 // random mix.
 module tb_abq_csr;
@@ -12,6 +13,8 @@ module tb_abq_csr;
 
   localparam int unsigned WATCHDOG_CYCLES = 400_000;
   localparam int unsigned TABLE_DELAY_MAX = 12;
+  localparam int unsigned RESID_DELAY_MAX = 40;
+  localparam int unsigned RESID_BINS = 256;
   localparam logic [31:0] PRESET_OVERFLOW = 32'hFFFF_FFFD;
   localparam logic [31:0] PRESET_DEAD_TIME = 32'hFFFF_FFFE;
 
@@ -24,7 +27,8 @@ module tb_abq_csr;
     KIND_SKEW,
     KIND_ARM,
     KIND_DMA_ERR,
-    KIND_TABLE
+    KIND_TABLE,
+    KIND_RESID
   } reg_kind_e;
 
   typedef struct {
@@ -47,6 +51,8 @@ module tb_abq_csr;
     PULSE_OFFSET_ARM,
     PULSE_RING_RD,
     PULSE_ERROR_CLEAR,
+    PULSE_SNAPSHOT,
+    PULSE_RESID,
     PULSE_COUNT
   } pulse_e;
 
@@ -58,6 +64,7 @@ module tb_abq_csr;
   abq_slot_ctl_if slot ();
   abq_dma_ctl_if dma ();
   abq_fsync_ctl_if fsync ();
+  abq_stats_ctl_if stats ();
 
   abq_csr dut (
       .clk  (bench.clk),
@@ -69,6 +76,7 @@ module tb_abq_csr;
       .slot (slot),
       .dma  (dma),
       .fsync(fsync),
+      .stats(stats),
       .irq  (bench.irq)
   );
 
@@ -101,6 +109,7 @@ module tb_abq_csr;
     virtual abq_slot_ctl_if slot;
     virtual abq_dma_ctl_if dma;
     virtual abq_fsync_ctl_if fsync;
+    virtual abq_stats_ctl_if stats;
 
     // Bench state
     reg_desc_t regs[$];
@@ -135,6 +144,13 @@ module tb_abq_csr;
     int table_min_delay;
     int table_max_delay;
 
+    // Residual histogram behind its window
+    logic [31:0] resid_model[NUM_DATA_INPUTS][RESID_BINS];
+    logic resid_busy;
+    logic resid_acked;
+    int resid_requests;
+    int resid_max_delay;
+
     // Models of the latched high halves and of accepted offset arms
     logic [31:0] count_high_model;
     logic [31:0] frame_high_model;
@@ -157,6 +173,7 @@ module tb_abq_csr;
       fsync.fs_lock_pulse = cause_source[11];
       fsync.fs_miss_pulse = cause_source[12];
       fsync.fs_slip_pulse = cause_source[13];
+      stats.snapshot_pulse = cause_source[14];
       tdc.dead_time_drop = dead_time_source;
     endfunction
 
@@ -207,6 +224,8 @@ module tb_abq_csr;
           end
           if (dma.ring_rd_write) pulse_count[PULSE_RING_RD]++;
           if (dma.error_clear) pulse_count[PULSE_ERROR_CLEAR]++;
+          if (stats.snapshot) pulse_count[PULSE_SNAPSHOT]++;
+          if (stats.resid_request) pulse_count[PULSE_RESID]++;
         end
       end
     endtask
@@ -268,6 +287,44 @@ module tb_abq_csr;
       end
       table_busy  = 1'b0;
       table_acked = 1'b1;
+    endtask
+
+    // Residual window responder: answers each request after a random delay
+    task run_resid_responder();
+      forever begin
+        @(negedge bench.clk);
+        stats.resid_ack = 1'b0;
+        if (bench.rst_n && stats.resid_request) resid_respond();
+      end
+    endtask
+
+    task resid_respond();
+      logic [INPUT_W-1:0] input_id;
+      logic [7:0] bin;
+      int delay;
+      if (resid_busy) fail("residual request while one is outstanding");
+      resid_busy  = 1'b1;
+      resid_acked = 1'b0;
+      resid_requests++;
+      input_id = stats.resid_input;
+      bin = stats.resid_bin;
+      delay = $urandom_range(0, resid_max_delay);
+      repeat (delay) begin
+        @(negedge bench.clk);
+        if (!bench.rst_n) begin
+          resid_busy = 1'b0;
+          return;
+        end
+      end
+      checks++;
+      if (input_id >= INPUT_W'(NUM_DATA_INPUTS)) begin
+        fail($sformatf("residual request for input %0d", input_id));
+        input_id = '0;
+      end
+      stats.resid_ack = 1'b1;
+      stats.resid_rdata = resid_model[input_id[2:0]][bin];
+      resid_busy = 1'b0;
+      resid_acked = 1'b1;
     endtask
 
     // Checks
@@ -375,6 +432,15 @@ module tb_abq_csr;
       add_reg("DROP_BUFFER", 16'h738, KIND_RO, '0, '0);
       add_reg("DROP_BUS", 16'h73C, KIND_RO, '0, '0);
       add_reg("DMA_STAT", 16'h740, KIND_RO, '0, '0);
+      add_reg("STATS_CTRL", 16'h600, KIND_WO, 32'h0, 32'h0);
+      for (int i = 0; i < NUM_DATA_INPUTS; i++) begin
+        add_reg($sformatf("STATS_COUNT%0d", i), 16'h640 + 16'(4 * i), KIND_RO, '0, '0);
+        add_reg($sformatf("STATS_GATED%0d", i), 16'h680 + 16'(4 * i), KIND_RO, '0, '0);
+      end
+      add_reg("STATS_SLIPS", 16'h6C0, KIND_RO, '0, '0);
+      add_reg("STATS_LOCK_LOSS", 16'h6C4, KIND_RO, '0, '0);
+      add_reg("RESID_ADDR", 16'h6C8, KIND_RW, 32'h0, 32'h7FF);
+      add_reg("RESID_DATA", 16'h6CC, KIND_RESID, 32'h0, 32'h0);
     endfunction
 
     function int find_reg(logic [APB_ADDR_W-1:0] addr);
@@ -463,7 +529,13 @@ module tb_abq_csr;
         16'h738: image = dma.drop_buffer;
         16'h73C: image = dma.drop_bus;
         16'h740: image = {23'd0, dma.bursts_outstanding, 2'd0, dma.error, dma.idle};
+        16'h6C0: image = stats.slips;
+        16'h6C4: image = stats.lock_losses;
         default: begin
+          for (int i = 0; i < NUM_DATA_INPUTS; i++) begin
+            if (addr == 16'h640 + 16'(4 * i)) image = stats.count[i];
+            if (addr == 16'h680 + 16'(4 * i)) image = stats.gated[i];
+          end
           for (int i = 0; i < 9; i++) begin
             if (addr == 16'h080 + 16'(4 * i)) image = overflow_model[i];
             if (addr == 16'h0C0 + 16'(4 * i)) image = dead_time_model[i];
@@ -518,6 +590,7 @@ module tb_abq_csr;
         16'h71C: image = {31'd0, dma.wb_enable};
         16'h720: image = {16'd0, dma.irq_count};
         16'h724: image = {8'd0, dma.irq_timeout};
+        16'h6C8: image = {20'd0, stats.resid_input, stats.resid_bin};
         default: begin
           for (int i = 0; i < 9; i++) begin
             if (addr == 16'h040 + 16'(4 * i)) image = {18'd0, tdc.skew[i]};
@@ -574,6 +647,12 @@ module tb_abq_csr;
       dma.drop_buffer = $urandom;
       dma.drop_bus = $urandom;
       dma.bursts_outstanding = 5'($urandom);
+      for (int i = 0; i < NUM_DATA_INPUTS; i++) begin
+        stats.count[i] = $urandom;
+        stats.gated[i] = $urandom;
+      end
+      stats.slips = $urandom;
+      stats.lock_losses = $urandom;
     endtask
 
     // Every bench task returns just after a falling edge
@@ -818,7 +897,7 @@ module tb_abq_csr;
       clear_pulse_counts();
       for (int word = 0; word < 'h800 / 4; word++) begin
         addr = APB_ADDR_W'(4 * word);
-        if (addr == 16'h134) continue;
+        if (addr == 16'h134 || addr == 16'h6CC) continue;
         mapped = find_reg(addr) >= 0;
         apb_read(addr, rdata, slverr);
         checks++;
@@ -844,6 +923,8 @@ module tb_abq_csr;
         end
       end
       expect_equal("table requests during decode", 32'(pulse_count[PULSE_TABLE]), 0);
+      expect_equal("residual requests during decode", 32'(pulse_count[PULSE_RESID]), 0);
+      expect_equal("snapshots during decode", 32'(pulse_count[PULSE_SNAPSHOT]), 0);
     endtask
 
     // Causes, mask, W1C and the set-wins rule
@@ -855,8 +936,8 @@ module tb_abq_csr;
       idle(2);
       expect_equal("irq with no cause", 32'(bench.irq), 0);
 
-      // Each source sets its own bit (SNAPSHOT has no source in this build)
-      for (int bit_index = 0; bit_index < IRQ_W - 1; bit_index++) begin
+      // Each source sets its own bit
+      for (int bit_index = 0; bit_index < IRQ_W; bit_index++) begin
         if (bit_index == 4) begin
           for (int i = 0; i < NUM_INPUTS; i++) begin
             pulse_causes('0, NUM_INPUTS'(1) << i, '0);
@@ -879,8 +960,8 @@ module tb_abq_csr;
       read_expect(16'h010, 32'h0, "IRQ_CAUSE after writing ones");
 
       // Mask
-      pulse_causes(15'h3FFF, '0, '0);
-      for (int bit_index = 0; bit_index < IRQ_W - 1; bit_index++) begin
+      pulse_causes(15'h7FFF, '0, '0);
+      for (int bit_index = 0; bit_index < IRQ_W; bit_index++) begin
         write_expect(16'h014, 32'(1) << bit_index, 4'hF, 1'b0);
         idle(1);
         expect_equal("irq with one enable", 32'(bench.irq), 1);
@@ -895,7 +976,7 @@ module tb_abq_csr;
 
       // A set in the cycle of its clear wins
       write_expect(16'h014, 32'h7FFF, 4'hF, 1'b0);
-      for (int bit_index = 0; bit_index < IRQ_W - 1; bit_index++) begin
+      for (int bit_index = 0; bit_index < IRQ_W; bit_index++) begin
         pulse_causes(IRQ_W'(1) << bit_index, '0, '0);
         commit_cause = IRQ_W'(1) << bit_index;
         write_expect(16'h010, 32'(1) << bit_index, 4'hF, 1'b0);
@@ -922,7 +1003,7 @@ module tb_abq_csr;
       read_expect(16'h010, 32'h0, "clear of byte 0");
 
       // Several causes together, and the mask read back
-      causes = 15'($urandom) & 15'h3FFF;
+      causes = 15'($urandom);
       pulse_causes(causes, '0, '0);
       read_expect(16'h010, 32'(causes), "several causes");
       read_expect(16'h014, 32'h7FFF, "IRQ_MASK");
@@ -1343,7 +1424,7 @@ module tb_abq_csr;
       expect_equal("table read after the reset", rdata, 32'(table_model[0][0][0]));
 
       // Pulses and causes never survive a reset
-      pulse_causes(15'h3FFF, '1, '1);
+      pulse_causes(15'h7FFF, '1, '1);
       bench.rst_n = 1'b0;
       idle(1);
       bench.rst_n = 1'b1;
@@ -1352,6 +1433,132 @@ module tb_abq_csr;
       dead_time_model = '0;
       read_expect(16'h010, 32'h0, "IRQ_CAUSE after reset");
       check_counters("after reset");
+    endtask
+
+    // RESID_DATA read at the address in the mirror, which then steps the bin
+    task resid_read_step();
+      logic [31:0] rdata;
+      logic slverr;
+      int waits;
+      int requests_before;
+      logic [2:0] input_id;
+      logic [7:0] bin;
+      input_id = mirror[16'h6C8][10:8];
+      bin = mirror[16'h6C8][7:0];
+      requests_before = resid_requests;
+      resid_acked = 1'b0;
+      apb_transfer(1'b0, 16'h6CC, 32'h0, 4'h0, rdata, slverr, waits);
+      expect_equal("requests per RESID_DATA read", 32'(resid_requests - requests_before), 1);
+      checks++;
+      if (!resid_acked) fail("PREADY before the residual window answered");
+      expect_equal("RESID_DATA read PSLVERR", 32'(slverr), 0);
+      expect_equal($sformatf("RESID_DATA input %0d bin %0d", input_id, bin), rdata,
+                   resid_model[input_id][bin]);
+      mirror[16'h6C8][7:0] = bin + 8'd1;
+    endtask
+
+    // Stats registers: snapshot command, counters, the residual window
+    task test_stats();
+      logic [31:0] rdata;
+      logic slverr;
+      int waits;
+      $display("test stats");
+      apply_reset(2);
+      clear_pulse_counts();
+
+      // SNAPSHOT needs its bit and its strobe, and reads 0
+      write_expect(16'h600, 32'h1, 4'h1, 1'b0);
+      expect_pulses("SNAPSHOT", PULSE_SNAPSHOT, 1);
+      write_expect(16'h600, 32'h1, 4'hE, 1'b0);
+      write_expect(16'h600, 32'hFFFF_FFFE, 4'hF, 1'b0);
+      expect_pulses("SNAPSHOT without bit or strobe", PULSE_SNAPSHOT, 1);
+      write_expect(16'h600, 32'h1, 4'hF, 1'b0);
+      write_expect(16'h600, 32'h1, 4'hF, 1'b0);
+      expect_pulses("SNAPSHOT twice back to back", PULSE_SNAPSHOT, 3);
+      read_expect(16'h600, 32'h0, "STATS_CTRL");
+
+      // Counters follow the unit, and refuse writes
+      repeat (3) begin
+        randomize_status();
+        for (int i = 0; i < NUM_DATA_INPUTS; i++) begin
+          read_expect(16'h640 + 16'(4 * i), stats.count[i], $sformatf("STATS_COUNT%0d", i));
+          read_expect(16'h680 + 16'(4 * i), stats.gated[i], $sformatf("STATS_GATED%0d", i));
+        end
+        read_expect(16'h6C0, stats.slips, "STATS_SLIPS");
+        read_expect(16'h6C4, stats.lock_losses, "STATS_LOCK_LOSS");
+      end
+      write_expect(16'h640, 32'h1, 4'hF, 1'b1);
+      write_expect(16'h6C4, 32'h1, 4'hF, 1'b1);
+      write_expect(16'h6CC, 32'h1, 4'hF, 1'b1);
+      expect_equal("residual requests from a refused write", 32'(pulse_count[PULSE_RESID]), 0);
+
+      // Window walk across the bin wrap, with long answers
+      write_stored(find_reg(16'h6C8), 32'hFFFF_F5FD, 4'hF);
+      read_expect(16'h6C8, 32'h5FD, "RESID_ADDR masked");
+      repeat (6) begin
+        resid_read_step();
+        read_expect(16'h6C8, mirror[16'h6C8], "RESID_ADDR after a read");
+      end
+      expect_equal("RESID_ADDR input kept across the wrap", mirror[16'h6C8], 32'h503);
+      max_resid_waits();
+
+      // Byte strobes on RESID_ADDR
+      write_stored(find_reg(16'h6C8), 32'h0000_0712, 4'h2);
+      write_stored(find_reg(16'h6C8), 32'h0000_0034, 4'h1);
+      resid_read_step();
+
+      // Reset while the window waits, then a read in the first cycle after it
+      resid_max_delay = 30;
+      write_stored(find_reg(16'h6C8), 32'h0000_0210, 4'hF);
+      apb.psel   = 1'b1;
+      apb.pwrite = 1'b0;
+      apb.paddr  = 16'h6CC;
+      @(negedge bench.clk);
+      apb.penable = 1'b1;
+      idle(2);
+      bench.rst_n = 1'b0;
+      bus_idle();
+      idle(1);
+      bench.rst_n = 1'b1;
+      reset_mirror();
+      resid_max_delay = RESID_DELAY_MAX;
+      idle(32);
+      resid_read_step();
+      expect_equal("RESID_ADDR steps from reset", mirror[16'h6C8], 32'h1);
+      read_expect(16'h6C8, 32'h1, "RESID_ADDR after the read");
+      bench.rst_n = 1'b0;
+      idle(1);
+      bench.rst_n = 1'b1;
+      reset_mirror();
+      resid_read_step();
+
+      // Snapshot cause
+      write_expect(16'h014, 32'h4000, 4'hF, 1'b0);
+      pulse_causes(15'h4000, '0, '0);
+      idle(1);
+      expect_equal("irq after the snapshot cause", 32'(bench.irq), 1);
+      read_expect(16'h010, 32'h4000, "SNAPSHOT cause");
+      write_expect(16'h010, 32'h4000, 4'h2, 1'b0);
+      read_expect(16'h010, 32'h0, "SNAPSHOT cause cleared");
+    endtask
+
+    task max_resid_waits();
+      logic [31:0] rdata;
+      logic slverr;
+      int waits;
+      int max_waits;
+      max_waits = 0;
+      repeat (40) begin
+        write_stored(find_reg(16'h6C8), $urandom, 4'hF);
+        resid_acked = 1'b0;
+        apb_transfer(1'b0, 16'h6CC, 32'h0, 4'h0, rdata, slverr, waits);
+        expect_equal("random RESID_DATA", rdata,
+                     resid_model[mirror[16'h6C8][10:8]][mirror[16'h6C8][7:0]]);
+        mirror[16'h6C8][7:0] = mirror[16'h6C8][7:0] + 8'd1;
+        if (waits > max_waits) max_waits = waits;
+      end
+      checks++;
+      if (max_waits < 20) fail($sformatf("residual answers never waited long (%0d)", max_waits));
     endtask
 
     // TBL_DATA read at the address in the mirror
@@ -1402,6 +1609,9 @@ module tb_abq_csr;
           KIND_TABLE: begin
             table_read_step();
           end
+          KIND_RESID: begin
+            resid_read_step();
+          end
           default: begin
             apb_read(regs[index].addr, rdata, slverr);
             expect_equal({regs[index].name, " PSLVERR"}, 32'(slverr), 0);
@@ -1421,7 +1631,7 @@ module tb_abq_csr;
     function new(virtual tb_abq_csr_if bench, virtual abq_apb_if apb, virtual abq_tdc_ctl_if tdc,
                  virtual abq_merge_ctl_if merge, virtual abq_servo_ctl_if servo,
                  virtual abq_slot_ctl_if slot, virtual abq_dma_ctl_if dma,
-                 virtual abq_fsync_ctl_if fsync);
+                 virtual abq_fsync_ctl_if fsync, virtual abq_stats_ctl_if stats);
       this.bench = bench;
       this.apb   = apb;
       this.tdc   = tdc;
@@ -1430,6 +1640,7 @@ module tb_abq_csr;
       this.slot  = slot;
       this.dma   = dma;
       this.fsync = fsync;
+      this.stats = stats;
     endfunction
 
     task run();
@@ -1452,6 +1663,15 @@ module tb_abq_csr;
       table_requests = 0;
       table_min_delay = 0;
       table_max_delay = TABLE_DELAY_MAX;
+      stats.resid_ack = 1'b0;
+      stats.resid_rdata = '0;
+      resid_busy = 1'b0;
+      resid_acked = 1'b0;
+      resid_requests = 0;
+      resid_max_delay = RESID_DELAY_MAX;
+      for (int i = 0; i < NUM_DATA_INPUTS; i++) begin
+        for (int b = 0; b < RESID_BINS; b++) resid_model[i][b] = $urandom;
+      end
       drive_sources();
       clear_pulse_counts();
       if (!$value$plusargs("test=%s", test_name)) test_name = "all";
@@ -1470,6 +1690,7 @@ module tb_abq_csr;
         run_counter_model();
         run_monitors();
         run_table_responder();
+        run_resid_responder();
       join_none
       @(negedge bench.clk);
 
@@ -1485,6 +1706,7 @@ module tb_abq_csr;
       if (selected("offset_arm")) test_offset_arm();
       if (selected("latched_halves")) test_latched_halves();
       if (selected("reset_mid")) test_reset_mid();
+      if (selected("stats")) test_stats();
       if (selected("random")) test_random();
 
       idle(4);
@@ -1501,7 +1723,7 @@ module tb_abq_csr;
 
   initial begin
     csr_bench test_bench;
-    test_bench = new(bench, apb, tdc, merge, servo, slot, dma, fsync);
+    test_bench = new(bench, apb, tdc, merge, servo, slot, dma, fsync, stats);
     test_bench.run();
   end
 

@@ -2,8 +2,8 @@
 //
 // The completer decodes a transfer in its setup cycle, registers the read
 // data and the error, and answers with PREADY in the first access cycle. A
-// write takes effect at the edge that ends the access. TBL_DATA instead sends
-// one request to the calibration and holds PREADY low until the table
+// write takes effect at the edge that ends the access. TBL_DATA and RESID_DATA
+// instead send one request to their unit and hold PREADY low until it
 // answers. The registers live in one bank per unit, and each bank returns its
 // read image and error for the address on the bus.
 module abq_csr (
@@ -16,13 +16,14 @@ module abq_csr (
     abq_slot_ctl_if.csr slot,
     abq_dma_ctl_if.csr dma,
     abq_fsync_ctl_if.csr fsync,
+    abq_stats_ctl_if.csr stats,
     output logic irq
 );
   import abq_pkg::*;
 
   typedef enum logic [1:0] {
     APB_IDLE,
-    APB_TABLE,
+    APB_WAIT,
     APB_DONE
   } apb_state_e;
 
@@ -57,11 +58,18 @@ module abq_csr (
   logic [APB_DATA_W-1:0] dma_rdata;
   logic dma_hit;
   logic dma_error;
+  logic [APB_DATA_W-1:0] stats_rdata;
+  logic stats_hit;
+  logic stats_error;
 
   logic table_hit;
   logic table_done;
   logic table_error;
   logic [TABLE_W-1:0] table_rdata;
+  logic resid_hit;
+  logic resid_start;
+  logic resid_done;
+  logic [APB_DATA_W-1:0] resid_rdata;
 
   logic run;
   logic [IRQ_W-1:0] cause_set;
@@ -81,6 +89,7 @@ module abq_csr (
   assign decode = state == APB_IDLE && apb.psel;
   assign read_sample = decode && !apb.pwrite;
   assign table_start = decode && table_hit;
+  assign resid_start = decode && resid_hit;
   assign write_commit = state == APB_DONE && apb.psel && apb.penable && apb.pwrite && !error_q;
 
   // Completer
@@ -95,13 +104,17 @@ module abq_csr (
           if (apb.psel) begin
             rdata_q <= read_data;
             error_q <= access_error;
-            state   <= table_start ? APB_TABLE : APB_DONE;
+            state   <= table_start || resid_start ? APB_WAIT : APB_DONE;
           end
         end
-        APB_TABLE: begin
+        APB_WAIT: begin
           if (table_done) begin
             rdata_q <= APB_DATA_W'(table_rdata);
             error_q <= table_error;
+            state   <= APB_DONE;
+          end else if (resid_done) begin
+            rdata_q <= resid_rdata;
+            error_q <= 1'b0;
             state   <= APB_DONE;
           end
         end
@@ -116,10 +129,11 @@ module abq_csr (
   assign apb.pslverr = apb.pready && error_q;
   assign apb.prdata = rdata_q;
 
-  assign read_data = core_rdata | irq_rdata | tdc_rdata | servo_rdata | slot_rdata | dma_rdata;
-  assign access_error = !(core_hit || irq_hit || tdc_hit || servo_hit || slot_hit || dma_hit)
-      || (apb.pwrite && core_hit && core_read_only)
-      || tdc_error || servo_error || slot_error || dma_error;
+  assign read_data = core_rdata | irq_rdata | tdc_rdata | servo_rdata | slot_rdata | dma_rdata
+      | stats_rdata;
+  assign access_error = !(core_hit || irq_hit || tdc_hit || servo_hit || slot_hit || dma_hit
+      || stats_hit) || (apb.pwrite && core_hit && core_read_only)
+      || tdc_error || servo_error || slot_error || dma_error || stats_error;
 
   // Identity, RUN and STATUS
   always_comb begin
@@ -173,6 +187,7 @@ module abq_csr (
     cause_set[IRQ_FRAME_LOCK] = fsync.fs_lock_pulse;
     cause_set[IRQ_FRAME_MISS] = fsync.fs_miss_pulse;
     cause_set[IRQ_SLIP] = fsync.fs_slip_pulse;
+    cause_set[IRQ_SNAPSHOT] = stats.snapshot_pulse;
   end
 
   abq_csr_irq u_irq (
@@ -256,6 +271,24 @@ module abq_csr (
       .error       (dma_error),
       .run         (run),
       .dma         (dma)
+  );
+
+  abq_csr_stats u_stats (
+      .clk         (clk),
+      .rst_n       (rst_n),
+      .addr        (apb.paddr),
+      .write       (apb.pwrite),
+      .wdata       (apb.pwdata),
+      .wmask       (wmask),
+      .write_commit(write_commit),
+      .rdata       (stats_rdata),
+      .hit         (stats_hit),
+      .error       (stats_error),
+      .resid_hit   (resid_hit),
+      .resid_start (resid_start),
+      .resid_done  (resid_done),
+      .resid_rdata (resid_rdata),
+      .stats       (stats)
   );
 
 endmodule

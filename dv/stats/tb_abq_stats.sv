@@ -1,0 +1,602 @@
+// Unit testbench of the stats unit
+//
+// The bench stands in for the slot map and the register file. It sends
+// random record streams on both lanes, paced per input like the front ends
+// (one record per two cycles on average, in bursts), with same-bin pairs and
+// hot bins to make the histogram updates collide. Its own model counts the
+// records, keeps both histogram intervals and predicts every snapshot and
+// every window read. +test=NAME runs one group (all but saturation by
+// default), and +rounds=N sizes the random run.
+module tb_abq_stats #(
+    parameter int unsigned COUNT_W = 32
+);
+  import abq_pkg::*;
+
+  localparam int unsigned WATCHDOG_CYCLES = 600_000;
+  localparam int unsigned QUEUE_DEPTH = 32;
+  localparam int unsigned BINS = 256;
+  localparam int unsigned BURST_CREDIT = 24;
+  localparam int unsigned DRAIN_BOUND = 2 * QUEUE_DEPTH + 8;
+  localparam longint unsigned COUNT_MAX = (64'd1 << COUNT_W) - 1;
+
+  logic clk = 1'b0;
+  logic rst_n = 1'b0;
+  logic slip_pulse;
+  logic lock_lost_pulse;
+
+  always #1302ps clk = !clk;
+
+  abq_record_if rec ();
+  abq_stats_ctl_if ctl ();
+
+  abq_stats #(
+      .QUEUE_DEPTH(QUEUE_DEPTH),
+      .COUNT_W    (COUNT_W)
+  ) u_stats (
+      .clk            (clk),
+      .rst_n          (rst_n),
+      .rec            (rec),
+      .slip_pulse     (slip_pulse),
+      .lock_lost_pulse(lock_lost_pulse),
+      .ctl            (ctl)
+  );
+
+  initial begin
+    repeat (WATCHDOG_CYCLES) @(posedge clk);
+    $fatal(1, "watchdog: test ran past %0d cycles", WATCHDOG_CYCLES);
+  end
+
+  // Traffic settings
+  logic traffic_on;
+  int busy_percent;
+  int pair_percent;
+  int same_bin_percent;
+  int hot_percent;
+  int gate_percent;
+  int frame_percent;
+  int marker_percent;
+  int pulse_percent;
+  logic [NUM_DATA_INPUTS-1:0] input_mask;
+  logic [7:0] hot_bins[4];
+  int credit[NUM_DATA_INPUTS];
+
+  // Model
+  longint unsigned live_count[NUM_DATA_INPUTS];
+  longint unsigned live_gated[NUM_DATA_INPUTS];
+  longint unsigned live_slips;
+  longint unsigned live_lock_losses;
+  longint unsigned snap_count[NUM_DATA_INPUTS];
+  longint unsigned snap_gated[NUM_DATA_INPUTS];
+  longint unsigned snap_slips;
+  longint unsigned snap_lock_losses;
+  longint unsigned live_hist[NUM_DATA_INPUTS][BINS];
+  longint unsigned frozen_hist[NUM_DATA_INPUTS][BINS];
+  longint unsigned records_sent;
+  longint unsigned collisions_sent;
+
+  // Bench state
+  int errors;
+  int checks;
+  int cycle;
+  int pulses_seen;
+  int takes_seen;
+  int snapshots_sent;
+  int last_take_cycle;
+  logic model_pending;
+  logic model_draining;
+  logic model_window_busy;
+  int drain_max;
+  string test_name;
+  int rounds;
+
+  function automatic longint unsigned saturate(longint unsigned value);
+    return value > COUNT_MAX ? COUNT_MAX : value;
+  endfunction
+
+  function void fail(string message);
+    errors++;
+    $error("%s", message);
+  endfunction
+
+  function void expect_equal(string what, longint unsigned got, longint unsigned want);
+    checks++;
+    if (got != want) fail($sformatf("%s: got %0d, expected %0d", what, got, want));
+  endfunction
+
+  function void model_reset();
+    for (int i = 0; i < NUM_DATA_INPUTS; i++) begin
+      live_count[i] = 0;
+      live_gated[i] = 0;
+      snap_count[i] = 0;
+      snap_gated[i] = 0;
+      for (int b = 0; b < BINS; b++) begin
+        live_hist[i][b]   = 0;
+        frozen_hist[i][b] = 0;
+      end
+    end
+    live_slips = 0;
+    live_lock_losses = 0;
+    snap_slips = 0;
+    snap_lock_losses = 0;
+  endfunction
+
+  // The model takes each port cycle as the unit sees it: the snapshot rule
+  // first, then the records and pulses of that cycle. A command is taken in
+  // its own cycle unless the last snapshot is still draining (then in the
+  // cycle of its pulse) or a window read is outstanding (then in the cycle
+  // of the answer); a request in the same cycle goes first.
+  always @(posedge clk) begin
+    logic take;
+    cycle++;
+    if (!rst_n) begin
+      model_reset();
+      model_pending = 1'b0;
+      model_draining = 1'b0;
+      model_window_busy = 1'b0;
+    end else begin
+      if (ctl.snapshot_pulse) begin
+        pulses_seen++;
+        if (!model_draining) fail("snapshot pulse without a snapshot");
+        if (cycle - last_take_cycle > drain_max) drain_max = cycle - last_take_cycle;
+        check_registers("at the snapshot pulse");
+        model_draining = 1'b0;
+      end
+      if (ctl.resid_ack) model_window_busy = 1'b0;
+      take = (ctl.snapshot || model_pending) && !model_draining && !model_window_busy
+          && !ctl.resid_request;
+      model_pending = (ctl.snapshot || model_pending) && !take;
+      if (ctl.resid_request) model_window_busy = 1'b1;
+      if (model_draining && cycle - last_take_cycle > int'(DRAIN_BOUND)) begin
+        fail($sformatf("no snapshot pulse %0d cycles after the snapshot", cycle - last_take_cycle));
+        model_draining = 1'b0;
+      end
+
+      if (take) begin
+        takes_seen++;
+        last_take_cycle = cycle;
+        model_draining  = 1'b1;
+        for (int i = 0; i < NUM_DATA_INPUTS; i++) begin
+          snap_count[i] = live_count[i];
+          snap_gated[i] = live_gated[i];
+          live_count[i] = 0;
+          live_gated[i] = 0;
+          for (int b = 0; b < BINS; b++) begin
+            frozen_hist[i][b] = live_hist[i][b];
+            live_hist[i][b]   = 0;
+          end
+        end
+        snap_slips = live_slips;
+        snap_lock_losses = live_lock_losses;
+        live_slips = 0;
+        live_lock_losses = 0;
+      end
+
+      for (int lane = 0; lane < LANES; lane++) begin
+        if (rec.valid[lane] && !rec.frame_start && rec.word[lane][63:60] < 4'd8) begin
+          int input_id;
+          int bin;
+          input_id = int'(rec.word[lane][62:60]);
+          bin = int'(rec.word[lane][55:48]);
+          live_count[input_id] = saturate(live_count[input_id] + 1);
+          if (rec.word[lane][59]) live_gated[input_id] = saturate(live_gated[input_id] + 1);
+          live_hist[input_id][bin] = saturate(live_hist[input_id][bin] + 1);
+        end
+      end
+      if (slip_pulse) live_slips = saturate(live_slips + 1);
+      if (lock_lost_pulse) live_lock_losses = saturate(live_lock_losses + 1);
+    end
+  end
+
+  function void check_registers(string when);
+    for (int i = 0; i < NUM_DATA_INPUTS; i++) begin
+      expect_equal($sformatf("STATS_COUNT%0d %s", i, when), ctl.count[i], snap_count[i]);
+      expect_equal($sformatf("STATS_GATED%0d %s", i, when), ctl.gated[i], snap_gated[i]);
+    end
+    expect_equal({"STATS_SLIPS ", when}, ctl.slips, snap_slips);
+    expect_equal({"STATS_LOCK_LOSS ", when}, ctl.lock_losses, snap_lock_losses);
+  endfunction
+
+  // Stream: per-input credit of half a record a cycle, up to a burst
+  function automatic logic [7:0] pick_bin();
+    if ($urandom_range(0, 99) < hot_percent) return hot_bins[$urandom_range(0, 3)];
+    return 8'($urandom);
+  endfunction
+
+  function automatic record_t detection_word(int input_id, logic [7:0] bin);
+    record_flags_t flags;
+    flags = record_flags_t'($urandom);
+    flags.in_gate = $urandom_range(0, 99) < gate_percent;
+    return pack_detection(
+        INPUT_W'(input_id), flags, {bin, 4'($urandom)}, SLOT_W'($urandom), FRAME_W'($urandom)
+    );
+  endfunction
+
+  function automatic int pick_input(int need);
+    int candidates[$];
+    for (int i = 0; i < NUM_DATA_INPUTS; i++) begin
+      if (input_mask[i] && credit[i] >= need) candidates.push_back(i);
+    end
+    if (candidates.size() == 0) return -1;
+    return candidates[$urandom_range(0, candidates.size()-1)];
+  endfunction
+
+  task drive_idle();
+    rec.valid = '0;
+    rec.frame_start = 1'b0;
+    rec.word = '0;
+    rec.mapped_slot = '0;
+    slip_pulse = 1'b0;
+    lock_lost_pulse = 1'b0;
+  endtask
+
+  task drive_cycle();
+    int first;
+    int second;
+    logic [7:0] bin;
+    drive_idle();
+    for (int lane = 0; lane < LANES; lane++) rec.word[lane] = {$urandom, $urandom};
+    for (int i = 0; i < NUM_DATA_INPUTS; i++) begin
+      if (credit[i] < 2 * int'(BURST_CREDIT)) credit[i]++;
+    end
+    if (!traffic_on) return;
+    slip_pulse = $urandom_range(0, 99) < pulse_percent;
+    lock_lost_pulse = $urandom_range(0, 99) < pulse_percent;
+    if ($urandom_range(0, 99) >= busy_percent) return;
+
+    if ($urandom_range(0, 99) < frame_percent) begin
+      rec.valid = 2'b11;
+      rec.frame_start = 1'b1;
+      rec.word[0] = pack_frame_first(1'($urandom), 1'($urandom), FRAME_W'($urandom));
+      rec.word[1] = pack_frame_second(SERVO_OPEN_LOOP, DCO_W'($urandom), PHASE_ERR_W'($urandom));
+      return;
+    end
+    if ($urandom_range(0, 99) < marker_percent) begin
+      rec.valid   = 2'b01;
+      rec.word[0] = pack_drop(3'($urandom), $urandom);
+      return;
+    end
+
+    // Two records of one input, often on one bin
+    if ($urandom_range(0, 99) < pair_percent) begin
+      first = pick_input(4);
+      if (first >= 0) begin
+        bin = pick_bin();
+        rec.valid = 2'b11;
+        rec.word[0] = detection_word(first, bin);
+        if ($urandom_range(0, 99) < same_bin_percent) begin
+          collisions_sent++;
+        end else begin
+          bin = pick_bin();
+        end
+        rec.word[1] = detection_word(first, bin);
+        credit[first] -= 4;
+        records_sent += 2;
+        return;
+      end
+    end
+
+    first = pick_input(2);
+    if (first < 0) return;
+    credit[first] -= 2;
+    rec.valid   = 2'b01;
+    rec.word[0] = detection_word(first, pick_bin());
+    records_sent++;
+    second = pick_input(2);
+    if (second >= 0 && $urandom_range(0, 99) < busy_percent) begin
+      credit[second] -= 2;
+      rec.valid   = 2'b11;
+      rec.word[1] = detection_word(second, pick_bin());
+      records_sent++;
+    end
+  endtask
+
+  always @(negedge clk) drive_cycle();
+
+  // Host side of the unit
+  task host_idle();
+    ctl.snapshot = 1'b0;
+    ctl.resid_request = 1'b0;
+    ctl.resid_input = '0;
+    ctl.resid_bin = '0;
+  endtask
+
+  task snapshot();
+    ctl.snapshot = 1'b1;
+    snapshots_sent++;
+    @(negedge clk);
+    ctl.snapshot = 1'b0;
+  endtask
+
+  task wait_pulses();
+    @(negedge clk);
+    while (model_pending || model_draining) @(negedge clk);
+  endtask
+
+  // One window read, answered with wait states. The expected value is the
+  // model's frozen bin in the answer cycle, before a held snapshot moves it.
+  task read_bin(int input_id, int bin, output longint unsigned value,
+                output longint unsigned expected);
+    int waited;
+    ctl.resid_request = 1'b1;
+    ctl.resid_input = INPUT_W'(input_id);
+    ctl.resid_bin = 8'(bin);
+    @(negedge clk);
+    host_idle();
+    waited = 0;
+    while (!ctl.resid_ack) begin
+      @(negedge clk);
+      waited++;
+      if (waited > int'(DRAIN_BOUND) + 8) begin
+        fail($sformatf("no window answer for input %0d bin %0d", input_id, bin));
+        break;
+      end
+    end
+    value = ctl.resid_rdata;
+    expected = frozen_hist[input_id][bin];
+    @(negedge clk);
+  endtask
+
+  task check_bin(int input_id, int bin);
+    longint unsigned value;
+    longint unsigned expected;
+    read_bin(input_id, bin, value, expected);
+    expect_equal($sformatf("bin %0d of input %0d", bin, input_id), value, expected);
+  endtask
+
+  task check_some_bins(int reads);
+    repeat (reads) begin
+      if ($urandom_range(0, 1) == 0)
+        check_bin($urandom_range(0, 7), hot_bins[$urandom_range(0, 3)]);
+      else check_bin($urandom_range(0, 7), $urandom_range(0, BINS - 1));
+    end
+  endtask
+
+  task check_all_bins();
+    for (int i = 0; i < NUM_DATA_INPUTS; i++) begin
+      for (int b = 0; b < BINS; b++) check_bin(i, b);
+    end
+  endtask
+
+  task idle(int cycles);
+    repeat (cycles) @(negedge clk);
+  endtask
+
+  task traffic_defaults();
+    busy_percent = 95;
+    pair_percent = 20;
+    same_bin_percent = 50;
+    hot_percent = 20;
+    gate_percent = 60;
+    frame_percent = 3;
+    marker_percent = 2;
+    pulse_percent = 5;
+    input_mask = '1;
+    for (int k = 0; k < 4; k++) hot_bins[k] = 8'($urandom);
+  endtask
+
+  task apply_reset(int cycles);
+    rst_n = 1'b0;
+    idle(cycles);
+    rst_n = 1'b1;
+  endtask
+
+  // Snapshots under full traffic, window reads that wait for the drain
+  task test_random();
+    $display("test random (%0d rounds)", rounds);
+    traffic_defaults();
+    traffic_on = 1'b1;
+    for (int r = 0; r < rounds; r++) begin
+      idle($urandom_range(20, 600));
+      snapshot();
+      if ($urandom_range(0, 1) == 0) begin
+        check_some_bins(4);
+        wait_pulses();
+      end else begin
+        wait_pulses();
+        check_some_bins(8);
+      end
+      check_registers($sformatf("in round %0d", r));
+      if ($urandom_range(0, 2) == 0) traffic_defaults();
+    end
+    traffic_on = 1'b0;
+    idle(DRAIN_BOUND);
+    snapshot();
+    wait_pulses();
+    check_registers("after the traffic");
+    check_all_bins();
+  endtask
+
+  // Both lanes on one input and one bin as often as the pacing allows
+  task test_collisions();
+    $display("test collisions");
+    traffic_defaults();
+    pair_percent = 90;
+    same_bin_percent = 80;
+    hot_percent = 70;
+    traffic_on = 1'b1;
+    idle(3000);
+    snapshot();
+    idle(1000);
+    traffic_on = 1'b0;
+    wait_pulses();
+    check_registers("after colliding traffic");
+    check_all_bins();
+    expect_equal("same-bin pairs sent", collisions_sent > 100, 1);
+  endtask
+
+  // One or two inputs at their full rate in bursts, so their queues fill
+  task test_burst();
+    $display("test burst");
+    traffic_defaults();
+    pair_percent = 100;
+    same_bin_percent = 0;
+    hot_percent = 0;
+    repeat (6) begin
+      input_mask = NUM_DATA_INPUTS'(1) << $urandom_range(0, 7);
+      if ($urandom_range(0, 1) == 0) input_mask |= NUM_DATA_INPUTS'(1) << $urandom_range(0, 7);
+      idle(100);
+      traffic_on = 1'b1;
+      idle($urandom_range(200, 800));
+      snapshot();
+      check_some_bins(4);
+      idle($urandom_range(0, 100));
+      traffic_on = 1'b0;
+      wait_pulses();
+      check_registers("after a burst");
+    end
+    idle(DRAIN_BOUND);
+    snapshot();
+    wait_pulses();
+    check_registers("after the bursts");
+    check_all_bins();
+  endtask
+
+  // Back-to-back snapshots: each is taken at the cycle it is sent once the
+  // last has drained, and one sent while draining waits for it
+  task test_snapshot();
+    $display("test snapshot");
+    traffic_defaults();
+    pair_percent = 50;
+    traffic_on   = 1'b1;
+    idle(300);
+    repeat (20) begin
+      snapshot();
+      wait_pulses();
+      check_registers("back to back");
+      check_some_bins(2);
+    end
+
+    // A second command during the drain is held until its pulse, and a
+    // third one while held merges with it
+    repeat (8) begin
+      idle($urandom_range(50, 200));
+      snapshot();
+      idle($urandom_range(0, 6));
+      snapshot();
+      if ($urandom_range(0, 1) == 0) snapshot();
+      check_some_bins(2);
+      wait_pulses();
+      check_registers("after a held snapshot");
+    end
+    traffic_on = 1'b0;
+    wait_pulses();
+    expect_equal("one pulse per snapshot taken", pulses_seen, takes_seen);
+    check_all_bins();
+  endtask
+
+  // Counts past the top of the counter stay there
+  task test_saturation();
+    $display("test saturation (%0d-bit counters)", COUNT_W);
+    traffic_defaults();
+    hot_percent = 95;
+    for (int k = 1; k < 4; k++) hot_bins[k] = hot_bins[0];
+    pair_percent = 60;
+    same_bin_percent = 70;
+    gate_percent = 95;
+    pulse_percent = 30;
+    traffic_on = 1'b1;
+    repeat (4) begin
+      idle(int'(COUNT_MAX) * 16);
+      snapshot();
+      wait_pulses();
+      check_registers("saturated");
+      check_all_bins();
+    end
+    traffic_on = 1'b0;
+    checks++;
+    if (snap_count[0] != COUNT_MAX || snap_slips != COUNT_MAX) begin
+      fail("saturation was not reached");
+    end
+  endtask
+
+  // Reset in mid-traffic, while draining and while the window waits, then
+  // a record, a snapshot and a window read in the first cycle after it
+  task test_reset_mid();
+    longint unsigned value;
+    longint unsigned expected;
+    $display("test reset_mid");
+    traffic_defaults();
+    traffic_on = 1'b1;
+    for (int r = 0; r < 6; r++) begin
+      idle($urandom_range(100, 400));
+      if (r % 3 == 1) begin
+        snapshot();
+        idle($urandom_range(0, 3));
+      end else if (r % 3 == 2) begin
+        snapshot();
+        ctl.resid_request = 1'b1;
+        ctl.resid_input = INPUT_W'($urandom_range(0, 7));
+        ctl.resid_bin = 8'($urandom);
+        @(negedge clk);
+        host_idle();
+      end
+      apply_reset($urandom_range(1, 3));
+
+      // The first cycle after reset: the stream keeps going
+      if (r % 2 == 0) begin
+        snapshot();
+        wait_pulses();
+        check_registers("snapshot in the first cycle after reset");
+      end else begin
+        read_bin($urandom_range(0, 7), $urandom_range(0, BINS - 1), value, expected);
+        expect_equal("window read in the first cycle after reset", value, 0);
+      end
+      idle($urandom_range(50, 200));
+      snapshot();
+      wait_pulses();
+      check_registers("after reset");
+      check_some_bins(16);
+    end
+    traffic_on = 1'b0;
+  endtask
+
+  function logic selected(string name);
+    return test_name == name || (test_name == "all" && name != "saturation");
+  endfunction
+
+  initial begin
+    errors = 0;
+    checks = 0;
+    cycle = 0;
+    pulses_seen = 0;
+    snapshots_sent = 0;
+    last_take_cycle = 0;
+    takes_seen = 0;
+    model_pending = 1'b0;
+    model_draining = 1'b0;
+    model_window_busy = 1'b0;
+    drain_max = 0;
+    records_sent = 0;
+    collisions_sent = 0;
+    traffic_on = 1'b0;
+    for (int i = 0; i < NUM_DATA_INPUTS; i++) credit[i] = 0;
+    traffic_defaults();
+    drive_idle();
+    host_idle();
+    if (!$value$plusargs("test=%s", test_name)) test_name = "all";
+    if (!$value$plusargs("rounds=%d", rounds)) rounds = 40;
+    idle(4);
+    rst_n = 1'b1;
+    @(negedge clk);
+
+    if (selected("random")) test_random();
+    if (selected("collisions")) test_collisions();
+    if (selected("burst")) test_burst();
+    if (selected("snapshot")) test_snapshot();
+    if (selected("saturation")) test_saturation();
+    if (selected("reset_mid")) test_reset_mid();
+
+    idle(4);
+    if (checks == 0) fail($sformatf("no check ran for test %s", test_name));
+    $display("%0d records, %0d same-bin pairs, longest drain %0d cycles", records_sent,
+             collisions_sent, drain_max);
+    $display("%0d checks, %0d errors", checks, errors);
+    if (errors == 0) begin
+      $display("TEST PASSED");
+    end else begin
+      $error("TEST FAILED");
+    end
+    $finish;
+  end
+
+endmodule
