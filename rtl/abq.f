@@ -55,6 +55,13 @@ csr/abq_csr_slot.sv
 csr/abq_csr_dma.sv
 csr/abq_csr_stats.sv
 csr/abq_csr.sv
+acq/abq_acq_div.sv
+acq/abq_acq_mul.sv
+acq/abq_acq_nco.sv
+acq/abq_acq_hist.sv
+acq/abq_acq_scan.sv
+acq/abq_acq_select.sv
+acq/abq_pilot_acq.sv
 stats/abq_stats_hist.sv
 stats/abq_stats.sv
 abq_top.sv

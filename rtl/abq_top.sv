@@ -75,6 +75,7 @@ module abq_top (
   abq_dma_ctl_if dma_ctl ();
   abq_fsync_ctl_if fsync_ctl ();
   abq_stats_ctl_if stats_ctl ();
+  abq_acq_handoff_if acq_handoff ();
 
   // APB
   assign apb.psel = psel;
@@ -119,15 +120,15 @@ module abq_top (
   assign fsync_ctl.fs_miss_pulse = 1'b0;
   assign fsync_ctl.fs_slip_pulse = 1'b0;
 
-  // Acquisition is not built
-  assign servo_ctl.acq_busy = 1'b0;
-  assign servo_ctl.acq_done = 1'b0;
-  assign servo_ctl.acq_fail = 1'b0;
-  assign servo_ctl.acq_pass = '0;
-  assign servo_ctl.acq_done_pulse = 1'b0;
-  assign servo_ctl.acq_fail_pulse = 1'b0;
-  assign servo_ctl.acq_freq_ppb = '0;
-  assign servo_ctl.acq_phase = '0;
+  // Pilot acquisition
+  abq_pilot_acq u_pilot_acq (
+      .clk(clk),
+      .rst_n(rst_n),
+      .lanes(lanes),
+      .ctl(servo_ctl),
+      .handoff(acq_handoff),
+      .slot_period(servo_ctl.period)
+  );
 
   // Time base and front ends
   abq_timebase u_timebase (

@@ -1,0 +1,2 @@
+../../rtl/acq/abq_acq_scan.sv
+tb_abq_acq_scan.sv
