@@ -37,6 +37,10 @@ merge/abq_merge_select.sv
 merge/abq_merge.sv
 servo/abq_recip.sv
 servo/abq_epoch_gen.sv
+servo/abq_servo_sat.sv
+servo/abq_servo_gain.sv
+servo/abq_servo_photon.sv
+servo/abq_servo_loop.sv
 servo/abq_servo.sv
 slot/abq_slot_queue.sv
 slot/abq_slot_lane.sv

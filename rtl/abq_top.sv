@@ -180,6 +180,7 @@ module abq_top (
       .lanes     (lanes),
       .ctl       (servo_ctl),
       .epoch     (epoch),
+      .handoff   (acq_handoff),
       .resid     (resid),
       .dco_word  (dco_word),
       .dco_strobe(dco_strobe)

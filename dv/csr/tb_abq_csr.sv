@@ -389,7 +389,7 @@ module tb_abq_csr;
       add_reg("SERVO_CFG", 16'h300, KIND_RW, 32'h1000_03E8, 32'hFFFF_FFFF);
       add_reg("SERVO_CTRL", 16'h304, KIND_RW, 32'h0000_0800, 32'h0000_1F01);
       add_reg("SLOT_PERIOD", 16'h308, KIND_RW, 32'h9D49_5183, 32'hFFFF_FFFF);
-      add_reg("LOCK_CFG", 16'h30C, KIND_RW, 32'h004F_0040, 32'hFFFF_00FF);
+      add_reg("LOCK_CFG", 16'h30C, KIND_RW, 32'h00EC_0040, 32'hFFFF_00FF);
       add_reg("LOCK_STAT", 16'h310, KIND_RO, '0, '0);
       add_reg("LOCK_FREQ", 16'h314, KIND_RO, '0, '0);
       add_reg("LOCK_PHASE", 16'h318, KIND_RO, '0, '0);

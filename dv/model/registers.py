@@ -80,7 +80,7 @@ RESET_VALUES = {
     "SERVO_CFG": 1000 | (4096 << 16),
     "SERVO_CTRL": 8 << 8,
     "SLOT_PERIOD": 0x9D495183,
-    "LOCK_CFG": 64 | (79 << 16),
+    "LOCK_CFG": 64 | (236 << 16),
     "PHOTON_CFG": 1024 | (10 << 16),
     "FRAME_CFG": 0xFF | (1024 << 8) | (64 << 24),
     "GATE_CFG": 0,

@@ -7,8 +7,13 @@
 ../../rtl/if/abq_record_if.sv
 ../../rtl/if/abq_bg_sample_if.sv
 ../../rtl/if/abq_residual_if.sv
+../../rtl/if/abq_acq_handoff_if.sv
 ../../rtl/servo/abq_recip.sv
 ../../rtl/servo/abq_epoch_gen.sv
+../../rtl/servo/abq_servo_sat.sv
+../../rtl/servo/abq_servo_gain.sv
+../../rtl/servo/abq_servo_photon.sv
+../../rtl/servo/abq_servo_loop.sv
 ../../rtl/servo/abq_servo.sv
 ../../rtl/slot/abq_slot_pkg.sv
 ../../rtl/slot/abq_slot_queue.sv
@@ -17,6 +22,7 @@
 ../../rtl/slot/abq_slot_out.sv
 ../../rtl/slot/abq_slot_map.sv
 ../../rtl/chk/abq_servo_chk.sv
+../../rtl/chk/abq_servo_loop_chk.sv
 ../../rtl/chk/abq_slot_map_chk.sv
 slot_tb_pkg.sv
 tb_abq_slot.sv

@@ -35,6 +35,12 @@ module tb_abq_slot;
   abq_record_if rec ();
   abq_bg_sample_if bg ();
   abq_residual_if resid ();
+  abq_acq_handoff_if handoff ();
+
+  assign handoff.valid = 1'b0;
+  assign handoff.epoch = '0;
+  assign handoff.epoch_frac = '0;
+  assign handoff.period = '0;
 
   logic signed [DCO_W-1:0] dco_word;
   logic dco_strobe;
@@ -46,6 +52,7 @@ module tb_abq_slot;
       .ctl       (servo_ctl),
       .epoch     (epoch),
       .resid     (resid),
+      .handoff   (handoff),
       .dco_word  (dco_word),
       .dco_strobe(dco_strobe)
   );

@@ -1,9 +1,11 @@
-// Checker of the servo: epochs advance by exactly 256 periods, each with an
-// exact reciprocal, and the DCO strobe is a single cycle per epoch
+// Checker of the servo: every epoch carries an exact reciprocal, open-loop
+// epochs advance by exactly 256 periods, and the DCO strobe is a single
+// cycle per epoch
 module abq_servo_chk (
     input logic clk,
     input logic rst_n,
 
+    input logic                                           closed_mode,
     input logic                                           publish,
     input logic                                           restart,
     input abq_pkg::epoch_bundle_t                         bundle,
@@ -49,7 +51,8 @@ module abq_servo_chk (
 
   assert property (@(posedge clk) disable iff (!rst_n) publish |-> recip_exact(
       bundle.period, bundle.recip
-  ) && bundle.state == SERVO_OPEN_LOOP)
+  ) && (closed_mode ? bundle.state inside {SERVO_PULL_IN, SERVO_LOCKED, SERVO_HOLDOVER,
+                                           SERVO_COAST} : bundle.state == SERVO_OPEN_LOOP))
   else $error("servo: epoch with a wrong reciprocal or state");
 
   assert property (@(posedge clk) disable iff (!rst_n) recip_done |-> recip_exact(
@@ -58,16 +61,20 @@ module abq_servo_chk (
   else $error("servo: reciprocal of %h is %h", recip_period, recip_value);
 
   assert property (@(posedge clk) disable iff (!rst_n)
-      publish |-> state == SERVO_OPEN_LOOP && !bundle.locked && bundle.phase_error == '0)
+      publish && !closed_mode |-> state == SERVO_OPEN_LOOP && !bundle.locked
+          && bundle.phase_error == '0)
   else $error("servo: open-loop epoch published while idle, locked or with a phase error");
 
-  assert property (@(posedge clk) disable iff (!rst_n) epoch_count == $past(
+  assert property (@(posedge clk) disable iff (!rst_n) closed_mode == $past(
+      closed_mode
+  ) |-> epoch_count == $past(
       epoch_count
   ) + 32'(publish))
   else $error("servo: epoch count does not follow the epochs");
 
   // Each epoch is 256 periods of the previous one after it
   logic have_last;
+  logic mode_last;
   logic [FIXED_W-1:0] last_epoch;
   logic [PERIOD_W-1:0] last_period;
   logic [PILOT_INDEX_W-1:0] last_index;
@@ -78,7 +85,8 @@ module abq_servo_chk (
   assign advance  = {bundle.epoch, bundle.epoch_frac} - last_epoch;
 
   always_ff @(posedge clk) begin
-    if (!rst_n || restart) begin
+    mode_last <= closed_mode;
+    if (!rst_n || restart || closed_mode != mode_last) begin
       have_last <= 1'b0;
     end else if (publish) begin
       have_last <= 1'b1;
@@ -91,13 +99,13 @@ module abq_servo_chk (
   end
 
   assert property (@(posedge clk) disable iff (!rst_n)
-      publish && !have_last |-> bundle.pilot_index == '0 && bundle.epoch_frac == '0)
+      publish && !have_last |-> bundle.pilot_index == '0 && (closed_mode || bundle.epoch_frac == '0))
   else $error("servo: epoch 0 with index %0d", bundle.pilot_index);
 
   assert property (@(posedge clk) disable iff (!rst_n)
-      publish && have_last |-> {bundle.epoch, bundle.epoch_frac} == expected
-          && bundle.pilot_index == last_index + 1'b1
-          && (last_period == '0 || !advance[FIXED_W-1] && advance != '0))
+      publish && have_last |-> bundle.pilot_index == last_index + 1'b1
+          && (closed_mode || {bundle.epoch, bundle.epoch_frac} == expected
+          && (last_period == '0 || !advance[FIXED_W-1] && advance != '0)))
   else $error("servo: epoch %h does not follow %h", bundle.epoch, last_epoch[FIXED_W-1-:TIME_W]);
 
 endmodule
@@ -105,6 +113,7 @@ endmodule
 bind abq_servo abq_servo_chk u_servo_chk (
     .clk         (clk),
     .rst_n       (rst_n),
+    .closed_mode (closed_mode),
     .publish     (epoch.publish),
     .restart     (epoch.restart),
     .bundle      (epoch.bundle),

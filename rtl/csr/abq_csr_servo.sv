@@ -29,7 +29,7 @@ module abq_csr_servo (
   localparam logic [15:0] HOLDOVER_PILOTS_RESET = 16'd4096;
   localparam logic [4:0] DCO_SHIFT_RESET = 5'd8;
   localparam logic [7:0] LOCK_N_RESET = 8'd64;
-  localparam logic [15:0] LOCK_WIN_RESET = 16'd79;
+  localparam logic [15:0] LOCK_WIN_RESET = 16'd236;
   localparam logic [15:0] PHOTON_COUNT_RESET = 16'd1024;
   localparam logic [7:0] PHOTON_SHIFT_RESET = 8'd10;
 

@@ -1,16 +1,22 @@
-// Servo. This build runs the epoch generator open loop from SLOT_PERIOD and
-// keeps the period and its reciprocal as one working pair: a new period is
-// taken only once its reciprocal is exact, and no epoch is published before
-// the first pair exists. The loop, lock detector and holdover come later
-// behind the same ports.
-module abq_servo (
+// Servo. Open-loop mode runs the epoch generator from SLOT_PERIOD; closed
+// loop runs the PI loop, started by a hand-off from acquisition or, without
+// one, by the first pilot with SLOT_PERIOD. Both keep the period and its
+// reciprocal as one working pair, taken only once the reciprocal is exact,
+// and publish no epoch before the first pair exists. The mode is taken from
+// CLOSED_LOOP while both generators are idle and at every restart.
+module abq_servo #(
+    parameter int unsigned FREQ_SPAN = 32'h0004_0000,
+    parameter int unsigned PHASE_LIMIT = 32'h0000_8000,
+    parameter int unsigned OFFSET_LIMIT = 1024
+) (
     input logic clk,
     input logic rst_n,
 
-    abq_lane_if.monitor    lanes,
-    abq_servo_ctl_if.servo ctl,
-    abq_epoch_if.servo     epoch,
-    abq_residual_if.servo  resid,
+    abq_lane_if.monitor      lanes,
+    abq_servo_ctl_if.servo   ctl,
+    abq_epoch_if.servo       epoch,
+    abq_residual_if.servo    resid,
+    abq_acq_handoff_if.servo handoff,
 
     output logic signed [abq_pkg::DCO_W-1:0] dco_word,
     output logic                             dco_strobe
@@ -29,10 +35,49 @@ module abq_servo (
   logic [RECIP_W-1:0] recip_work;
   logic signed [PERIOD_W:0] dco_error;
   servo_state_e state;
+  servo_state_e open_state;
+  servo_state_e loop_state;
   logic [31:0] epoch_count;
+  logic [31:0] open_count;
+  logic [31:0] loop_count;
+  logic closed_mode;
+  logic signed [DCO_W-1:0] open_dco_word;
+  logic open_dco_strobe;
+  logic signed [DCO_W-1:0] loop_dco_word;
+  logic loop_dco_strobe;
+  logic [PERIOD_W-1:0] target_period;
+  logic [PERIOD_W-1:0] loop_period;
+  logic loop_locked;
+  logic gear_restart;
+  logic gear_lock;
+  logic tick;
+  logic hold_done;
+  logic [31:0] kp;
+  logic [31:0] ki;
+  logic signed [31:0] photon_offset;
+  logic [31:0] miss_count;
+  logic [31:0] outlier_count;
+  logic [31:0] lock_loss_count;
+  logic lock_gained_pulse;
+  logic lock_lost_pulse;
+  logic signed [31:0] freq_ppb;
+  logic signed [31:0] phase_fs;
 
-  // Reciprocal of every new period
-  assign recip_start = !recip_busy && (!requested || ctl.period != requested_period);
+  abq_epoch_if open_epoch ();
+  abq_epoch_if loop_epoch ();
+
+  // Mode
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      closed_mode <= 1'b0;
+    end else if (ctl.restart || open_state == SERVO_IDLE && loop_state == SERVO_IDLE) begin
+      closed_mode <= ctl.closed_loop;
+    end
+  end
+
+  // Reciprocal of every new period: SLOT_PERIOD, or F while the loop runs
+  assign target_period = closed_mode && loop_state != SERVO_IDLE ? loop_period : ctl.period;
+  assign recip_start   = !recip_busy && (!requested || target_period != requested_period);
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -40,7 +85,7 @@ module abq_servo (
       requested_period <= '0;
     end else if (recip_start) begin
       requested <= 1'b1;
-      requested_period <= ctl.period;
+      requested_period <= target_period;
     end
   end
 
@@ -48,7 +93,7 @@ module abq_servo (
       .clk      (clk),
       .rst_n    (rst_n),
       .start    (recip_start),
-      .period_in(ctl.period),
+      .period_in(target_period),
       .busy     (recip_busy),
       .done     (recip_done),
       .period   (recip_period),
@@ -73,30 +118,107 @@ module abq_servo (
       .clk        (clk),
       .rst_n      (rst_n),
       .lanes      (lanes),
-      .epoch      (epoch),
-      .restart    (ctl.restart),
+      .epoch      (open_epoch),
+      .restart    (ctl.restart || closed_mode),
       .recip_valid(pair_valid),
       .period     (period_work),
       .recip      (recip_work),
       .dco_error  (dco_error),
       .dco_shift  (ctl.dco_shift),
-      .state      (state),
-      .dco_word   (dco_word),
-      .dco_strobe (dco_strobe),
-      .epoch_count(epoch_count)
+      .state      (open_state),
+      .dco_word   (open_dco_word),
+      .dco_strobe (open_dco_strobe),
+      .epoch_count(open_count)
   );
 
-  // Status; the loop's counters and lock read 0 in open loop
+  // Closed loop
+  abq_servo_gain u_gain (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .restart  (gear_restart),
+      .lock     (gear_lock),
+      .tick     (tick),
+      .bw_hz    (ctl.bw_hz),
+      .kp       (kp),
+      .ki       (ki),
+      .hold_done(hold_done)
+  );
+
+  abq_servo_photon #(
+      .OFFSET_LIMIT(OFFSET_LIMIT)
+  ) u_photon (
+      .clk         (clk),
+      .rst_n       (rst_n),
+      .resid       (resid),
+      .clear       (!closed_mode || ctl.restart || gear_restart || loop_state == SERVO_IDLE),
+      .enable      (loop_state == SERVO_LOCKED),
+      .photon_count(ctl.photon_count),
+      .photon_shift(ctl.photon_shift),
+      .period      (period_work),
+      .offset      (photon_offset)
+  );
+
+  abq_servo_loop #(
+      .FREQ_SPAN  (FREQ_SPAN),
+      .PHASE_LIMIT(PHASE_LIMIT)
+  ) u_loop (
+      .clk              (clk),
+      .rst_n            (rst_n),
+      .lanes            (lanes),
+      .handoff          (handoff),
+      .epoch            (loop_epoch),
+      .enable           (closed_mode),
+      .restart          (ctl.restart),
+      .pair_valid       (pair_valid),
+      .pair_period      (period_work),
+      .pair_recip       (recip_work),
+      .slot_period      (ctl.period),
+      .lock_n           (ctl.lock_n),
+      .lock_win         (ctl.lock_win),
+      .holdover_pilots  (ctl.holdover_pilots),
+      .dco_shift        (ctl.dco_shift),
+      .kp               (kp),
+      .ki               (ki),
+      .hold_done        (hold_done),
+      .photon_offset    (photon_offset),
+      .state            (loop_state),
+      .locked           (loop_locked),
+      .loop_period      (loop_period),
+      .gear_restart     (gear_restart),
+      .gear_lock        (gear_lock),
+      .tick             (tick),
+      .dco_word         (loop_dco_word),
+      .dco_strobe       (loop_dco_strobe),
+      .epoch_count      (loop_count),
+      .miss_count       (miss_count),
+      .outlier_count    (outlier_count),
+      .lock_loss_count  (lock_loss_count),
+      .lock_gained_pulse(lock_gained_pulse),
+      .lock_lost_pulse  (lock_lost_pulse),
+      .freq_ppb         (freq_ppb),
+      .phase_fs         (phase_fs)
+  );
+
+  // Epochs of the mode in force
+  assign epoch.publish = closed_mode ? loop_epoch.publish : open_epoch.publish;
+  assign epoch.restart = closed_mode ? loop_epoch.restart : open_epoch.restart;
+  assign epoch.bundle = closed_mode ? loop_epoch.bundle : open_epoch.bundle;
+  assign state = closed_mode ? loop_state : open_state;
+  assign dco_word = closed_mode ? loop_dco_word : open_dco_word;
+  assign dco_strobe = closed_mode ? loop_dco_strobe : open_dco_strobe;
+  assign epoch_count = closed_mode ? loop_count : open_count;
+
+  // Status; lock, frequency and phase read 0 in open loop
   assign ctl.state = state;
-  assign ctl.locked = 1'b0;
-  assign ctl.freq_ppb = '0;
-  assign ctl.phase_fs = '0;
+  assign ctl.locked = closed_mode && loop_locked;
+  assign ctl.freq_ppb = closed_mode ? freq_ppb : '0;
+  assign ctl.phase_fs = closed_mode ? phase_fs : '0;
   assign ctl.dco_word = dco_word;
-  assign ctl.miss_count = '0;
-  assign ctl.outlier_count = '0;
-  assign ctl.lock_loss_count = '0;
+  assign ctl.miss_count = miss_count;
+  assign ctl.outlier_count = outlier_count;
+  assign ctl.lock_loss_count = lock_loss_count;
   assign ctl.epoch_count = epoch_count;
-  assign ctl.lock_gained_pulse = 1'b0;
-  assign ctl.lock_lost_pulse = 1'b0;
+  assign ctl.lock_gained_pulse = lock_gained_pulse;
+  assign ctl.lock_lost_pulse = lock_lost_pulse;
 
 endmodule

@@ -1,0 +1,28 @@
+../../rtl/pkg/abq_pkg.sv
+../../rtl/if/abq_lane_if.sv
+../../rtl/if/abq_epoch_if.sv
+../../rtl/if/abq_servo_ctl_if.sv
+../../rtl/if/abq_slot_ctl_if.sv
+../../rtl/if/abq_offset_if.sv
+../../rtl/if/abq_record_if.sv
+../../rtl/if/abq_bg_sample_if.sv
+../../rtl/if/abq_residual_if.sv
+../../rtl/if/abq_acq_handoff_if.sv
+../../rtl/servo/abq_recip.sv
+../../rtl/servo/abq_epoch_gen.sv
+../../rtl/servo/abq_servo_sat.sv
+../../rtl/servo/abq_servo_gain.sv
+../../rtl/servo/abq_servo_photon.sv
+../../rtl/servo/abq_servo_loop.sv
+../../rtl/servo/abq_servo.sv
+../../rtl/slot/abq_slot_pkg.sv
+../../rtl/slot/abq_slot_queue.sv
+../../rtl/slot/abq_slot_lane.sv
+../../rtl/slot/abq_frame_track.sv
+../../rtl/slot/abq_slot_out.sv
+../../rtl/slot/abq_slot_map.sv
+../../rtl/chk/abq_servo_chk.sv
+../../rtl/chk/abq_servo_loop_chk.sv
+../../rtl/chk/abq_slot_map_chk.sv
+servo_expect_pkg.sv
+tb_abq_servo.sv

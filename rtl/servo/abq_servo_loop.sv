@@ -1,0 +1,628 @@
+// Closed servo loop. Pilot events wait in a small queue and are compared
+// with the current epoch one per cycle. Once the watermark has passed the
+// epoch plus half a pilot period, the nearest event inside the acceptance
+// window decides the pilot, or the pilot is missing, and the lock states
+// move. The PI update then runs through a six-stage pipeline (products,
+// saturating F and phi, N += 256 F, E = N + phi), so the next bundle goes
+// out about ten cycles after the crossing, long before the stream reaches
+// that epoch.
+module abq_servo_loop #(
+    parameter int unsigned FREQ_SPAN   = 32'h0004_0000,
+    parameter int unsigned PHASE_LIMIT = 32'h0000_8000
+) (
+    input logic clk,
+    input logic rst_n,
+
+    abq_lane_if.monitor      lanes,
+    abq_acq_handoff_if.servo handoff,
+    abq_epoch_if.servo       epoch,
+
+    input logic                                enable,
+    input logic                                restart,
+    input logic                                pair_valid,
+    input logic        [abq_pkg::PERIOD_W-1:0] pair_period,
+    input logic        [ abq_pkg::RECIP_W-1:0] pair_recip,
+    input logic        [abq_pkg::PERIOD_W-1:0] slot_period,
+    input logic        [                  7:0] lock_n,
+    input logic        [                 15:0] lock_win,
+    input logic        [                 15:0] holdover_pilots,
+    input logic        [                  4:0] dco_shift,
+    input logic        [                 31:0] kp,
+    input logic        [                 31:0] ki,
+    input logic                                hold_done,
+    input logic signed [                 31:0] photon_offset,
+
+    output abq_pkg::servo_state_e                         state,
+    output logic                                          locked,
+    output logic                  [abq_pkg::PERIOD_W-1:0] loop_period,
+    output logic                                          gear_restart,
+    output logic                                          gear_lock,
+    output logic                                          tick,
+    output logic signed           [   abq_pkg::DCO_W-1:0] dco_word,
+    output logic                                          dco_strobe,
+    output logic                  [                 31:0] epoch_count,
+    output logic                  [                 31:0] miss_count,
+    output logic                  [                 31:0] outlier_count,
+    output logic                  [                 31:0] lock_loss_count,
+    output logic                                          lock_gained_pulse,
+    output logic                                          lock_lost_pulse,
+    output logic signed           [                 31:0] freq_ppb,
+    output logic signed           [                 31:0] phase_fs
+);
+  import abq_pkg::*;
+
+  localparam int unsigned FRAC_W = 32;
+  localparam int unsigned FIXED_W = TIME_W + FRAC_W;
+  localparam int unsigned ACC_W = 64;
+  localparam int unsigned F_FRAC_W = PERIOD_FRAC_W + 32;
+  localparam int unsigned E_FRAC_W = 16;
+  localparam int unsigned ERR_W = 38;
+  localparam int unsigned OFFSET_W = 21;
+  localparam int unsigned HALF_W = 17;
+  localparam int unsigned QUEUE_DEPTH = 8;
+  localparam int unsigned QUEUE_PTR_W = 3;
+  localparam int unsigned SETTLE_CYCLES = 5;
+  localparam int unsigned PIPE_STAGES = 6;
+  localparam int unsigned KP_SHIFT = 16;
+  localparam int unsigned KI_SHIFT = 10;
+  localparam int unsigned STEP_SHIFT = F_FRAC_W - 8 - FRAC_W;
+  localparam int unsigned HALF_LSB = F_FRAC_W - 7;
+  localparam int unsigned FS_SCALE = 40690;
+  localparam int unsigned FS_SHIFT = 22;
+  localparam int unsigned PPB_SCALE = 61035;
+  localparam int unsigned PPB_SHIFT = 65;
+  localparam int unsigned DIFF_W = 36;
+  localparam logic signed [ACC_W+1:0] PHI_HIGH = (ACC_W + 2)'(PHASE_LIMIT) <<< FRAC_W;
+  localparam logic signed [ACC_W+1:0] PHI_LOW = -PHI_HIGH;
+  localparam logic signed [ACC_W:0] DIFF_HIGH = {
+    {(ACC_W + 2 - DIFF_W) {1'b0}}, {(DIFF_W - 1) {1'b1}}
+  };
+  localparam logic signed [ACC_W:0] DIFF_LOW = ~DIFF_HIGH;
+  localparam logic signed [DCO_W-1:0] DCO_MAX = {1'b0, {(DCO_W - 1) {1'b1}}};
+  localparam logic signed [DCO_W-1:0] DCO_MIN = {1'b1, {(DCO_W - 1) {1'b0}}};
+
+  typedef enum logic [1:0] {
+    PHASE_IDLE,
+    PHASE_CATCH,
+    PHASE_SEARCH,
+    PHASE_UPDATE
+  } loop_phase_e;
+
+  loop_phase_e loop_phase;
+
+  // Loop accumulators
+  logic [FIXED_W-1:0] n_acc;
+  logic signed [ACC_W-1:0] phi;
+  logic [ACC_W-1:0] freq;
+  logic [ACC_W-1:0] freq_low;
+  logic [ACC_W-1:0] freq_high;
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic [FIXED_W-1:0] e_full;
+  /* verilator lint_on UNUSEDSIGNAL */
+  logic signed [31:0] offset_used;
+  time_t ref_time;
+  time_t ref_begin;
+  time_t ref_end;
+  logic [HALF_W-1:0] half;
+  logic [2:0] settle;
+
+  // Watermark and first pilot
+  logic [LANES-1:0] pilot;
+  logic pilot_seen;
+  time_t pilot_time;
+  time_t watermark;
+  time_t watermark_late;
+  logic crossed;
+  logic behind;
+  logic take_first;
+  logic take_handoff;
+  logic stop;
+  logic queue_open;
+
+  // Pilot queue and candidate
+  time_t [QUEUE_DEPTH-1:0] queue;
+  logic [QUEUE_PTR_W-1:0] write_ptr;
+  logic [QUEUE_PTR_W-1:0] read_ptr;
+  logic [QUEUE_PTR_W:0] queue_count;
+  logic [1:0] push_count;
+  logic [1:0] drop_count;
+  logic [LANES-1:0] push;
+  logic pop;
+  logic cand_valid;
+  time_t cand_time;
+  time_t cand_diff;
+  logic cand_negative;
+  logic cand_small;
+  logic signed [OFFSET_W-1:0] cand_offset;
+  logic [OFFSET_W-1:0] cand_abs;
+  logic cand_before;
+  logic cand_beyond;
+  logic cand_in_window;
+  logic consume;
+  logic [HALF_W-1:0] window;
+  logic best_valid;
+  logic signed [OFFSET_W-1:0] best_offset;
+  logic [OFFSET_W-1:0] best_abs;
+  logic region_outlier;
+
+  // Decision
+  logic decide;
+  logic apply;
+  logic lock_good;
+  logic agree;
+  logic prev_good;
+  logic signed [OFFSET_W-1:0] prev_offset;
+  logic signed [OFFSET_W:0] offset_step;
+  logic [OFFSET_W-1:0] step_abs;
+  logic [7:0] good_run;
+  logic [7:0] bad_run;
+  logic [15:0] miss_run;
+  logic count_miss;
+  logic count_loss;
+  logic [1:0] outlier_step;
+  logic lock_reached;
+  logic signed [ERR_W-1:0] error_now;
+
+  // Update pipeline
+  logic [PIPE_STAGES-1:0] stage;
+  logic signed [ERR_W-1:0] error_apply;
+  logic signed [ERR_W-1:0] error_last;
+  logic error_measured;
+  logic signed [ERR_W+32:0] kp_product;
+  logic signed [ERR_W+32:0] ki_product;
+  logic signed [ERR_W+32:0] kp_product_late;
+  logic signed [ERR_W+32:0] ki_product_late;
+  logic signed [ACC_W+1:0] phi_step;
+  logic signed [ACC_W+1:0] freq_step;
+  logic [ACC_W-1:0] phi_next;
+  logic [ACC_W-1:0] freq_next;
+  logic publish_now;
+  logic [PILOT_INDEX_W-1:0] pilot_index;
+  logic [PERIOD_W-1:0] dco_period;
+  logic signed [PERIOD_W:0] dco_error;
+  logic signed [PERIOD_W:0] dco_shifted;
+  logic signed [DCO_W-1:0] dco_next;
+
+  // Status products
+  logic signed [ERR_W+16:0] fs_product;
+  logic signed [ACC_W:0] freq_diff;
+  logic signed [DIFF_W-1:0] freq_diff_sat;
+  logic signed [DIFF_W+RECIP_W:0] ppb_partial;
+  logic signed [DIFF_W+RECIP_W+17:0] ppb_product;
+
+  assign stop = restart || !enable;
+  assign loop_period = freq[ACC_W-1-:PERIOD_W];
+
+  // Pilot events, the watermark and the first-pilot start
+  always_comb begin
+    for (int lane = 0; lane < LANES; lane++) begin
+      pilot[lane] = lanes.valid[lane] && lanes.lane[lane].input_id == INPUT_W'(PILOT_INPUT);
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      pilot_seen <= 1'b0;
+    end else begin
+      pilot_seen <= |pilot;
+    end
+    pilot_time <= pilot[0] ? lanes.lane[0].time_stamp : lanes.lane[1].time_stamp;
+    watermark <= lanes.watermark;
+    watermark_late <= watermark;
+    crossed <= !time_before(watermark_late, ref_end);
+    behind <= !time_before(watermark_late, ref_begin);
+  end
+
+  assign take_handoff = enable && !restart && handoff.valid;
+  assign take_first = loop_phase == PHASE_IDLE && enable && !restart && !handoff.valid
+      && pair_valid && pilot_seen;
+
+  // Queue of pilot events, written straight from the lanes
+  assign queue_open = loop_phase == PHASE_SEARCH || loop_phase == PHASE_UPDATE
+      || loop_phase == PHASE_IDLE && enable && !restart && pair_valid && !pilot_seen;
+
+  always_comb begin
+    push_count = '0;
+    drop_count = '0;
+    push = '0;
+    if (queue_open) begin
+      for (int lane = 0; lane < LANES; lane++) begin
+        if (pilot[lane]) begin
+          if (queue_count + (QUEUE_PTR_W + 1)'(push_count) < (QUEUE_PTR_W + 1)'(QUEUE_DEPTH)) begin
+            push[lane] = 1'b1;
+            push_count = push_count + 1'b1;
+          end else begin
+            drop_count = drop_count + 1'b1;
+          end
+        end
+      end
+    end
+  end
+
+  assign pop = queue_count != '0 && (!cand_valid || consume);
+
+  always_ff @(posedge clk) begin
+    if (!rst_n || stop || take_handoff) begin
+      write_ptr <= '0;
+      read_ptr <= '0;
+      queue_count <= '0;
+      cand_valid <= 1'b0;
+    end else begin
+      write_ptr <= write_ptr + QUEUE_PTR_W'(push_count);
+      read_ptr <= read_ptr + QUEUE_PTR_W'(pop);
+      queue_count <= queue_count + (QUEUE_PTR_W + 1)'(push_count) - (QUEUE_PTR_W + 1)'(pop);
+      if (pop) begin
+        cand_valid <= 1'b1;
+      end else if (consume) begin
+        cand_valid <= 1'b0;
+      end
+    end
+    if (pop) begin
+      cand_time <= queue[read_ptr];
+    end
+    if (push[0]) begin
+      queue[write_ptr] <= lanes.lane[0].time_stamp;
+    end
+    if (push[1]) begin
+      queue[write_ptr+QUEUE_PTR_W'(push[0])] <= lanes.lane[1].time_stamp;
+    end
+  end
+
+  // Candidate against the current epoch, r = t - (E - A)
+  assign window = state == SERVO_LOCKED || state == SERVO_HOLDOVER ? HALF_W'(lock_win) : half;
+  assign cand_diff = cand_time - ref_time;
+  assign cand_negative = cand_diff[TIME_W-1];
+  assign cand_small = cand_negative ? &cand_diff[TIME_W-1:OFFSET_W-1]
+      : ~|cand_diff[TIME_W-1:OFFSET_W-1];
+  assign cand_offset = cand_diff[OFFSET_W-1:0];
+  assign cand_abs = cand_negative ? -cand_diff[OFFSET_W-1:0] : cand_diff[OFFSET_W-1:0];
+  assign cand_before = cand_negative && (!cand_small || cand_abs > OFFSET_W'(half));
+  assign cand_beyond = !cand_negative && (!cand_small || cand_abs >= OFFSET_W'(half));
+  assign cand_in_window = !cand_before && !cand_beyond && cand_abs < OFFSET_W'(window);
+  assign consume = cand_valid && loop_phase == PHASE_SEARCH && settle == '0 && !cand_beyond;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n || stop || take_handoff || decide || take_first) begin
+      best_valid <= 1'b0;
+      region_outlier <= 1'b0;
+    end else if (consume) begin
+      if (cand_in_window && (!best_valid || cand_abs < best_abs)) begin
+        best_valid <= 1'b1;
+      end
+      if (!cand_before && !cand_in_window) begin
+        region_outlier <= 1'b1;
+      end
+    end
+    if (consume && cand_in_window && (!best_valid || cand_abs < best_abs)) begin
+      best_offset <= cand_offset;
+      best_abs <= cand_abs;
+    end
+  end
+
+  // Decide once the watermark has passed the region and every queued pilot
+  // before its end has been looked at
+  assign decide = loop_phase == PHASE_SEARCH && settle == '0 && crossed
+      && (cand_valid ? cand_beyond : queue_count == '0);
+  assign error_now = (ERR_W'(best_offset) <<< E_FRAC_W) + ERR_W'({1'b0, offset_used[15:0]})
+      - ERR_W'({1'b0, e_full[FRAC_W-1-:E_FRAC_W]});
+  assign lock_good = best_valid && best_abs < OFFSET_W'(lock_win);
+  assign offset_step = (OFFSET_W + 1)'(best_offset) - (OFFSET_W + 1)'(prev_offset);
+  assign lock_reached = hold_done && lock_good && {1'b0, good_run} + 1'b1 >= {1'b0, lock_n};
+  assign step_abs = offset_step[OFFSET_W] ? OFFSET_W'(-offset_step) : OFFSET_W'(offset_step);
+  assign agree = best_valid && prev_good && step_abs < OFFSET_W'(lock_win);
+
+  always_comb begin
+    apply = 1'b0;
+    count_miss = 1'b0;
+    count_loss = 1'b0;
+    if (decide) begin
+      case (state)
+        SERVO_PULL_IN: begin
+          apply = best_valid;
+          count_miss = !best_valid;
+        end
+        SERVO_LOCKED: begin
+          apply = best_valid;
+          count_miss = !best_valid && !region_outlier;
+          count_loss = !best_valid && (region_outlier ? {1'b0, bad_run} + 1'b1 >= {1'b0, lock_n}
+              : {1'b0, miss_run} + 1'b1 >= {1'b0, holdover_pilots});
+        end
+        SERVO_HOLDOVER: begin
+          apply = agree;
+          count_miss = !agree;
+          count_loss = !agree && {1'b0, miss_run} + 1'b1 >= {1'b0, holdover_pilots};
+        end
+        default: begin
+          apply = agree;
+          count_miss = !best_valid;
+        end
+      endcase
+    end
+  end
+
+  // Loop state and lock detector
+  always_ff @(posedge clk) begin
+    if (!rst_n || stop) begin
+      state <= SERVO_IDLE;
+      locked <= 1'b0;
+      good_run <= '0;
+      bad_run <= '0;
+      miss_run <= '0;
+      prev_good <= 1'b0;
+      gear_restart <= 1'b0;
+      gear_lock <= 1'b0;
+    end else begin
+      gear_restart <= take_first || take_handoff;
+      gear_lock <= 1'b0;
+      if (take_first || take_handoff) begin
+        state <= SERVO_PULL_IN;
+        locked <= 1'b0;
+        good_run <= '0;
+        bad_run <= '0;
+        miss_run <= '0;
+        prev_good <= 1'b0;
+      end else if (decide) begin
+        case (state)
+          SERVO_PULL_IN: begin
+            if (best_valid) begin
+              good_run <= lock_good ? (good_run == '1 ? good_run : good_run + 1'b1) : '0;
+            end
+            if (lock_reached) begin
+              state <= SERVO_LOCKED;
+              locked <= 1'b1;
+              gear_lock <= 1'b1;
+              bad_run <= '0;
+              miss_run <= '0;
+            end
+          end
+          SERVO_LOCKED: begin
+            if (best_valid) begin
+              bad_run  <= '0;
+              miss_run <= '0;
+            end else if (region_outlier) begin
+              bad_run  <= bad_run + 1'b1;
+              miss_run <= '0;
+            end else begin
+              miss_run  <= miss_run + 1'b1;
+              prev_good <= 1'b0;
+              state     <= SERVO_HOLDOVER;
+            end
+            if (count_loss) begin
+              locked <= 1'b0;
+              good_run <= '0;
+              state <= region_outlier ? SERVO_PULL_IN : SERVO_COAST;
+              gear_restart <= region_outlier;
+            end
+          end
+          SERVO_HOLDOVER: begin
+            prev_good   <= lock_good;
+            prev_offset <= best_offset;
+            if (agree) begin
+              state <= SERVO_LOCKED;
+              miss_run <= '0;
+              prev_good <= 1'b0;
+            end else begin
+              miss_run <= miss_run == '1 ? miss_run : miss_run + 1'b1;
+            end
+            if (count_loss) begin
+              locked <= 1'b0;
+              state  <= SERVO_COAST;
+            end
+          end
+          default: begin
+            prev_good   <= best_valid;
+            prev_offset <= best_offset;
+            if (agree) begin
+              state <= SERVO_PULL_IN;
+              gear_restart <= 1'b1;
+              good_run <= '0;
+              prev_good <= 1'b0;
+            end
+          end
+        endcase
+      end
+    end
+  end
+
+  assign tick = decide;
+  assign lock_gained_pulse = gear_lock;
+  assign outlier_step = 2'(consume && !cand_in_window) + drop_count;
+
+  // Counters and pulses, all saturating
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      miss_count <= '0;
+      outlier_count <= '0;
+      lock_loss_count <= '0;
+      lock_lost_pulse <= 1'b0;
+    end else begin
+      lock_lost_pulse <= count_loss && !stop;
+      if (count_miss && miss_count != '1) begin
+        miss_count <= miss_count + 1'b1;
+      end
+      if (count_loss && lock_loss_count != '1) begin
+        lock_loss_count <= lock_loss_count + 1'b1;
+      end
+      if (outlier_step != '0) begin
+        outlier_count <= outlier_count > '1 - 32'(outlier_step) ? '1
+            : outlier_count + 32'(outlier_step);
+      end
+    end
+  end
+
+  // Update pipeline: products, F and phi, N, E, bundle
+  always_ff @(posedge clk) begin
+    if (!rst_n || stop || take_handoff || take_first) begin
+      stage <= '0;
+    end else begin
+      stage <= {stage[PIPE_STAGES-2:0], decide};
+    end
+    if (decide) begin
+      error_apply <= apply ? error_now : '0;
+      error_measured <= apply;
+    end
+    kp_product <= error_apply * $signed({1'b0, kp});
+    ki_product <= error_apply * $signed({1'b0, ki});
+    kp_product_late <= kp_product;
+    ki_product_late <= ki_product;
+  end
+
+  assign phi_step  = (ACC_W + 2)'(kp_product_late >>> KP_SHIFT);
+  assign freq_step = (ACC_W + 2)'(ki_product_late >>> KI_SHIFT);
+
+  abq_servo_sat #(
+      .WIDTH (ACC_W),
+      .SIGNED(1'b1)
+  ) u_phi_sat (
+      .value(phi),
+      .step (phi_step),
+      .low  (ACC_W'(PHI_LOW)),
+      .high (ACC_W'(PHI_HIGH)),
+      .next (phi_next)
+  );
+
+  abq_servo_sat #(
+      .WIDTH (ACC_W),
+      .SIGNED(1'b0)
+  ) u_freq_sat (
+      .value(freq),
+      .step (freq_step),
+      .low  (freq_low),
+      .high (freq_high),
+      .next (freq_next)
+  );
+
+  always_ff @(posedge clk) begin
+    if (take_first || take_handoff) begin
+      phi <= '0;
+      freq <= {take_first ? pair_period : handoff.period, 32'd0};
+      freq_low <= {take_first ? pair_period : handoff.period, 32'd0} - {FREQ_SPAN, 32'd0};
+      freq_high <= {take_first ? pair_period : handoff.period, 32'd0} + {FREQ_SPAN, 32'd0};
+      n_acc <= take_first ? {pilot_time, 32'd0} : {handoff.epoch, handoff.epoch_frac, 10'd0};
+    end else begin
+      if (stage[2]) begin
+        phi  <= phi_next;
+        freq <= freq_next;
+      end
+      if (stage[3] || loop_phase == PHASE_CATCH && settle == '0 && behind) begin
+        n_acc <= n_acc + FIXED_W'(freq >> STEP_SHIFT);
+      end
+    end
+    e_full <= n_acc + FIXED_W'(phi);
+    half <= freq[HALF_LSB+:HALF_W];
+    ref_time <= e_full[FRAC_W+:TIME_W] - TIME_W'(offset_used[31:16]);
+    ref_begin <= ref_time - TIME_W'(half);
+    ref_end <= ref_time + TIME_W'(half);
+  end
+
+  // Loop phase
+  assign publish_now = stage[PIPE_STAGES-1] || loop_phase == PHASE_CATCH && settle == '0 && !behind;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n || stop) begin
+      loop_phase <= PHASE_IDLE;
+      settle <= '0;
+      offset_used <= '0;
+    end else begin
+      if (settle != '0) begin
+        settle <= settle - 1'b1;
+      end
+      if (take_handoff) begin
+        loop_phase <= PHASE_CATCH;
+        settle <= 3'(SETTLE_CYCLES);
+        offset_used <= '0;
+      end else if (take_first) begin
+        loop_phase <= PHASE_SEARCH;
+        settle <= 3'(SETTLE_CYCLES);
+        offset_used <= '0;
+      end else if (loop_phase == PHASE_CATCH && settle == '0) begin
+        settle <= 3'(SETTLE_CYCLES);
+        if (!behind) begin
+          loop_phase <= PHASE_SEARCH;
+        end
+      end else if (decide) begin
+        loop_phase <= PHASE_UPDATE;
+      end else if (stage[PIPE_STAGES-1]) begin
+        loop_phase <= PHASE_SEARCH;
+        settle <= 3'(SETTLE_CYCLES);
+        offset_used <= photon_offset;
+      end
+    end
+  end
+
+  // DCO word of F, or of the working pair for epoch 0
+  assign dco_period  = loop_phase == PHASE_IDLE ? pair_period : loop_period;
+  assign dco_error   = $signed({1'b0, dco_period}) - $signed({1'b0, PERIOD_NOMINAL});
+  assign dco_shifted = dco_error >>> dco_shift;
+  always_comb begin
+    if (dco_shifted > (PERIOD_W + 1)'(DCO_MAX)) begin
+      dco_next = DCO_MAX;
+    end else if (dco_shifted < (PERIOD_W + 1)'(DCO_MIN)) begin
+      dco_next = DCO_MIN;
+    end else begin
+      dco_next = DCO_W'(dco_shifted);
+    end
+  end
+
+  // Bundles
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      epoch.publish <= 1'b0;
+      epoch.restart <= 1'b0;
+      dco_word <= '0;
+      dco_strobe <= 1'b0;
+      pilot_index <= '0;
+      epoch_count <= '0;
+    end else begin
+      if (!stop && (take_first || publish_now && !take_handoff)) begin
+        epoch_count <= epoch_count + 1'b1;
+      end
+      epoch.publish <= !stop && (take_first || publish_now && !take_handoff);
+      epoch.restart <= restart || take_handoff;
+      dco_strobe <= !stop && (take_first || publish_now && !take_handoff);
+      if (take_first || take_handoff) begin
+        pilot_index <= PILOT_INDEX_W'(take_first);
+      end else if (publish_now) begin
+        pilot_index <= pilot_index + 1'b1;
+      end
+      if (!stop && (take_first || publish_now && !take_handoff)) begin
+        dco_word <= dco_next;
+      end
+    end
+    if (take_first || publish_now) begin
+      epoch.bundle.epoch <= take_first ? pilot_time : e_full[FRAC_W+:TIME_W];
+      epoch.bundle.epoch_frac <= take_first ? '0 : e_full[FRAC_W-1-:EPOCH_FRAC_W];
+      epoch.bundle.pilot_index <= take_first ? '0 : pilot_index;
+      epoch.bundle.period <= pair_period;
+      epoch.bundle.recip <= pair_recip;
+      epoch.bundle.state <= take_first ? SERVO_PULL_IN : state;
+      epoch.bundle.locked <= locked && !take_first;
+      epoch.bundle.phase_error <= take_first || !error_measured ? '0
+          : PHASE_ERR_W'(error_last >>> E_FRAC_W);
+      epoch.bundle.dco_word <= dco_next;
+    end
+  end
+
+  // Status: last measured phase error in fs, frequency offset in ppb
+  always_ff @(posedge clk) begin
+    if (!rst_n || stop) begin
+      error_last <= '0;
+    end else if (stage[0] && error_measured) begin
+      error_last <= error_apply;
+    end
+    fs_product <= error_last * $signed(17'(FS_SCALE));
+    freq_diff  <= $signed({1'b0, slot_period, 32'd0}) - $signed({1'b0, freq});
+    if (freq_diff >>> 16 > DIFF_HIGH) begin
+      freq_diff_sat <= DIFF_W'(DIFF_HIGH);
+    end else if (freq_diff >>> 16 < DIFF_LOW) begin
+      freq_diff_sat <= DIFF_W'(DIFF_LOW);
+    end else begin
+      freq_diff_sat <= DIFF_W'(freq_diff >>> 16);
+    end
+    ppb_partial <= freq_diff_sat * $signed({1'b0, pair_recip});
+    ppb_product <= ppb_partial * $signed(17'(PPB_SCALE));
+    phase_fs <= 32'(fs_product >>> FS_SHIFT);
+    freq_ppb <= 32'(ppb_product >>> PPB_SHIFT);
+  end
+
+endmodule
