@@ -1,6 +1,7 @@
 pkg/abq_pkg.sv
 dma/abq_dma_pkg.sv
 slot/abq_slot_pkg.sv
+fsync/abq_fsync_pkg.sv
 if/abq_apb_if.sv
 if/abq_axi_wr_if.sv
 if/abq_bg_sample_if.sv
@@ -59,6 +60,11 @@ csr/abq_csr_slot.sv
 csr/abq_csr_dma.sv
 csr/abq_csr_stats.sv
 csr/abq_csr.sv
+fsync/abq_fsync_hist.sv
+fsync/abq_fsync_corr.sv
+fsync/abq_fsync_track.sv
+fsync/abq_fsync_ctrl.sv
+fsync/abq_frame_sync.sv
 acq/abq_acq_div.sv
 acq/abq_acq_mul.sv
 acq/abq_acq_nco.sv

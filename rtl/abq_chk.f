@@ -10,3 +10,4 @@ chk/abq_stats_chk.sv
 chk/abq_acq_hist_chk.sv
 chk/abq_pilot_acq_chk.sv
 chk/abq_servo_loop_chk.sv
+chk/abq_frame_sync_chk.sv

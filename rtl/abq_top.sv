@@ -3,9 +3,9 @@
 // Nine front ends time-stamp the delay-line snapshots against one coarse
 // count, the calibration turns codes into fine times, the merge sorts the
 // nine streams onto two lanes, and the slot map turns each detection into a
-// record for the DMA. The servo publishes the epochs the slot map needs, and
-// the register file drives every unit. Frame sync and acquisition are not
-// built, so their inputs are tied off here.
+// record for the DMA. The servo publishes the epochs the slot map needs from
+// the pilot, after the acquisition has found it, frame sync finds the frame
+// offset from the records, and the register file drives every unit.
 module abq_top (
     input logic clk,
     input logic rst_n,
@@ -109,16 +109,16 @@ module abq_top (
   assign axi.bvalid = m_axi_bvalid;
   assign m_axi_bready = axi.bready;
 
-  // Frame sync is not built: no offsets, no status
-  assign offset_bus.arm = 1'b0;
-  assign offset_bus.offset = '0;
-  assign fsync_ctl.fs_locked = 1'b0;
-  assign fsync_ctl.fs_busy = 1'b0;
-  assign fsync_ctl.fs_peak_offset = '0;
-  assign fsync_ctl.fs_peak_count = '0;
-  assign fsync_ctl.fs_lock_pulse = 1'b0;
-  assign fsync_ctl.fs_miss_pulse = 1'b0;
-  assign fsync_ctl.fs_slip_pulse = 1'b0;
+  // Frame sync
+  abq_frame_sync u_frame_sync (
+      .clk(clk),
+      .rst_n(rst_n),
+      .rec(rec),
+      .offset(offset_bus),
+      .ctl(fsync_ctl),
+      .len_pilots_m1(slot_ctl.len_pilots_m1),
+      .marker_len(slot_ctl.marker_len)
+  );
 
   // Pilot acquisition
   abq_pilot_acq u_pilot_acq (

@@ -1,0 +1,819 @@
+// Unit testbench of the frame sync. The bench stands in for the slot map:
+// it sends frames of detection records (mapped slot, slot in frame and
+// flags) with a frame start after each frame, and applies armed offsets at
+// the next frame boundary. The reference model keeps its own histogram of
+// the counted records, scores every tested offset straight from the
+// definition over the nonzero bins, and predicts every acquisition and
+// tracking decision.
+module tb_abq_fsync;
+  import abq_pkg::*;
+
+  localparam int unsigned SETTLE = 8;
+  localparam int unsigned BIN_MAX = 65535;
+
+  logic clk = 1'b0;
+  logic rst_n = 1'b0;
+
+  always #1302ps clk = !clk;
+
+  abq_record_if rec ();
+  abq_offset_if offset ();
+  abq_fsync_ctl_if ctl ();
+
+  logic [PILOT_INDEX_W-1:0] len_pilots_m1;
+  logic [ MARKER_LEN_W-1:0] marker_len;
+
+  abq_frame_sync u_dut (
+      .clk          (clk),
+      .rst_n        (rst_n),
+      .rec          (rec),
+      .offset       (offset),
+      .ctl          (ctl),
+      .len_pilots_m1(len_pilots_m1),
+      .marker_len   (marker_len)
+  );
+
+  // Random numbers of our own, so both simulators see the same stimulus
+  longint unsigned rng_state;
+
+  function automatic int unsigned rnd32();
+    rng_state ^= rng_state << 13;
+    rng_state ^= rng_state >> 7;
+    rng_state ^= rng_state << 17;
+    return rng_state[47:16];
+  endfunction
+
+  function automatic void rng_seed(input int unsigned seed);
+    rng_state = 64'h9E37_79B9_7F4A_7C15 ^ (longint'(seed) << 20) ^ longint'(seed);
+    repeat (8) void'(rnd32());
+  endfunction
+
+  function automatic real rnd_unit();
+    return (real'(rnd32()) + 1.0) / 4294967296.0;
+  endfunction
+
+  // Slots to the next event of a Bernoulli process of probability p
+  function automatic int unsigned geometric(input real p);
+    if (p >= 1.0) return 0;
+    if (p <= 0.0) return 32'h7FFF_FFFF;
+    return int'($floor($ln(rnd_unit()) / $ln(1.0 - p)));
+  endfunction
+
+  // Settings
+  int unsigned len;
+  int unsigned cfg_len_m1;
+  int unsigned cfg_marker_len;
+  int unsigned cfg_accumulate;
+  int unsigned cfg_frames;
+  int unsigned cfg_min_peak;
+  int unsigned cfg_ratio;
+  int unsigned cfg_window;
+  int unsigned cfg_bad;
+  bit cfg_all;
+  logic [MARKER_MAX-1:0] marker;
+
+  // Source: marker position in mapped slots, hit and dark probabilities
+  int unsigned true_offset;
+  real signal_prob;
+  real dark_prob;
+  real junk_prob;
+  bit force_burst;
+  bit verbose;
+
+  // Slot map stand-in
+  int unsigned offset_in_effect;
+  bit pending;
+  int unsigned pending_offset;
+  longint unsigned frame_number;
+
+  // Observed pulses
+  int arms[$];
+  int lock_count;
+  int miss_count;
+  int slip_count;
+  int lost_count;
+  int errors;
+  longint unsigned cycle;
+  longint unsigned watchdog;
+
+  always @(posedge clk) begin
+    cycle <= cycle + 1;
+    if (cycle > watchdog) begin
+      $fatal(1, "watchdog: test ran past %0d cycles", watchdog);
+    end
+    if (rst_n) begin
+      if (offset.arm) begin
+        arms.push_back(int'(offset.offset));
+        pending <= 1'b1;
+        pending_offset <= offset.offset;
+      end
+      if (ctl.fs_lock_pulse) lock_count++;
+      if (ctl.fs_miss_pulse) miss_count++;
+      if (ctl.fs_slip_pulse) slip_count++;
+      if (u_dut.u_hist.update_lost) lost_count++;
+    end
+  end
+
+  // DUT window results
+  typedef enum int {
+    JUDGE_GOOD,
+    JUDGE_BAD,
+    JUDGE_MINUS,
+    JUDGE_PLUS
+  } judge_e;
+
+  judge_e dut_judges[$];
+
+  always @(posedge clk) begin
+    if (rst_n && u_dut.u_track.window_done) begin
+      dut_judges.push_back(
+          u_dut.u_track.window_slip ? (u_dut.u_track.window_minus ? JUDGE_MINUS
+                                                       : JUDGE_PLUS)
+                           : u_dut.u_track.window_bad ? JUDGE_BAD : JUDGE_GOOD);
+    end
+  end
+
+  task automatic fail(input string message);
+    errors++;
+    $error("%s", message);
+  endtask
+
+  // Reference model
+  int unsigned hist[];
+  bit model_accumulate;
+  bit model_track;
+  int model_frames_since_clear;
+  longint model_zero;
+  longint model_minus;
+  longint model_plus;
+  int model_window_frames;
+  int model_bad_run;
+
+  function automatic int weight(input longint j);
+    if (j < 0 || j >= cfg_marker_len) return 0;
+    return marker[j] ? 1 : -1;
+  endfunction
+
+  function automatic void model_clear();
+    hist = new[len];
+    foreach (hist[i]) hist[i] = 0;
+  endfunction
+
+  function automatic bit adjacent(input int unsigned a, input int unsigned b);
+    return (a + 1) % len == b || (b + 1) % len == a;
+  endfunction
+
+  // Scores of every tested offset, from the nonzero bins
+  function automatic void model_scores(ref longint scores[], ref int unsigned offsets[]);
+    int unsigned count;
+    count   = cfg_all ? len : len / 256;
+    scores  = new[count];
+    offsets = new[count];
+    for (int unsigned i = 0; i < count; i++) begin
+      scores[i]  = 0;
+      offsets[i] = cfg_all ? i : 256 * i;
+    end
+    for (int unsigned bin = 0; bin < len; bin++) begin
+      if (hist[bin] != 0) begin
+        for (int unsigned j = 0; j < cfg_marker_len; j++) begin
+          int unsigned d;
+          d = (bin + len - (j % len)) % len;
+          if (cfg_all) begin
+            scores[d] += longint'(hist[bin]) * weight(j);
+          end else if (d % 256 == 0) begin
+            scores[d/256] += longint'(hist[bin]) * weight(j);
+          end
+        end
+      end
+    end
+  endfunction
+
+  typedef struct {
+    bit pass;
+    int unsigned offset;
+    longint peak;
+    longint second;
+  } decision_t;
+
+  function automatic decision_t model_decide();
+    longint scores[];
+    int unsigned offsets[];
+    decision_t decision;
+    int best;
+    model_scores(scores, offsets);
+    best = 0;
+    foreach (scores[i]) if (scores[i] > scores[best]) best = i;
+    decision.offset = offsets[best];
+    decision.peak   = scores[best];
+    decision.second = 0;
+    foreach (scores[i]) begin
+      if (i != best && !adjacent(offsets[i], offsets[best]) && scores[i] > decision.second) begin
+        decision.second = scores[i];
+      end
+    end
+    decision.pass = decision.peak >= cfg_min_peak
+        && decision.peak * 16 >= longint'(cfg_ratio) * decision.second;
+    return decision;
+  endfunction
+
+  // Stimulus
+  task automatic drive_idle(input int cycles);
+    repeat (cycles) begin
+      @(posedge clk);
+      rec.valid <= '0;
+      rec.frame_start <= 1'b0;
+      offset.applied <= 1'b0;
+    end
+  endtask
+
+  task automatic send_frame_start();
+    @(posedge clk);
+    rec.valid <= 2'b11;
+    rec.frame_start <= 1'b1;
+    frame_number++;
+    rec.word[0] <= pack_frame_first(1'b0, 1'b0, FRAME_W'(frame_number));
+    rec.word[1] <= pack_frame_second(SERVO_OPEN_LOOP, '0, '0);
+    rec.mapped_slot <= '0;
+    offset.applied <= 1'b0;
+  endtask
+
+  // Counted records are in gate, not unlocked, inputs 0 to 7; junk is not
+  function automatic record_t make_record(input int unsigned slot, input int unsigned kind);
+    record_flags_t flags;
+    input_id_t input_id;
+    flags = '{
+        in_gate: 1'b1,
+        in_marker: slot < cfg_marker_len,
+        afterpulse: rnd32() % 8 == 0,
+        unlocked: 1'b0
+    };
+    input_id = input_id_t'(rnd32() % NUM_DATA_INPUTS);
+    if (kind == 1) flags.in_gate = 1'b0;
+    if (kind == 2) flags.unlocked = 1'b1;
+    return pack_detection(
+        input_id, flags, PHASE_W'(rnd32()), SLOT_W'(slot), FRAME_W'(frame_number)
+    );
+  endfunction
+
+  // One frame of records in slot order; kind in the low two bits
+  task automatic send_records(input bit counted_acq, input bit counted_track, input bit burst);
+    longint entries[$];
+    int unsigned position;
+    burst |= force_burst;
+    // Signal hits on marker ones
+    position = geometric(signal_prob);
+    for (int unsigned j = 0; j < cfg_marker_len; j++) begin
+      if (marker[j]) begin
+        if (position == 0) begin
+          entries.push_back(longint'((true_offset + j) % len) << 2);
+          position = geometric(signal_prob);
+        end else begin
+          position--;
+        end
+      end
+    end
+    // Dark counts and junk
+    if (dark_prob > 0.0) begin
+      position = geometric(dark_prob);
+      while (position < len) begin
+        entries.push_back(longint'(position) << 2);
+        position += 1 + geometric(dark_prob);
+      end
+    end
+    if (junk_prob > 0.0) begin
+      position = geometric(junk_prob);
+      while (position < len) begin
+        entries.push_back((longint'(position) << 2) | (1 + rnd32() % 2));
+        position += 1 + geometric(junk_prob);
+      end
+    end
+    // Order by slot in frame
+    foreach (entries[i]) begin
+      longint mapped;
+      mapped = entries[i] >> 2;
+      entries[i] = (longint'((mapped + len - offset_in_effect) % len) << 20)
+                 | (mapped << 2) | (entries[i] & 3);
+    end
+    entries.sort();
+    while (entries.size() > 0) begin
+      // Whole vectors are assigned: an indexed nonblocking write with a
+      // loop variable is not taken alike by every simulator
+      int lanes;
+      logic [LANES-1:0] valid;
+      record_t [LANES-1:0] words;
+      logic [LANES-1:0][SLOT_W-1:0] slots;
+      lanes = (entries.size() > 1 && (burst || rnd32() % 2 == 0)) ? 2 : 1;
+      valid = '0;
+      words = '0;
+      slots = '0;
+      for (int lane = 0; lane < lanes; lane++) begin
+        longint entry;
+        int unsigned mapped, slot, kind;
+        entry = entries.pop_front();
+        slot = entry >> 20;
+        mapped = (entry >> 2) & 32'h3FFFF;
+        kind = entry & 3;
+        valid[lane] = 1'b1;
+        words[lane] = make_record(slot, kind);
+        slots[lane] = SLOT_W'(mapped);
+        if (kind == 0) begin
+          if (counted_acq && hist[mapped] < BIN_MAX) hist[mapped]++;
+          if (counted_track) begin
+            model_zero += weight(slot);
+            model_minus += weight(longint'(slot) + 1);
+            model_plus += weight(longint'(slot) - 1);
+          end
+        end
+      end
+      @(posedge clk);
+      rec.frame_start <= 1'b0;
+      offset.applied <= 1'b0;
+      rec.valid <= valid;
+      rec.word <= words;
+      rec.mapped_slot <= slots;
+      if (!burst && rnd32() % 4 == 0) drive_idle(1);
+    end
+  endtask
+
+  task automatic wait_busy_done();
+    drive_idle(SETTLE);
+    while (ctl.fs_busy) drive_idle(1);
+    drive_idle(2);
+  endtask
+
+  // Apply an armed offset at the end of a frame, before its frame start
+  task automatic apply_pending();
+    if (pending) begin
+      @(posedge clk);
+      rec.valid <= '0;
+      rec.frame_start <= 1'b0;
+      offset.applied <= 1'b1;
+      offset_in_effect = pending_offset;
+      offset.offset_active <= SLOT_W'(pending_offset);
+      pending <= 1'b0;
+      drive_idle(1);
+    end
+  endtask
+
+  // Acquisition from a fresh clear: returns 1 on lock, 0 on a miss
+  int unsigned lock_frames;
+
+  task automatic acquire(output bit locked_ok, input bit check_model);
+    decision_t decision;
+    int locks_before;
+    int misses_before;
+    wait_busy_done();
+    model_clear();
+    model_frames_since_clear = 0;
+    forever begin
+      for (int unsigned frame = 0; frame < cfg_accumulate; frame++) begin
+        send_records(1'b1, 1'b0, frame % 2 == 0);
+        send_frame_start();
+        model_frames_since_clear++;
+      end
+      locks_before = lock_count;
+      misses_before = miss_count;
+      decision = model_decide();
+      if (verbose) begin
+        $display("scan: peak %0d at %0d, second %0d, pass %0d", decision.peak, decision.offset,
+                 decision.second, decision.pass);
+      end
+      // Records during the scan are not counted
+      send_records(1'b0, 1'b0, 1'b0);
+      wait_busy_done();
+      if (check_model) begin
+        if (u_dut.ctl.fs_peak_offset != decision.offset) begin
+          fail($sformatf(
+               "peak offset %0d, model %0d (score %0d)",
+               ctl.fs_peak_offset,
+               decision.offset,
+               decision.peak
+               ));
+        end
+        if (ctl.fs_peak_count != (decision.peak < 0 ? 0 : decision.peak > 65535 ? 65535
+                                  : decision.peak)) begin
+          fail($sformatf("peak count %0d, model %0d", ctl.fs_peak_count, decision.peak));
+        end
+        if ((lock_count != locks_before) != decision.pass) begin
+          fail($sformatf(
+               "lock %0d, model pass %0d (peak %0d second %0d)",
+               lock_count - locks_before,
+               decision.pass,
+               decision.peak,
+               decision.second
+               ));
+        end
+      end
+      if (lock_count != locks_before) begin
+        locked_ok = 1'b1;
+        lock_frames = model_frames_since_clear;
+        if (!ctl.fs_locked) fail("lock pulse without LOCKED");
+        if (arms.size() == 0 || arms[$] != ctl.fs_peak_offset) fail("lock without an armed offset");
+        return;
+      end
+      if (miss_count != misses_before) begin
+        if (check_model && model_frames_since_clear < cfg_frames) begin
+          fail($sformatf(
+               "miss after %0d frames, FRAMES is %0d", model_frames_since_clear, cfg_frames));
+        end
+        locked_ok = 1'b0;
+        return;
+      end
+      if (check_model && model_frames_since_clear >= cfg_frames) begin
+        fail($sformatf("no miss after %0d frames", model_frames_since_clear));
+      end
+    end
+  endtask
+
+  // Tracking: frames with the model following the window rule
+  typedef enum int {
+    TRACK_APPLY,
+    TRACK_ALIGN,
+    TRACK_RUN
+  } track_state_e;
+
+  track_state_e track_state;
+  judge_e expected_judges[$];
+
+  task automatic track_frames(input int frames);
+    repeat (frames) begin
+      send_records(1'b0, track_state == TRACK_RUN, 1'b0);
+      if (pending && track_state == TRACK_APPLY) track_state = TRACK_ALIGN;
+      apply_pending();
+      send_frame_start();
+      if (track_state == TRACK_ALIGN) begin
+        track_state = TRACK_RUN;
+        model_window_frames = 0;
+        model_zero = 0;
+        model_minus = 0;
+        model_plus = 0;
+      end else if (track_state == TRACK_RUN) begin
+        model_window_frames++;
+        if (model_window_frames == (cfg_window == 0 ? 1 : cfg_window)) begin
+          longint threshold;
+          longint scale;
+          bit minus_wins, plus_wins;
+          judge_e judge;
+          scale = cfg_accumulate == 0 ? 1 : cfg_accumulate;
+          threshold = longint'(cfg_min_peak) * (cfg_window == 0 ? 1 : cfg_window);
+          minus_wins = model_minus > model_zero && (model_minus - model_zero) * scale >= threshold;
+          plus_wins = model_plus > model_zero && (model_plus - model_zero) * scale >= threshold;
+          if (minus_wins && (!plus_wins || model_minus >= model_plus)) judge = JUDGE_MINUS;
+          else if (plus_wins) judge = JUDGE_PLUS;
+          else if (model_zero * scale < threshold) judge = JUDGE_BAD;
+          else judge = JUDGE_GOOD;
+          expected_judges.push_back(judge);
+          model_window_frames = 0;
+          model_zero = 0;
+          model_minus = 0;
+          model_plus = 0;
+          if (judge == JUDGE_MINUS || judge == JUDGE_PLUS) begin
+            track_state   = TRACK_APPLY;
+            model_bad_run = 0;
+          end else if (judge == JUDGE_BAD) begin
+            model_bad_run++;
+          end else begin
+            model_bad_run = 0;
+          end
+        end
+      end
+      drive_idle(SETTLE);
+      if (model_bad_run == (cfg_bad == 0 ? 1 : cfg_bad)) begin
+        return;
+      end
+    end
+  endtask
+
+  task automatic check_judges();
+    while (expected_judges.size() > 0 || dut_judges.size() > 0) begin
+      if (expected_judges.size() == 0) begin
+        fail($sformatf("unexpected window result %s", dut_judges.pop_front().name()));
+      end else if (dut_judges.size() == 0) begin
+        fail($sformatf("missing window result %s", expected_judges.pop_front().name()));
+      end else begin
+        judge_e want, got;
+        want = expected_judges.pop_front();
+        got  = dut_judges.pop_front();
+        if (want != got) fail($sformatf("window result %s, model %s", got.name(), want.name()));
+      end
+    end
+  endtask
+
+  // Configuration
+  task automatic configure(input int unsigned len_m1, input int unsigned length, input bit all);
+    cfg_len_m1 = len_m1;
+    len = 256 * (len_m1 + 1);
+    cfg_marker_len = length;
+    cfg_all = all;
+    len_pilots_m1 <= PILOT_INDEX_W'(len_m1);
+    marker_len <= MARKER_LEN_W'(length);
+    ctl.fs_all_offsets <= all;
+    ctl.fs_frames <= 8'(cfg_frames);
+    ctl.fs_accumulate <= 8'(cfg_accumulate);
+    ctl.fs_min_peak <= 16'(cfg_min_peak);
+    ctl.fs_ratio <= 8'(cfg_ratio);
+    ctl.fs_track_window <= 8'(cfg_window);
+    ctl.fs_track_bad <= 8'(cfg_bad);
+    ctl.marker <= marker;
+    model_clear();
+  endtask
+
+  task automatic random_marker();
+    for (int word = 0; word < MARKER_MAX / 32; word++) marker[32*word+:32] = rnd32();
+  endtask
+
+  // Random runs of four: offsets next to the peak score three quarters of
+  // it, and offsets two away half of it
+  task automatic block_marker();
+    for (int block = 0; block < MARKER_MAX / 4; block++) marker[4*block+:4] = {4{rnd32() % 2 == 0}};
+  endtask
+
+  task automatic enable(input bit on);
+    @(posedge clk);
+    ctl.fs_enable <= on;
+    rec.valid <= '0;
+    rec.frame_start <= 1'b0;
+  endtask
+
+  task automatic restart();
+    enable(1'b0);
+    drive_idle(2);
+    enable(1'b1);
+    track_state = TRACK_APPLY;
+    expected_judges.delete();
+    dut_judges.delete();
+    model_bad_run = 0;
+  endtask
+
+  task automatic expect_lock(input int unsigned want);
+    bit locked_ok;
+    acquire(locked_ok, 1'b1);
+    if (!locked_ok) fail("no lock");
+    else if (ctl.fs_peak_offset != want) begin
+      fail($sformatf("locked at %0d, marker at %0d", ctl.fs_peak_offset, want));
+    end
+  endtask
+
+  // Tests
+  string test_name;
+  int unsigned seed;
+
+  task automatic test_acquire(input int unsigned len_m1, input bit all, input int unsigned length);
+    configure(len_m1, length, all);
+    true_offset = all ? rnd32() % len : 256 * (rnd32() % (len / 256));
+    restart();
+    expect_lock(true_offset);
+    track_frames(3 * cfg_window + 2);
+    check_judges();
+    if (slip_count != 0) fail("slip without a slip");
+    if (!ctl.fs_locked) fail("lock lost");
+  endtask
+
+  task automatic test_slip(input int direction);
+    int unsigned previous;
+    configure(15, 1024, 1'b0);
+    true_offset = 256 * (1 + rnd32() % 14);
+    restart();
+    expect_lock(true_offset);
+    track_frames(cfg_window + 2);
+    previous = true_offset;
+    true_offset = (true_offset + len + direction) % len;
+    track_frames(3 * cfg_window + 2);
+    check_judges();
+    if (slip_count != 1) fail($sformatf("%0d slips, expected 1", slip_count));
+    if (offset_in_effect != true_offset) begin
+      fail($sformatf(
+           "offset %0d after the slip, marker at %0d (was %0d)",
+           offset_in_effect,
+           true_offset,
+           previous
+           ));
+    end
+    if (!ctl.fs_locked) fail("lock lost after the slip");
+  endtask
+
+  task automatic test_lost();
+    configure(15, 1024, 1'b0);
+    true_offset = 256 * (rnd32() % 16);
+    restart();
+    expect_lock(true_offset);
+    track_frames(cfg_window + 2);
+    signal_prob = 0.0;
+    dark_prob   = 0.0;
+    track_frames(cfg_window * (cfg_bad + 2) + 4);
+    check_judges();
+    if (ctl.fs_locked) fail("lock held after BAD bad windows");
+    if (!ctl.fs_busy) fail("no new acquisition after the lock was lost");
+  endtask
+
+  task automatic test_noise();
+    bit locked_ok;
+    cfg_min_peak = 24;
+    configure(15, 1024, cfg_all);
+    signal_prob = 0.0;
+    dark_prob   = 0.002;
+    true_offset = 0;
+    restart();
+    for (int round = 0; round < 2; round++) begin
+      acquire(locked_ok, 1'b1);
+      if (locked_ok) fail("locked on noise");
+      if (miss_count != round + 1) fail($sformatf("%0d misses after round %0d", miss_count, round));
+    end
+  endtask
+
+  // The previous lock left d = 513 in effect and the marker is at 1,536:
+  // mapped slots must find 1,536 whatever the offset in effect
+  task automatic test_relock();
+    configure(15, 1024, 1'b0);
+    offset_in_effect = 513;
+    offset.offset_active <= SLOT_W'(513);
+    true_offset = 1536;
+    restart();
+    expect_lock(1536);
+    track_frames(2 * cfg_window + 2);
+    check_judges();
+    if (offset_in_effect != 1536) fail($sformatf("offset %0d in effect", offset_in_effect));
+  endtask
+
+  task automatic test_reset();
+    bit locked_ok;
+    configure(15, 1024, 1'b0);
+    true_offset = 256 * (rnd32() % 16);
+    restart();
+    wait_busy_done();
+    for (int unsigned frame = 0; frame < cfg_accumulate; frame++) begin
+      send_records(1'b1, 1'b0, 1'b1);
+      send_frame_start();
+    end
+    drive_idle(SETTLE + 100 + rnd32() % 500);
+    if (!u_dut.u_corr.busy) fail("not scanning at the reset");
+    @(posedge clk);
+    rst_n <= 1'b0;
+    drive_idle(3);
+    if (ctl.fs_locked || ctl.fs_busy || offset.arm) fail("status not cleared by reset");
+    // A record in the first cycle after reset is not counted
+    @(posedge clk);
+    rst_n <= 1'b1;
+    rec.valid <= 2'b01;
+    rec.word[0] <= make_record(0, 0);
+    rec.mapped_slot[0] <= SLOT_W'(true_offset);
+    arms.delete();
+    lock_count = 0;
+    expect_lock(true_offset);
+  endtask
+
+  // Figure of merit: seeded acquisitions at full length in sparse light, each
+  // counted only when it locks on the right offset within 64 frames
+  localparam int unsigned FIGURE_FRAMES = 64;
+  // Frames of 65,536 slots that pass during a full-size scan, rounded up:
+  // 16,384 cycles pilot-aligned and 266,240 cycles over all offsets, against
+  // 10,066 cycles a frame
+  localparam int unsigned SCAN_FRAMES_PILOT = 2;
+  localparam int unsigned SCAN_FRAMES_ALL = 27;
+
+  task automatic test_figure(input int unsigned runs);
+    int found, false_locks;
+    string misses;
+    string mode;
+    configure(255, 1024, cfg_all);
+    signal_prob = 0.001;
+    dark_prob = 1.0e-5;
+    junk_prob = 0.0;
+    found = 0;
+    false_locks = 0;
+    misses = "";
+    for (int unsigned run = 0; run < runs; run++) begin
+      bit locked_ok;
+      rng_seed(seed * 1000 + run);
+      random_marker();
+      configure(255, 1024, cfg_all);
+      true_offset = cfg_all ? rnd32() % len : 256 * (rnd32() % 256);
+      restart();
+      acquire(locked_ok, 1'b1);
+      if (locked_ok && ctl.fs_peak_offset == true_offset &&
+          lock_frames + (cfg_all ? SCAN_FRAMES_ALL : SCAN_FRAMES_PILOT) <= FIGURE_FRAMES) begin
+        found++;
+      end else if (locked_ok && ctl.fs_peak_offset == true_offset) begin
+        misses = {misses, $sformatf(" seed=%0d:late_lock_after_%0d_frames", seed * 1000 + run,
+                                    lock_frames)};
+      end else if (locked_ok) begin
+        false_locks++;
+        misses = {
+          misses,
+          $sformatf(
+              " seed=%0d:false_lock_at_%0d_marker_%0d",
+              seed * 1000 + run,
+              ctl.fs_peak_offset,
+              true_offset
+          )
+        };
+      end else begin
+        misses = {
+          misses,
+          $sformatf(
+              " seed=%0d:miss_peak_%0d_at_%0d",
+              seed * 1000 + run,
+              ctl.fs_peak_count,
+              ctl.fs_peak_offset
+          )
+        };
+      end
+    end
+    mode = cfg_all ? "all_offsets" : "pilot_aligned";
+    $display("FIGURE fsync_%0s found=%0d/%0d false=%0d", mode, found, runs, false_locks);
+    $display("FIGURE misses:%s", misses.len() == 0 ? " none" : misses);
+    if (!$test$plusargs("report_only") && (found * 100 < 98 * runs || false_locks != 0)) begin
+      fail("figure below 98 of 100 or a false lock");
+    end
+  endtask
+
+  int unsigned runs;
+  int unsigned permille;
+
+  initial begin
+    if (!$value$plusargs("test=%s", test_name)) test_name = "acquire";
+    if (!$value$plusargs("seed=%d", seed)) seed = 1;
+    if (!$value$plusargs("watchdog=%d", watchdog)) watchdog = 4_000_000;
+    if (!$value$plusargs("runs=%d", runs)) runs = 100;
+    rng_seed(seed);
+    random_marker();
+    if ($test$plusargs("blocks")) block_marker();
+    cfg_accumulate = 8;
+    cfg_frames = 24;
+    cfg_min_peak = 8;
+    cfg_ratio = 8'h20;
+    cfg_window = 4;
+    cfg_bad = 3;
+    cfg_all = $test$plusargs("all");
+    force_burst = $test$plusargs("burst");
+    verbose = $test$plusargs("verbose");
+    signal_prob = 0.05;
+    dark_prob = 0.0005;
+    junk_prob = 0.002;
+    void'($value$plusargs("ratio=%h", cfg_ratio));
+    if ($value$plusargs("signal_permille=%d", permille)) signal_prob = permille / 1000.0;
+    if ($value$plusargs("dark_permille=%d", permille)) dark_prob = permille / 1000.0;
+    offset_in_effect = 0;
+    pending = 1'b0;
+    frame_number = 0;
+    cycle = 0;
+    lock_count = 0;
+    miss_count = 0;
+    slip_count = 0;
+    lost_count = 0;
+    errors = 0;
+    rec.valid = '0;
+    rec.frame_start = 1'b0;
+    rec.word = '0;
+    rec.mapped_slot = '0;
+    offset.applied = 1'b0;
+    offset.offset_active = '0;
+    ctl.fs_enable = 1'b0;
+    ctl.fs_all_offsets = 1'b0;
+    ctl.fs_frames = '0;
+    ctl.fs_accumulate = '0;
+    ctl.fs_min_peak = '0;
+    ctl.fs_ratio = '0;
+    ctl.fs_track_window = '0;
+    ctl.fs_track_bad = '0;
+    ctl.marker = '0;
+    len_pilots_m1 = '0;
+    marker_len = '0;
+    track_state = TRACK_APPLY;
+    model_bad_run = 0;
+    repeat (4) @(posedge clk);
+    rst_n <= 1'b1;
+
+    case (test_name)
+      "acquire": begin
+        int unsigned len_m1;
+        int unsigned length;
+        if (!$value$plusargs("len_m1=%d", len_m1)) len_m1 = 15;
+        if (!$value$plusargs("marker_len=%d", length)) length = 1024;
+        test_acquire(len_m1, cfg_all, length);
+      end
+      "slip_plus": test_slip(1);
+      "slip_minus": test_slip(-1);
+      "lost": test_lost();
+      "noise": test_noise();
+      "relock": test_relock();
+      "reset": test_reset();
+      "figure": begin
+        // Accumulate so that the decision, scan included, falls within 64 frames
+        cfg_accumulate = cfg_all ? FIGURE_FRAMES - SCAN_FRAMES_ALL : FIGURE_FRAMES - SCAN_FRAMES_PILOT;
+        cfg_frames = 255;
+        cfg_min_peak = 12;
+        cfg_ratio = 8'h20;
+        test_figure(runs);
+      end
+      default: fail($sformatf("unknown test %s", test_name));
+    endcase
+
+    if (lost_count != 0) fail($sformatf("%0d histogram updates lost", lost_count));
+    drive_idle(4);
+    if (errors == 0) $display("TEST PASSED");
+    else $display("TEST FAILED with %0d errors", errors);
+    $finish;
+  end
+
+endmodule

@@ -1,0 +1,145 @@
+// Progress harness of the frame sync control: with FRAMES and ACCUMULATE
+// held, an acquisition scans at most ceil(FRAMES / ACCUMULATE) times (once
+// for FRAMES = 0) before it locks or clears, and no accumulation runs past
+// ACCUMULATE frames. FRAMES and ACCUMULATE are held from the first cycle and
+// every other input is free.
+module abq_fsync_formal (
+    input logic clk,
+    input logic rst_n,
+
+    input logic                                               enable,
+    input logic                  [                       7:0] frames_limit,
+    input logic                  [                       7:0] accumulate,
+    input logic                  [                      15:0] min_peak,
+    input logic                  [                       7:0] ratio,
+    input logic                  [                       7:0] bad_limit,
+    input logic                  [abq_pkg::PILOT_INDEX_W-1:0] len_pilots_m1,
+    input logic                                               frame_start,
+    input logic                                               hist_clear_busy,
+    input logic                                               hist_idle,
+    input logic                                               result_valid,
+    input abq_fsync_pkg::score_t                              result_score,
+    input logic                  [       abq_pkg::SLOT_W-1:0] result_offset,
+    input logic                                               scan_done,
+    input logic                                               window_done,
+    input logic                                               window_bad,
+    input logic                                               window_slip,
+    input logic                                               window_minus,
+    input logic                                               applied,
+    input logic                  [       abq_pkg::SLOT_W-1:0] offset_active
+);
+  import abq_pkg::*;
+  import abq_fsync_pkg::*;
+
+  logic              hist_accumulate;
+  logic              hist_clear;
+  logic              scan_start;
+  logic              scan_stop;
+  logic              track_enable;
+  logic              arm;
+  logic [SLOT_W-1:0] arm_offset;
+  logic              locked;
+  logic              busy;
+  logic [SLOT_W-1:0] peak_offset;
+  logic [      15:0] peak_count;
+  logic              lock_pulse;
+  logic              miss_pulse;
+  logic              slip_pulse;
+
+  abq_fsync_ctrl u_ctrl (
+      .clk            (clk),
+      .rst_n          (rst_n),
+      .enable         (enable),
+      .frames_limit   (frames_limit),
+      .accumulate     (accumulate),
+      .min_peak       (min_peak),
+      .ratio          (ratio),
+      .bad_limit      (bad_limit),
+      .len_pilots_m1  (len_pilots_m1),
+      .frame_start    (frame_start),
+      .hist_accumulate(hist_accumulate),
+      .hist_clear     (hist_clear),
+      .hist_clear_busy(hist_clear_busy),
+      .hist_idle      (hist_idle),
+      .scan_start     (scan_start),
+      .scan_stop      (scan_stop),
+      .result_valid   (result_valid),
+      .result_score   (result_score),
+      .result_offset  (result_offset),
+      .scan_done      (scan_done),
+      .track_enable   (track_enable),
+      .window_done    (window_done),
+      .window_bad     (window_bad),
+      .window_slip    (window_slip),
+      .window_minus   (window_minus),
+      .arm            (arm),
+      .arm_offset     (arm_offset),
+      .applied        (applied),
+      .offset_active  (offset_active),
+      .locked         (locked),
+      .busy           (busy),
+      .peak_offset    (peak_offset),
+      .peak_count     (peak_count),
+      .lock_pulse     (lock_pulse),
+      .miss_pulse     (miss_pulse),
+      .slip_pulse     (slip_pulse)
+  );
+
+  // Frames owed to the scans so far, and frames accumulated, since the clear
+  logic       started;
+  logic [9:0] scan_frames;
+  logic [9:0] accumulated;
+  logic [9:0] accumulate_frames;
+
+  assign accumulate_frames = accumulate == '0 ? 10'd1 : 10'(accumulate);
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      started <= 1'b0;
+    end else begin
+      started <= 1'b1;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n || hist_clear) begin
+      scan_frames <= '0;
+      accumulated <= '0;
+    end else begin
+      if (scan_start) begin
+        scan_frames <= scan_frames + accumulate_frames;
+      end
+      if (hist_accumulate && frame_start) begin
+        accumulated <= accumulated + 1'b1;
+      end
+    end
+  end
+
+  // The proof starts in reset
+  logic first = 1'b1;
+
+  logic [7:0] frames_held;
+  logic [7:0] accumulate_held;
+
+  always_ff @(posedge clk) begin
+    first <= 1'b0;
+    frames_held <= frames_limit;
+    accumulate_held <= accumulate;
+  end
+
+  always_comb begin
+    if (first) begin
+      assume (!rst_n);
+    end else begin
+      assume (frames_limit == frames_held && accumulate == accumulate_held);
+    end
+    if (started && rst_n) begin
+      // A further scan only while fewer than FRAMES frames were owed
+      if (scan_start) begin
+        assert (scan_frames == '0 || scan_frames < 10'(frames_limit));
+      end
+      assert (accumulated <= scan_frames + accumulate_frames);
+    end
+  end
+
+endmodule

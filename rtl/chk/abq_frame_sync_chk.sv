@@ -1,0 +1,146 @@
+// Checker of the frame sync: offset and status pulses, histogram access
+// rules and the bounds on scans and busy time
+module abq_frame_sync_chk (
+    input logic clk,
+    input logic rst_n,
+
+    input logic                              enable,
+    input logic [                       7:0] frames_limit,
+    input logic [                       7:0] accumulate,
+    input logic [abq_pkg::PILOT_INDEX_W-1:0] len_pilots_m1,
+    input logic                              arm,
+    input logic [       abq_pkg::SLOT_W-1:0] arm_offset,
+    input logic                              locked,
+    input logic                              busy,
+    input logic                              lock_pulse,
+    input logic                              miss_pulse,
+    input logic                              slip_pulse,
+
+    // Histogram
+    input logic                                      hist_accumulate,
+    input logic                                      hist_clear,
+    input logic                                      clear_busy,
+    input logic                                      hist_idle,
+    input logic                                      update_lost,
+    input logic [1:0]                                pop,
+    input logic [1:0][abq_fsync_pkg::BANK_SEL_W-1:0] head_bank,
+    input logic [3:0]                                queue_count,
+
+    // Correlator
+    input logic read_en,
+    input logic scan_start,
+    input logic scan_busy
+);
+  import abq_pkg::*;
+  import abq_fsync_pkg::*;
+
+  localparam int unsigned QUEUE_DEPTH = 8;
+  localparam int unsigned CLEAR_CYCLES = BANK_DEPTH + 4;
+  localparam int unsigned DRAIN_CYCLES = 4 * QUEUE_DEPTH + 8;
+  localparam int unsigned SCAN_CYCLES = 4096 * 65 + 64;
+  localparam int unsigned BUSY_BOUND = CLEAR_CYCLES + DRAIN_CYCLES + SCAN_CYCLES + 8;
+
+  // Pulses
+  assert property (@(posedge clk) disable iff (!rst_n) arm |=> !arm)
+  else $error("frame sync: offset arm longer than one cycle");
+
+  assert property (@(posedge clk) disable iff (!rst_n)
+      arm |-> 32'(arm_offset) < 256 * (32'(len_pilots_m1) + 1))
+  else $error("frame sync: armed offset %0d not below LEN", arm_offset);
+
+  assert property (@(posedge clk) disable iff (!rst_n) lock_pulse |-> arm && locked && !busy)
+  else $error("frame sync: lock pulse without an armed offset and LOCKED");
+
+  assert property (@(posedge clk) disable iff (!rst_n) slip_pulse |-> arm && locked && !lock_pulse)
+  else $error("frame sync: slip pulse without an armed offset");
+
+  assert property (@(posedge clk) disable iff (!rst_n) miss_pulse |-> !arm && !locked)
+  else $error("frame sync: miss pulse with an armed offset or LOCKED");
+
+  assert property (@(posedge clk) disable iff (!rst_n)
+      lock_pulse || miss_pulse || slip_pulse |=> !(lock_pulse || miss_pulse || slip_pulse))
+  else $error("frame sync: status pulse longer than one cycle");
+
+  assert property (@(posedge clk) disable iff (!rst_n) !enable |=> !locked && !busy)
+  else $error("frame sync: status held with ENABLE low");
+
+  // Histogram access
+  assert property (@(posedge clk) disable iff (!rst_n) 32'(queue_count) <= QUEUE_DEPTH)
+  else $error("frame sync: update queue over its depth");
+
+  assert property (@(posedge clk) disable iff (!rst_n) pop[1] |-> pop[0] && head_bank[0] != head_bank[1])
+  else $error("frame sync: two updates popped for one bank");
+
+  assert property (@(posedge clk) disable iff (!rst_n)
+      read_en |-> hist_idle && !hist_accumulate && !clear_busy)
+  else $error("frame sync: scan read while the histogram updates or clears");
+
+  assert property (@(posedge clk) disable iff (!rst_n) scan_start |-> hist_idle && !scan_busy)
+  else $error("frame sync: scan started before the histogram drained");
+
+  assert property (@(posedge clk) disable iff (!rst_n) hist_clear |-> !scan_busy)
+  else $error("frame sync: clear during a scan");
+
+  // Updates are never lost in silence: the bench counts these, and here
+  // they are reported as they happen
+  assert property (@(posedge clk) disable iff (!rst_n) !update_lost)
+  else $error("frame sync: histogram update lost at a full queue");
+
+  // Progress: busy stretches are bounded, and an acquisition decides after
+  // at most ceil(FRAMES / ACCUMULATE) scans since its clear
+  int unsigned busy_run;
+  int unsigned scans;
+  int unsigned accumulate_frames;
+  int unsigned scan_bound;
+
+  assign accumulate_frames = accumulate == '0 ? 1 : 32'(accumulate);
+  assign scan_bound = frames_limit == '0 ? 1
+                    : (32'(frames_limit) + accumulate_frames - 1) / accumulate_frames;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n || !busy) begin
+      busy_run <= 0;
+    end else begin
+      busy_run <= busy_run + 1;
+    end
+    if (!rst_n || hist_clear) begin
+      scans <= 0;
+    end else if (scan_start) begin
+      scans <= scans + 1;
+    end
+  end
+
+  assert property (@(posedge clk) disable iff (!rst_n) busy_run <= BUSY_BOUND)
+  else $error("frame sync: busy for more than %0d cycles", BUSY_BOUND);
+
+  assert property (@(posedge clk) disable iff (!rst_n) scans <= scan_bound)
+  else $error("frame sync: %0d scans since the clear, bound %0d", scans, scan_bound);
+
+endmodule
+
+bind abq_frame_sync abq_frame_sync_chk u_frame_sync_chk (
+    .clk            (clk),
+    .rst_n          (rst_n),
+    .enable         (ctl.fs_enable),
+    .frames_limit   (ctl.fs_frames),
+    .accumulate     (ctl.fs_accumulate),
+    .len_pilots_m1  (len_pilots_m1),
+    .arm            (offset.arm),
+    .arm_offset     (offset.offset),
+    .locked         (ctl.fs_locked),
+    .busy           (ctl.fs_busy),
+    .lock_pulse     (ctl.fs_lock_pulse),
+    .miss_pulse     (ctl.fs_miss_pulse),
+    .slip_pulse     (ctl.fs_slip_pulse),
+    .hist_accumulate(hist_accumulate),
+    .hist_clear     (hist_clear),
+    .clear_busy     (hist_clear_busy),
+    .hist_idle      (hist_idle),
+    .update_lost    (hist_lost),
+    .pop            (u_hist.pop),
+    .head_bank      (u_hist.head_bank),
+    .queue_count    (u_hist.queue_count),
+    .read_en        (read_en),
+    .scan_start     (scan_start),
+    .scan_busy      (scan_busy)
+);

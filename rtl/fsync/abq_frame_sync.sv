@@ -1,0 +1,172 @@
+// Frame sync. In-gate detection records that are not flagged servo unlocked
+// feed a histogram of mapped slots, which the correlator scans for the
+// marker to find the frame offset; the offset found is armed in the slot
+// map. Once locked, the same records are checked frame by frame against the
+// marker at the offset in effect and its two neighbours, so a one-slot slip
+// is corrected and a lost frame sends us back to acquisition.
+module abq_frame_sync
+  import abq_pkg::*;
+  import abq_fsync_pkg::*;
+(
+    input logic clk,
+    input logic rst_n,
+
+    abq_record_if.sink     rec,
+    abq_offset_if.fsync    offset,
+    abq_fsync_ctl_if.fsync ctl,
+
+    input logic [PILOT_INDEX_W-1:0] len_pilots_m1,
+    input logic [ MARKER_LEN_W-1:0] marker_len
+);
+
+  // Input stage
+  logic [LANES-1:0]             hit_valid;
+  logic [LANES-1:0][SLOT_W-1:0] hit_mapped;
+  logic [LANES-1:0][SLOT_W-1:0] hit_slot;
+  logic                         frame_start;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      hit_valid   <= '0;
+      frame_start <= 1'b0;
+    end else begin
+      frame_start <= rec.frame_start && rec.valid[0];
+      for (int lane = 0; lane < LANES; lane++) begin
+        automatic record_t word = rec.word[lane];
+        hit_valid[lane] <= rec.valid[lane] && !rec.frame_start
+            && word[REC_INPUT_LSB+:INPUT_W] < INPUT_W'(NUM_DATA_INPUTS)
+            && word[REC_FLAGS_LSB+FLAG_IN_GATE] && !word[REC_FLAGS_LSB+FLAG_UNLOCKED];
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    for (int lane = 0; lane < LANES; lane++) begin
+      hit_mapped[lane] <= rec.mapped_slot[lane];
+      hit_slot[lane]   <= rec.word[lane][REC_SLOT_LSB+:SLOT_W];
+    end
+  end
+
+  // Marker length beyond the register's 1,024 slots is taken as 1,024
+  logic [MARKER_LEN_W-1:0] marker_slots;
+
+  assign marker_slots = marker_len > MARKER_LEN_W'(MARKER_MAX) ? MARKER_LEN_W'(MARKER_MAX)
+                      : marker_len;
+
+  // Units
+  logic                      hist_accumulate;
+  logic                      hist_clear;
+  logic                      hist_clear_busy;
+  logic                      hist_idle;
+  // Seen by the checker only
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic                      hist_lost;
+  logic                      scan_busy;
+  /* verilator lint_on UNUSEDSIGNAL */
+  logic                      read_en;
+  logic   [HWORD_ADDR_W-1:0] read_addr;
+  hword_t                    read_data;
+  logic                      scan_start;
+  logic                      scan_stop;
+  logic                      result_valid;
+  score_t                    result_score;
+  logic   [      SLOT_W-1:0] result_offset;
+  logic                      scan_done;
+  logic                      track_enable;
+  logic                      window_done;
+  logic                      window_bad;
+  logic                      window_slip;
+  logic                      window_minus;
+
+  abq_fsync_hist u_hist (
+      .clk        (clk),
+      .rst_n      (rst_n),
+      .accumulate (hist_accumulate),
+      .hit_valid  (hit_valid),
+      .hit_slot   (hit_mapped),
+      .clear_start(hist_clear),
+      .clear_busy (hist_clear_busy),
+      .read_en    (read_en),
+      .read_addr  (read_addr),
+      .read_data  (read_data),
+      .idle       (hist_idle),
+      .update_lost(hist_lost)
+  );
+
+  abq_fsync_corr u_corr (
+      .clk          (clk),
+      .rst_n        (rst_n),
+      .start        (scan_start),
+      .stop         (scan_stop),
+      .all_offsets  (ctl.fs_all_offsets),
+      .len_pilots_m1(len_pilots_m1),
+      .marker_len   (marker_slots),
+      .marker       (ctl.marker),
+      .read_en      (read_en),
+      .read_addr    (read_addr),
+      .read_data    (read_data),
+      .result_valid (result_valid),
+      .result_score (result_score),
+      .result_offset(result_offset),
+      .done         (scan_done),
+      .busy         (scan_busy)
+  );
+
+  abq_fsync_track u_track (
+      .clk         (clk),
+      .rst_n       (rst_n),
+      .enable      (track_enable),
+      .hit_valid   (hit_valid),
+      .hit_slot    (hit_slot),
+      .frame_start (frame_start),
+      .marker_len  (marker_slots),
+      .marker      (ctl.marker),
+      .window      (ctl.fs_track_window),
+      .accumulate  (ctl.fs_accumulate),
+      .min_peak    (ctl.fs_min_peak),
+      .window_done (window_done),
+      .window_bad  (window_bad),
+      .window_slip (window_slip),
+      .window_minus(window_minus)
+  );
+
+  abq_fsync_ctrl u_ctrl (
+      .clk            (clk),
+      .rst_n          (rst_n),
+      .enable         (ctl.fs_enable),
+      .frames_limit   (ctl.fs_frames),
+      .accumulate     (ctl.fs_accumulate),
+      .min_peak       (ctl.fs_min_peak),
+      .ratio          (ctl.fs_ratio),
+      .bad_limit      (ctl.fs_track_bad),
+      .len_pilots_m1  (len_pilots_m1),
+      .frame_start    (frame_start),
+      .hist_accumulate(hist_accumulate),
+      .hist_clear     (hist_clear),
+      .hist_clear_busy(hist_clear_busy),
+      .hist_idle      (hist_idle),
+      .scan_start     (scan_start),
+      .scan_stop      (scan_stop),
+      .result_valid   (result_valid),
+      .result_score   (result_score),
+      .result_offset  (result_offset),
+      .scan_done      (scan_done),
+      .track_enable   (track_enable),
+      .window_done    (window_done),
+      .window_bad     (window_bad),
+      .window_slip    (window_slip),
+      .window_minus   (window_minus),
+      .arm            (offset.arm),
+      .arm_offset     (offset.offset),
+      .applied        (offset.applied),
+      .offset_active  (offset.offset_active),
+      .locked         (ctl.fs_locked),
+      .busy           (ctl.fs_busy),
+      .peak_offset    (ctl.fs_peak_offset),
+      .peak_count     (ctl.fs_peak_count),
+      .lock_pulse     (ctl.fs_lock_pulse),
+      .miss_pulse     (ctl.fs_miss_pulse),
+      .slip_pulse     (ctl.fs_slip_pulse)
+  );
+
+endmodule
