@@ -3,7 +3,9 @@
 // one, by the first pilot with SLOT_PERIOD. Both keep the period and its
 // reciprocal as one working pair, taken only once the reciprocal is exact,
 // and publish no epoch before the first pair exists. The mode is taken from
-// CLOSED_LOOP while both generators are idle and at every restart.
+// CLOSED_LOOP while both generators are idle and at every restart, and a
+// hand-off always switches to closed loop, so the driver sequence locks
+// without writing CLOSED_LOOP.
 module abq_servo #(
     parameter int unsigned FREQ_SPAN = 32'h0004_0000,
     parameter int unsigned PHASE_LIMIT = 32'h0000_8000,
@@ -70,6 +72,8 @@ module abq_servo #(
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       closed_mode <= 1'b0;
+    end else if (handoff.valid) begin
+      closed_mode <= 1'b1;
     end else if (ctl.restart || open_state == SERVO_IDLE && loop_state == SERVO_IDLE) begin
       closed_mode <= ctl.closed_loop;
     end
@@ -167,7 +171,7 @@ module abq_servo #(
       .lanes            (lanes),
       .handoff          (handoff),
       .epoch            (loop_epoch),
-      .enable           (closed_mode),
+      .enable           (closed_mode || handoff.valid),
       .restart          (ctl.restart),
       .pair_valid       (pair_valid),
       .pair_period      (period_work),
