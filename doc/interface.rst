@@ -9,10 +9,6 @@ registers, with enough detail to predict every record bit for bit. Where
 two requests can meet on one register or resource, it gives the outcome
 or says that the order is free.
 
-Units that are specified here but not yet in the RTL are marked
-*not built*. Their registers exist and hold their values, and their
-status reads zero.
-
 Clock and reset
 ---------------
 
@@ -310,32 +306,129 @@ is (SLOT_PERIOD - 0x9D495183) >>> DCO_SHIFT, saturated to signed 24
 bits, with a strobe at each epoch. Later pilot events do not steer the
 epochs in this mode.
 
-Closed loop (*not built*)
-~~~~~~~~~~~~~~~~~~~~~~~~~
+Pilot acquisition
+~~~~~~~~~~~~~~~~~
 
-The rules below bind the servo loop when it is built.
+ACQ_CTRL.START, taken only while the acquisition is idle, finds the
+pilot's frequency and phase from cold. It samples SLOT_PERIOD, SPAN_PPM
+(values above 27 act as 27) and DWELL_US, clears DONE and FAIL, sets
+BUSY and clears the eight histograms in 2,048 cycles. PERIOD_SLOTS is
+not used, because a pilot period is always 256 slots.
 
-* The phase error of pilot k is e_k = t_pilot + A - E_k for the pilot
-  event nearest E_k inside the acceptance window. A is a bounded
-  pilot-to-photon offset that accumulates Kf times the mean in-gate
-  residual. A is kept apart from the phase accumulator, because the
-  integrator would otherwise cancel the photon correction and wind the
-  phase accumulator up to its limit.
-* F (period) and phi (phase correction) are 64-bit accumulators that
-  saturate at programmed limits. The epoch is the modular sum N + phi and
-  never saturates.
-* A missing pilot (none by W > E_k + window) freezes both corrections
-  and advances E by 256 F.
-* Lock is gained after LOCK_N consecutive measured pilots within
-  LOCK_WIN. It is lost after LOCK_N consecutive measured pilots outside
-  LOCK_WIN, or after HOLDOVER_PILOTS consecutive missing pilots. Missing
-  pilots neither advance nor reset the count of bad measured pilots, and
-  any measured pilot resets the count of missing ones. So a 200 us
-  dropout (1,953 pilots) is bridged with lock held when HOLDOVER_PILOTS
-  is 4096.
-* In holdover a lone in-window event counts as a miss, and the loop
-  resumes after two consecutive pilots within LOCK_WIN of E that agree
-  with each other within LOCK_WIN.
+Each pass lasts DWELL_US x 384 cycles of watermark time and tests eight
+frequency hypotheses at once. Hypothesis h has the pilot period
+T_h = 256 x SLOT_PERIOD x (1 + f_h) and its own epoch, which steps by T_h
+when W is strictly past epoch + T_h. A pilot event in the dwell adds one
+to bin ((t - epoch) x R_bin) >> 32 mod 2,048 of each hypothesis, where
+R_bin = floor(2^57 / SLOT_PERIOD) makes a bin 50 ps. The coarse passes
+cover f_h = -S + 8p + j ppm (S = SPAN_PPM) in ceil((2S + 1) / 8) passes,
+seven for S = 25, and ACQ_STAT.PASS counts them from 0.
+
+After each pass the histograms are scanned in about 2,068 cycles (5.4
+us) through a 16-tap cyclic correlator, out[k] = sum_j tap_j x
+H[(k - 15 + j) mod 2048], with the signed taps of TEMPLATE, and each bin
+is cleared as it is read. The scan keeps the peak, its two neighbours
+and the second peak, which is the best output 9 or more bins away. The
+highest coarse peak wins. A final pass (PASS = 7) then runs eight
+hypotheses at (2j - 7)/16 ppm around the winner, all starting from the
+winner's interpolated pilot position in the middle of its dwell.
+
+The final winner must have a positive peak of at least MIN_PEAK with
+16 x peak >= RATIO x second. Otherwise FAIL and the ACQ_FAIL cause are
+set and nothing is handed over. On success the phase drift of the final
+winner since the coarse position gives the frequency, because peak
+heights 1/8 ppm apart differ by less than their counting noise. The
+period handed to the servo is SLOT_PERIOD + the winner's offset + 
+SLOT_PERIOD x drift / D, where D is the watermark time between the two
+positions. The epoch is the winner's interpolated pilot position, with
+the parabolic interpolation (r - l) / (2 (2c - l - r)) clamped to half a
+bin. DONE, the ACQ_DONE cause and the hand-off come in one cycle.
+ACQ_FREQ reads the frequency in ppb and ACQ_PHASE the low 32 bits of the
+epoch. ABORT drops BUSY at once with no hand-off. With S = 25 and
+DWELL_US = 100 the whole acquisition takes about 0.86 ms.
+
+Closed loop
+~~~~~~~~~~~
+
+With SERVO_CTRL.CLOSED_LOOP set the servo steers the epochs from the
+pilot. The mode is taken at RESTART and whenever no epochs run, and an
+acquisition hand-off always switches to closed loop, so the driver
+sequence locks without writing CLOSED_LOOP. The loop
+starts from the first pilot at SLOT_PERIOD in state PULL_IN, like open
+loop, or from an acquisition hand-off at any time. A hand-off sets the
+period to the handed-over period and the epoch to the handed-over
+epoch, restarts the epochs at the slot map like RESTART, and then
+advances the epoch one pilot period every six cycles, without
+publishing, until it has caught up with W.
+
+Pilot events wait in an 8-entry queue (a full queue drops the event and
+counts an outlier). The decision for pilot k is made once W is half a
+pilot period past E_k. The phase error is e_k = t + A - E_k for the
+event nearest E_k, where A is the photon offset below. In PULL_IN and
+COAST every event within half a period is a candidate. In LOCKED and
+HOLDOVER only events within LOCK_WIN are.
+
+The loop keeps the period F (unsigned 10.54 fine units), the phase
+correction phi (signed 32.32), N (60.32, modular) and the epoch
+E = N + phi. Per measured pilot
+
+   phi += (Kp x e) >> 16,  F += (Ki x e) >> 10,  N += F >> 14
+
+with e in signed 21.16 fine units, Kp = (BW x 256114764) >> 16 (0.32)
+and Ki = (BW^2 x 29829) >> 16 (0.48), which give a damping of 0.707 with
+BW the natural frequency in Hz. F and phi saturate at their limits and
+never wrap. F stays within about 99 ppm of the seed period and phi
+within 2^15 u (20.8 ns). A missing pilot freezes both corrections and
+only advances N.
+
+Pull-in runs at max(BW_HZ, 8 kHz) for 5/(zeta wn). PILOT_LOCK is set
+after that hold once LOCK_N consecutive measured pilots lie within
+LOCK_WIN. The bandwidth then halves, each stage held 3/(zeta wn), down to
+BW_HZ. The gains are recomputed by a shift-add multiplier in about 70
+cycles at each change.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 18 82
+
+   * - State
+     - Pilot outcomes
+   * - PULL_IN
+     - a candidate is applied. Lock is gained as above.
+   * - LOCKED
+     - a candidate is applied. An event only outside LOCK_WIN is an
+       outlier and a bad pilot, freezes the corrections and resets the
+       miss count. LOCK_N consecutive bad pilots lose lock (LOCK_LOSS,
+       LOCK_LOST cause) and return to PULL_IN. No event is a miss and
+       enters HOLDOVER.
+   * - HOLDOVER
+     - a lone event, an outlier or no event counts as a miss. Two
+       consecutive pilots within LOCK_WIN that agree within LOCK_WIN
+       resume LOCKED. HOLDOVER_PILOTS consecutive misses lose lock and
+       enter COAST.
+   * - COAST
+     - epochs run on at F. Two agreeing pilots restart PULL_IN.
+
+Missing pilots never count towards the LOCK_N bad pilots, so a 200 us
+dropout (1,953 pilots) is bridged with lock held when HOLDOVER_PILOTS
+is 4096. Noise inside the old half-period window during a dropout is
+counted as outliers and never moves the loop. LOCK_STAT reads locked in
+HOLDOVER, but records are flagged unlocked there, because the epoch
+state is not LOCKED. A reset or RESTART drops lock without a LOCK_LOST
+cause.
+
+The photon-aided correction sums PHOTON_COUNT in-gate residuals from the
+slot map and adds (sum x T_s >> 18) >> PHOTON_SHIFT to A in 16.16 fine
+units, bounded at +/-1024 u. A accumulates only while LOCKED and is
+cleared on RESTART and at a new pull-in. Keeping A apart from phi stops
+the integrator from cancelling the photon term and winding phi up.
+
+The epochs carry the last exact period and reciprocal pair, which lags
+F by one or two updates. The DCO word comes from F[63:32] as in open
+loop. FREQ_PPB is ((SLOT_PERIOD << 32) - F) >>> 16 times R x 61035 >> 65,
+positive when the slot rate is faster than SLOT_PERIOD says. PHASE_FS is
+the last applied e x 40690 >> 22, and the epoch's phase error is
+e >>> 16 in fine units.
 
 Slot mapping
 ------------
@@ -605,7 +698,9 @@ its byte strobe is set. An unmapped or misaligned address gets PSLVERR.
 PREADY is high in the first cycle in which PENABLE is high, so a
 transfer takes two cycles, except for TBL_DATA, which waits for the
 table. A transfer that the requester holds through a reset is served
-after it. COUNT_HI and FRAME_NUM_HI read 0 until their low half has been
+after it with one wait state, so PREADY rises in the second cycle after
+the reset ends. A transfer whose setup phase starts in the first cycle
+after reset has no wait state. COUNT_HI and FRAME_NUM_HI read 0 until their low half has been
 read once after reset. Every write of 1 to DMA_ERR.ERROR releases the
 error state, and a write to its RESP bits is ignored.
 
@@ -754,7 +849,7 @@ error state, and a write to its RESP bits is ignored.
    * - 0x30C
      - LOCK_CFG
      - [7:0] LOCK_N, [31:16] LOCK_WIN (fine units)
-     - 64, 79
+     - 64, 236 (150 ps)
    * - 0x310
      - LOCK_STAT
      - RO. [0] PILOT_LOCK, [3:1] STATE (as in the frame-start record)
@@ -849,6 +944,36 @@ error state, and a write to its RESP bits is ignored.
      - MARKER0..31
      - bit j of word i is marker slot 32i + j
      - 0
+   * - 0x600
+     - STATS_CTRL
+     - [0] SNAPSHOT (SC)
+     -
+   * - 0x640 + 4i
+     - STATS_COUNT0..7
+     - RO, detection records of input i in the last snapshot's interval,
+       saturating
+     - 0
+   * - 0x680 + 4i
+     - STATS_GATED0..7
+     - RO, those of them with the in-gate flag
+     - 0
+   * - 0x6C0
+     - STATS_SLIPS
+     - RO, slips in that interval
+     - 0
+   * - 0x6C4
+     - STATS_LOCK_LOSS
+     - RO, servo lock losses in that interval
+     - 0
+   * - 0x6C8
+     - RESID_ADDR
+     - [7:0] BIN, [10:8] INPUT (0 to 7)
+     - 0
+   * - 0x6CC
+     - RESID_DATA
+     - RO, count of the frozen histogram bank at RESID_ADDR. A read steps
+       BIN (255 wraps to 0) and waits until the bank has drained.
+     -
    * - 0x700
      - RING_BASE_LO
      - [31:8] base address bits 31:8
@@ -925,8 +1050,7 @@ between may still show the old state.
 
 RING_BASE, RING_SIZE, WB_ADDR and DMA_CTRL can be written only while
 RUN = 0 and the DMA is idle. Otherwise the write gets PSLVERR and changes
-nothing. RING_RD can be written at any time. The stats registers (0x600
-to 0x6FF) are not mapped in this build.
+nothing. RING_RD can be written at any time.
 
 The driver sequence of the product brief uses these registers as
 follows. CAL_CTRL is written with START, CH_MASK = 0x1FF and
@@ -972,28 +1096,88 @@ is registered, so it follows the registers by one cycle.
      - a calibration run finished
    * - 7
      - ACQ_DONE
-     - an acquisition finished (*not built*)
+     - an acquisition finished
    * - 8
      - ACQ_FAIL
-     - an acquisition failed its ratio test (*not built*)
+     - an acquisition failed its ratio test
    * - 9
      - LOCK_GAINED
-     - the servo locked (*not built*)
+     - the servo locked
    * - 10
      - LOCK_LOST
-     - the servo lost lock (*not built*)
+     - the servo lost lock
    * - 11
      - FRAME_LOCK
-     - frame sync locked (*not built*)
+     - frame sync locked
    * - 12
      - FRAME_MISS
-     - frame sync missed after FRAMES frames (*not built*)
+     - frame sync missed after FRAMES frames
    * - 13
      - SLIP
-     - frame sync corrected a slip (*not built*)
+     - frame sync corrected a slip
    * - 14
      - SNAPSHOT
-     - a stats snapshot is ready (*not built*)
+     - a stats snapshot is ready
+
+Frame sync
+----------
+
+Frame sync finds the frame offset d from the marker slots and keeps it.
+It counts only detection records that are in gate and not flagged servo
+unlocked. Acquisition histograms the mapped slot m, not the slot in
+frame, so its peak is the absolute offset and stays on the pilot grid
+after a slip. Bins are 16 bits and saturate.
+
+Setting FS_CTRL.ENABLE (and every miss or loss of lock) clears the
+histogram in 258 cycles. Records then count until the ACCUMULATE-th
+frame start (0 acts as 1). The histogram freezes and is scanned, and
+records during the clear and the scan are not counted. The score of an
+offset is
+
+   score(d) = sum_{j < MARKER_LEN} h[(d + j) mod LEN] x w_j
+
+with w_j = +1 where marker bit j is set and -1 elsewhere. Pilot-aligned
+mode tests the LEN/256 offsets that are multiples of 256 in
+(LEN/256) x ceil(MARKER_LEN/16) cycles, 16,384 at full size. All-offsets
+mode tests every offset in (LEN/16) x floor((MARKER_LEN + 30)/16) cycles,
+266,240 at full size. The peak is the highest score (the lowest offset
+on a tie) and the second peak the best score not within one slot of it,
+taken as 0 when negative. The test passes when peak >= MIN_PEAK and
+16 x peak >= RATIO x second. FS_PEAK shows the peak of every scan.
+
+A pass arms d at the slot map (see `Frame offsets`_), sets LOCKED and the
+FRAME_LOCK cause. A failed scan keeps accumulating. Once FRAMES frame
+starts have passed since the clear with no pass, the FRAME_MISS cause is
+set and acquisition starts over, so a decision comes within FRAMES +
+ACCUMULATE - 1 accumulated frames. FS_STAT.BUSY is high during the clear
+and the scan. Clearing ENABLE stops at once and clears LOCKED.
+
+Once the armed offset is applied, tracking sums the marker weights of
+each frame's records at offsets -1, 0 and +1 of the slot in frame, over
+WINDOW frames. With T = MIN_PEAK x WINDOW, a neighbour sum n causes a
+slip when n > S0 and (n - S0) x ACCUMULATE >= T (the larger lead wins,
+and a tie goes to -1). The slip arms d - 1 or d + 1 and sets the SLIP
+cause. A window without a slip is bad when S0 x ACCUMULATE < T, and BAD
+consecutive bad windows drop LOCKED and start a new acquisition.
+
+Statistics
+----------
+
+The stats unit counts, for each data input, the detection records and
+those among them with the in-gate flag, so the host gets the gate
+efficiency as a ratio. It also keeps a 256-bin histogram per data input
+of the in-slot phase (bin = phase bits 11:4), and counts slips and
+losses of servo lock. Every detection counts whatever its other flags,
+and frame starts and drop markers never count.
+
+All counts cover the interval between two snapshots. STATS_CTRL.SNAPSHOT
+is taken in the cycle after the APB write ends. Records of that cycle
+and later belong to the next interval. The registers show the copy two
+cycles later, the histogram banks swap at once and the new bank reads as
+empty. Updates still queued for the old bank drain into it, and the
+SNAPSHOT cause is set when they have (3 to about 70 cycles). A SNAPSHOT
+during a drain or during a RESID_DATA read is held until that ends, and
+several held commands merge into one. Counts saturate at 2^32 - 1.
 
 Where requests meet
 -------------------
