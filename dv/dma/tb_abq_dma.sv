@@ -1,0 +1,1036 @@
+// Record DMA bench: record source, AXI memory, a host that reads the ring, and the checks
+module tb_abq_dma;
+  import abq_pkg::*;
+
+  localparam int HALF_PERIOD = 5;
+  localparam int ERROR_PRINT_LIMIT = 20;
+  localparam int REPORT_SLACK = 8;
+  localparam int IDLE_BOUND = 3000;
+  localparam int BUFFER_WORDS = 2 * DMA_BUFFER_BEATS;
+  localparam int W_FIFO_SLACK = 12;
+  localparam logic [1:0] RESP_SLVERR = 2'b10;
+
+  typedef struct {
+    bit frame;
+    logic [63:0] first;
+    logic [63:0] second;
+    longint unsigned sent_cycle;
+  } record_s;
+
+  // Design under test and memory
+  logic clk;
+  logic rst_n;
+
+  abq_record_if rec ();
+  abq_dma_ctl_if ctl ();
+  abq_axi_wr_if axi ();
+
+  abq_dma u_dma (
+      .clk  (clk),
+      .rst_n(rst_n),
+      .rec  (rec),
+      .ctl  (ctl),
+      .axi  (axi)
+  );
+
+  tb_abq_dma_mem u_mem (
+      .clk  (clk),
+      .rst_n(rst_n),
+      .axi  (axi)
+  );
+
+  initial begin
+    clk = 1'b0;
+    forever #HALF_PERIOD clk = ~clk;
+  end
+
+  // Test state
+  string test_name;
+  int unsigned errors;
+  longint unsigned cycle;
+  longint unsigned max_cycles;
+
+  function automatic void fail(input string text);
+    errors++;
+    if (errors <= ERROR_PRINT_LIMIT) $error("%0d: %s", cycle, text);
+  endfunction
+
+  always @(posedge clk) begin
+    cycle++;
+    if (cycle > max_cycles) begin
+      $fatal(1, "watchdog: test %s ran past %0d cycles", test_name, max_cycles);
+    end
+  end
+
+  // Registers as the CSR would drive them
+  logic run;
+  logic [39:0] ring_base;
+  int unsigned ring_bytes;
+  logic wb_enable;
+  logic [39:0] wb_addr;
+  logic [15:0] irq_count;
+  logic [23:0] irq_timeout;
+  logic error_clear;
+  logic [31:0] host_rd_reg;
+  logic host_rd_write;
+
+  assign ctl.run = run;
+  assign ctl.ring_base = ring_base;
+  assign ctl.ring_size = ring_bytes;
+  assign ctl.ring_rd = host_rd_reg;
+  assign ctl.ring_rd_write = host_rd_write;
+  assign ctl.wb_enable = wb_enable;
+  assign ctl.wb_addr = wb_addr;
+  assign ctl.irq_count = irq_count;
+  assign ctl.irq_timeout = irq_timeout;
+  assign ctl.error_clear = error_clear;
+  assign rec.mapped_slot = '0;
+
+  function automatic longint unsigned ring_words();
+    return longint'(ring_bytes) / 8;
+  endfunction
+
+  function automatic longint unsigned entry_addr(input longint unsigned entry);
+    return longint'(ring_base) + 8 * entry;
+  endfunction
+
+  function automatic longint unsigned ring_distance(input longint unsigned from,
+                                                    input longint unsigned to);
+    return (to + ring_words() - from) % ring_words();
+  endfunction
+
+  // Record source: lanes are drawn per cycle, frame starts take both lanes of one cycle
+  bit source_on;
+  bit directed_only;
+  int unsigned lane_permille;
+  int unsigned frame_permille;
+  record_s directed[$];
+  record_s expected[$];
+  record_s held;
+  bit held_valid;
+  longint unsigned next_id;
+  longint unsigned sent_records;
+  longint unsigned sent_words;
+
+  function automatic record_s make_record(input bit frame);
+    record_s made;
+    made.frame = frame;
+    if (frame) begin
+      made.first = pack_frame_first(1'($urandom), 1'($urandom), FRAME_W'(next_id));
+      made.second = pack_frame_second(servo_state_e'($urandom_range(6)), DCO_W'($urandom),
+                                      PHASE_ERR_W'($urandom));
+    end else begin
+      made.first  = {1'b0, 3'($urandom), 4'($urandom), 12'($urandom), 44'(next_id)};
+      made.second = '0;
+    end
+    next_id++;
+    return made;
+  endfunction
+
+  task automatic send(input record_s sent);
+    sent.sent_cycle = cycle;
+    expected.push_back(sent);
+    sent_records++;
+    sent_words += sent.frame ? 2 : 1;
+  endtask
+
+  always @(posedge clk) begin
+    int unsigned lanes;
+    int unsigned placed;
+    if (!rst_n) begin
+      expected.delete();
+      sent_records = 0;
+      sent_words   = 0;
+    end
+    rec.valid <= '0;
+    rec.frame_start <= 1'b0;
+    if (source_on) begin
+      lanes  = 32'($urandom_range(999) < lane_permille) + 32'($urandom_range(999) < lane_permille);
+      placed = 0;
+      while (placed < lanes) begin
+        if (!held_valid && directed_only && directed.size() == 0) break;
+        if (!held_valid) begin
+          held = directed.size() != 0 ? directed.pop_front() :
+              make_record($urandom_range(999) < frame_permille);
+          held_valid = 1'b1;
+        end
+        if (held.frame) begin
+          if (placed != 0 || lanes != 2) break;
+          rec.valid <= 2'b11;
+          rec.word[0] <= held.first;
+          rec.word[1] <= held.second;
+          rec.frame_start <= 1'b1;
+          placed = 2;
+        end else begin
+          rec.valid[placed] <= 1'b1;
+          rec.word[placed]  <= held.first;
+          placed++;
+        end
+        send(held);
+        held_valid = 1'b0;
+      end
+    end
+  end
+
+  // Host: reads reported entries in record order and frees them
+  bit host_on;
+  bit host_restart;
+  int unsigned host_delay_max;
+  bit host_partial;
+  longint unsigned host_rd;
+  int unsigned host_wait;
+  bit host_wake;
+  longint unsigned consumed_records;
+  longint unsigned lost_records;
+  longint unsigned marker_count;
+  longint unsigned bus_markers;
+  longint unsigned bus_marker_entry;
+  logic [2:0] marker_reasons_seen;
+  longint unsigned first_marker_entry;
+  bit first_marker_seen;
+  bit straddle_seen;
+  bit block_split_seen;
+  longint unsigned ring_pulses;
+  longint unsigned ring_drop_pulses;
+  longint unsigned buffer_drop_pulses;
+  longint unsigned error_pulses;
+  longint unsigned words_consumed;
+  logic [63:0] host_word;
+
+  function automatic bit read_entry(input longint unsigned entry, output logic [63:0] word);
+    if (!u_mem.read_word(entry_addr(entry), word)) begin
+      fail($sformatf("host: entry %0d below RING_WR was never written", entry));
+      return 1'b0;
+    end
+    return 1'b1;
+  endfunction
+
+  // One record from the ring against the oldest expected one; returns its length in words
+  function automatic int take_record(input longint unsigned entry, input longint unsigned limit);
+    logic [63:0] word;
+    logic [63:0] second;
+    record_s head;
+    if (!read_entry(entry, word)) return 1;
+    if (word[63:60] == REC_CODE_DROP) begin
+      longint unsigned lost;
+      lost = word[31:0];
+      marker_count++;
+      marker_reasons_seen |= word[58:56];
+      if (word[56+DROP_BUS_ERROR]) begin
+        bus_markers++;
+        bus_marker_entry = entry;
+      end
+      if (!first_marker_seen) begin
+        first_marker_seen  = 1'b1;
+        first_marker_entry = words_consumed;
+      end
+      if (word[59] || word[55:32] != '0) fail($sformatf("host: malformed drop marker %h", word));
+      if (lost > expected.size()) begin
+        fail($sformatf("host: marker loses %0d records, only %0d outstanding", lost, expected.size()
+             ));
+        lost = expected.size();
+      end
+      repeat (lost) void'(expected.pop_front());
+      lost_records += lost;
+      return 1;
+    end
+    if (expected.size() == 0) begin
+      fail($sformatf("host: entry %0d holds %h but no record is outstanding", entry, word));
+      return 1;
+    end
+    head = expected.pop_front();
+    if (word != head.first)
+      fail($sformatf("host: entry %0d holds %h, expected %h", entry, word, head.first));
+    consumed_records++;
+    if (!head.frame) return 1;
+    if (ring_distance(entry, limit) < 2) begin
+      fail($sformatf("host: RING_WR stops inside the frame start at entry %0d", entry));
+      return 1;
+    end
+    if (entry == ring_words() - 1) straddle_seen = 1'b1;
+    if (entry % 32 == 31) block_split_seen = 1'b1;
+    if (read_entry((entry + 1) % ring_words(), second) && second != head.second) begin
+      fail($sformatf(
+           "host: entry %0d holds %h, expected frame second word %h", entry + 1, second, head.second
+           ));
+    end
+    return 2;
+  endfunction
+
+  task automatic host_consume(input longint unsigned limit);
+    longint unsigned stop;
+    stop = limit;
+    if (host_partial && ring_distance(host_rd, limit) > 1 && $urandom_range(1)) begin
+      stop = (host_rd + $urandom_range(ring_distance(host_rd, limit))) % ring_words();
+    end
+    while (host_rd != stop) begin
+      int taken;
+      taken = take_record(host_rd, limit);
+      for (int word = 0; word < taken; word++) begin
+        u_mem.forget_word(entry_addr(host_rd));
+        host_rd = (host_rd + 1) % ring_words();
+        words_consumed++;
+      end
+      if (taken == 2 && ring_distance(host_rd, stop) > ring_distance(host_rd, limit))
+        stop = host_rd;
+    end
+    host_rd_reg   <= 32'(host_rd * 8);
+    host_rd_write <= 1'b1;
+  endtask
+
+  // Completion model: entries whose burst had an OKAY B, in ring order from RING_WR
+  bit report_checks;
+  longint unsigned complete_ahead;
+  longint unsigned last_ring_wr;
+  longint unsigned late_cycles;
+  longint unsigned reports;
+  longint unsigned min_report_words;
+  bit last_rst_n;
+
+  // Runs at each edge before the host frees anything
+  task automatic track_completion();
+    longint unsigned wr;
+    longint unsigned reportable;
+    longint unsigned complete_ptr;
+    logic [63:0] prior_word;
+    if (!rst_n || ring_words() == 0) begin
+      complete_ahead = 0;
+      last_ring_wr = 0;
+      late_cycles = 0;
+    end else begin
+      wr = longint'(ctl.ring_wr) / 8;
+      if (wr != last_ring_wr && last_rst_n) begin
+        longint unsigned advance;
+        advance = ring_distance(last_ring_wr, wr);
+        reports++;
+        if (advance < min_report_words) min_report_words = advance;
+        if (report_checks) begin
+          for (
+              longint unsigned entry = last_ring_wr; entry != wr; entry = (entry + 1) % ring_words()
+          ) begin
+            if (!u_mem.complete.exists(entry_addr(entry))) begin
+              fail($sformatf("RING_WR moved to %0d past entry %0d, which has no OKAY B", wr, entry
+                   ));
+              break;
+            end
+          end
+        end
+        late_cycles = 0;
+        complete_ahead = complete_ahead > advance ? complete_ahead - advance : 0;
+      end
+      last_ring_wr = wr;
+      complete_ptr = (wr + complete_ahead) % ring_words();
+      for (int step = 0; step < 8; step++) begin
+        if (!u_mem.complete.exists(entry_addr(complete_ptr))) break;
+        if ((complete_ptr + 1) % ring_words() == host_rd) break;
+        complete_ptr = (complete_ptr + 1) % ring_words();
+        complete_ahead++;
+      end
+      reportable = complete_ptr;
+      if (reportable != wr && u_mem.read_word(
+              entry_addr((reportable + ring_words() - 1) % ring_words()), prior_word
+          ) && is_frame_first(
+              prior_word
+          )) begin
+        reportable = (reportable + ring_words() - 1) % ring_words();
+      end
+      if (report_checks && run && !ctl.error && !wb_enable && ring_distance(
+              wr, reportable
+          ) >= longint'(irq_count) && reportable != wr) begin
+        late_cycles++;
+        if (late_cycles == REPORT_SLACK) begin
+          fail($sformatf(
+               "no report with %0d complete words waiting (IRQ_COUNT %0d)",
+               ring_distance(
+                   wr, reportable
+               ),
+               irq_count
+               ));
+        end
+      end else begin
+        late_cycles = 0;
+      end
+    end
+  endtask
+
+  always @(posedge clk) begin
+    track_completion();
+    last_rst_n <= rst_n;
+    host_rd_write <= 1'b0;
+    if (!rst_n || host_restart) begin
+      host_rd = 0;
+      host_rd_reg <= '0;
+      host_wake = 1'b0;
+    end else begin
+      if (ctl.ring_pulse) begin
+        ring_pulses++;
+        host_wake = 1'b1;
+        host_wait = $urandom_range(host_delay_max);
+        if (wb_enable) begin
+          logic [63:0] pointer;
+          if (!u_mem.read_word({wb_addr[39:3], 3'b000}, pointer)) begin
+            fail("writeback: no pointer in memory at the interrupt");
+          end else if (pointer != 64'(ctl.ring_wr)) begin
+            fail($sformatf("writeback: memory holds %h, RING_WR is %h", pointer, ctl.ring_wr));
+          end
+        end
+      end
+      if (ctl.ring_drop_pulse) ring_drop_pulses++;
+      if (ctl.buffer_drop_pulse) buffer_drop_pulses++;
+      if (ctl.error_pulse) error_pulses++;
+      if (host_on && host_wake) begin
+        if (host_wait != 0) begin
+          host_wait--;
+        end else begin
+          host_wake = 1'b0;
+          if (ring_words() != 0) host_consume(longint'(ctl.ring_wr) / 8);
+          // A partial read comes back for the rest
+          if (host_rd != longint'(ctl.ring_wr) / 8) begin
+            host_wake = 1'b1;
+            host_wait = $urandom_range(host_delay_max);
+          end
+        end
+      end
+    end
+  end
+
+  // Firmware that clears DMA_ERR some time after the error
+  bit auto_clear;
+  int unsigned clear_delay_max;
+  int unsigned clear_wait;
+
+  always @(negedge clk) begin
+    if (auto_clear) begin
+      error_clear = 1'b0;
+      if (ctl.error) begin
+        if (clear_wait == 0) begin
+          error_clear = 1'b1;
+          clear_wait  = $urandom_range(clear_delay_max);
+        end else begin
+          clear_wait--;
+        end
+      end
+    end
+  end
+
+  // Sequencing helpers, all changes at the falling edge
+  task automatic cycles(input int count);
+    repeat (count) @(negedge clk);
+  endtask
+
+  task automatic reset_dut(input int length);
+    @(negedge clk);
+    rst_n = 1'b0;
+    cycles(length);
+    rst_n = 1'b1;
+  endtask
+
+  task automatic clear_error();
+    @(negedge clk);
+    error_clear = 1'b1;
+    @(negedge clk);
+    error_clear = 1'b0;
+  endtask
+
+  task automatic wait_idle(input string what);
+    int count;
+    count = 0;
+    while (!ctl.idle) begin
+      @(negedge clk);
+      count++;
+      if (count > IDLE_BOUND) begin
+        fail($sformatf("%s: DMA not idle after %0d cycles", what, IDLE_BOUND));
+        return;
+      end
+    end
+  endtask
+
+  task automatic wait_accounted(input int bound);
+    int count;
+    count = 0;
+    while (held_valid || directed.size() != 0 || expected.size() != 0) begin
+      @(negedge clk);
+      count++;
+      if (count > bound) begin
+        fail($sformatf("%0d records sent are neither in the ring nor in a marker", expected.size()
+             ));
+        return;
+      end
+    end
+  endtask
+
+  // End of a test: write any pending marker, drain with RUN = 0, read the rest, check totals
+  task automatic finish_traffic();
+    directed_only = 1'b1;
+    if (directed.size() != 0 || held_valid) begin
+      source_on = 1'b1;
+      while (directed.size() != 0 || held_valid) cycles(1);
+    end
+    source_on = 1'b0;
+    cycles(4);
+    irq_timeout = 64;
+    host_delay_max = 4;
+    host_on = 1'b1;
+    wait_accounted(200000);
+    run = 1'b0;
+    wait_idle("drain");
+    cycles(20);
+    if (expected.size() != 0)
+      fail($sformatf("%0d records never reached the host", expected.size()));
+    if (longint'(ctl.drop_ring) + longint'(ctl.drop_buffer) + longint'(ctl.drop_bus) != lost_records) begin
+      fail($sformatf(
+           "drop counters %0d + %0d + %0d, markers account for %0d",
+           ctl.drop_ring,
+           ctl.drop_buffer,
+           ctl.drop_bus,
+           lost_records
+           ));
+    end
+    if ((ctl.drop_ring != 0) != (ring_drop_pulses != 0))
+      fail("RING_DROP pulses do not match DROP_RING");
+    if ((ctl.drop_buffer != 0) != (buffer_drop_pulses != 0))
+      fail("BUFFER_DROP pulses do not match DROP_BUFFER");
+    if (longint'(ctl.ring_wr) / 8 != host_rd) fail("host did not reach RING_WR");
+  endtask
+
+  task automatic configure(input int unsigned bytes);
+    ring_base = 40'h12_3450_0000;
+    ring_bytes = bytes;
+    wb_enable = 1'b0;
+    wb_addr = 40'h0F_0000_1008;
+    irq_count = 16'd64;
+    irq_timeout = 24'd3840;
+    error_clear = 1'b0;
+    run = 1'b0;
+    source_on = 1'b0;
+    directed_only = 1'b0;
+    lane_permille = 500;
+    frame_permille = 20;
+    host_on = 1'b1;
+    host_delay_max = 20;
+    host_partial = 1'b1;
+    report_checks = 1'b1;
+    min_report_words = '1;
+    u_mem.aw_ready_percent = 100;
+    u_mem.w_ready_percent = 100;
+    u_mem.b_latency_min = 1;
+    u_mem.b_latency_max = 20;
+  endtask
+
+  // The ring is taken while RUN = 0 and idle, a few cycles after reset
+  task automatic start();
+    reset_dut(5);
+    cycles(12);
+    run = 1'b1;
+  endtask
+
+  function automatic int unsigned pick(input int unsigned choices[]);
+    return choices[$urandom_range(choices.size()-1)];
+  endfunction
+
+  // Random configuration and phases: traffic, stalls, RUN = 0, a new ring, bus errors
+  task automatic test_random(input int phases);
+    configure(pick('{256, 512, 1024, 4096, 16384}));
+    irq_count = 16'(pick('{0, 1, 7, 32, 200}));
+    irq_timeout = 24'(pick('{0, 1, 5, 60, 700}));
+    wb_enable = 1'($urandom);
+    wb_addr = {36'h0F_0000_300, 1'($urandom), 3'b000};
+    u_mem.aw_ready_percent = $urandom_range(100, 30);
+    u_mem.w_ready_percent = $urandom_range(100, 30);
+    u_mem.b_latency_min = $urandom_range(50, 1);
+    u_mem.b_latency_max = u_mem.b_latency_min + $urandom_range(350);
+    u_mem.write_failed_data = 1'($urandom);
+    host_delay_max = pick('{0, 10, 60, 300});
+    host_partial = 1'($urandom);
+    lane_permille = $urandom_range(1000, 100);
+    frame_permille = pick('{0, 20, 200});
+    report_checks = 1'b0;
+    auto_clear = 1'b1;
+    clear_delay_max = pick('{0, 5, 200});
+    $display(
+        "random: ring %0d bytes, IRQ_COUNT %0d, IRQ_TIMEOUT %0d, WB_EN %0d, AXI %0d/%0d %%, B %0d..%0d, host delay %0d, lanes %0d/1000, frames %0d/1000",
+        ring_bytes, irq_count, irq_timeout, wb_enable, u_mem.aw_ready_percent,
+        u_mem.w_ready_percent, u_mem.b_latency_min, u_mem.b_latency_max, host_delay_max,
+        lane_permille, frame_permille);
+    start();
+    source_on = 1'b1;
+    for (int phase = 0; phase < phases; phase++) begin
+      case ($urandom_range(
+          5
+      ))
+        0: begin
+          u_mem.stall = 1'b1;
+          cycles($urandom_range(800, 10));
+          u_mem.stall = 1'b0;
+        end
+        1: begin
+          source_on = 1'b0;
+          run = 1'b0;
+          cycles($urandom_range(600, 1));
+          run = 1'b1;
+          source_on = 1'b1;
+        end
+        2: begin
+          u_mem.fail_addr.push_back(ring_base + 40'(256 * $urandom_range(ring_bytes / 256 - 1)));
+          u_mem.fail_resp = 2'($urandom_range(3, 2));
+        end
+        3: begin
+          // A new ring, taken while stopped and idle
+          source_on = 1'b0;
+          run = 1'b0;
+          wait_idle("before a new ring");
+          while (host_wake) cycles(1);
+          for (longint unsigned entry = 0; entry < ring_words(); entry++) begin
+            u_mem.forget_word(entry_addr(entry));
+          end
+          ring_base = ring_base + 40'h10_0000;
+          ring_bytes = pick('{256, 1024, 2048});
+          host_restart = 1'b1;
+          cycles(1);
+          host_restart = 1'b0;
+          cycles(8);
+          run = 1'b1;
+          source_on = 1'b1;
+        end
+        default: ;
+      endcase
+      cycles($urandom_range(3000, 200));
+    end
+    u_mem.fail_addr.delete();
+    finish_traffic();
+    $display("random: %0d markers, %0d bus-error markers, DROP %0d/%0d/%0d", marker_count,
+             bus_markers, ctl.drop_ring, ctl.drop_buffer, ctl.drop_bus);
+  endtask
+
+  // Tests
+  task automatic test_pack();
+    configure(1024);
+    irq_count = 16;
+    irq_timeout = 40;
+    host_delay_max = 3;
+    u_mem.b_latency_max = 12;
+    // A frame start across a block end, then one across the ring end
+    repeat (31) directed.push_back(make_record(1'b0));
+    directed.push_back(make_record(1'b1));
+    repeat (94) directed.push_back(make_record(1'b0));
+    directed.push_back(make_record(1'b1));
+    start();
+    lane_permille = 300;
+    source_on = 1'b1;
+    cycles(3000);
+    lane_permille  = 650;
+    frame_permille = 60;
+    host_delay_max = 30;
+    cycles(6000);
+    finish_traffic();
+    if (!straddle_seen) fail("no frame start crossed the ring end");
+    if (!block_split_seen) fail("no frame start crossed a block end");
+    if (u_mem.strobe_low_only == 0 || u_mem.strobe_high_only == 0) begin
+      fail($sformatf(
+           "partial beats: %0d lower-only, %0d upper-only",
+           u_mem.strobe_low_only,
+           u_mem.strobe_high_only
+           ));
+    end
+    $display("pack: %0d records, %0d lost, %0d lower-only and %0d upper-only beats, %0d reports",
+             consumed_records, lost_records, u_mem.strobe_low_only, u_mem.strobe_high_only,
+             reports);
+  endtask
+
+  task automatic test_ring_full();
+    configure(512);
+    irq_count = 1;
+    irq_timeout = 50;
+    host_on = 1'b0;
+    repeat (62) directed.push_back(make_record(1'b0));
+    directed.push_back(make_record(1'b1));
+    repeat (37) directed.push_back(make_record(1'b0));
+    start();
+    lane_permille = 1000;
+    directed_only = 1'b1;
+    source_on = 1'b1;
+    while (directed.size() != 0 || held_valid) cycles(1);
+    source_on = 1'b0;
+    directed_only = 1'b0;
+    cycles(200);
+    if (ctl.drop_ring != 38) fail($sformatf("DROP_RING %0d, expected 38", ctl.drop_ring));
+    if (ctl.drop_buffer != 0 || ctl.drop_bus != 0) fail("drops counted as buffer or bus");
+    if (ctl.ring_wr != 63 * 8) fail($sformatf("RING_WR %0d, expected %0d", ctl.ring_wr, 63 * 8));
+    if (ring_drop_pulses == 0) fail("no RING_DROP pulse");
+    host_on   = 1'b1;
+    host_wake = 1'b1;
+    cycles(50);
+    repeat (10) directed.push_back(make_record(1'b0));
+    source_on = 1'b1;
+    finish_traffic();
+    // The frame start leaves one free entry, which the marker for it takes
+    if (!first_marker_seen || first_marker_entry != 62) begin
+      fail($sformatf("first drop marker at word %0d, expected 62", first_marker_entry));
+    end
+    if (lost_records != 38 || marker_count != 2 || marker_reasons_seen != 3'b001) begin
+      fail($sformatf(
+           "markers: %0d lost, %0d markers, reasons %b",
+           lost_records,
+           marker_count,
+           marker_reasons_seen
+           ));
+    end
+  endtask
+
+  task automatic test_buffer_full();
+    configure(65536);
+    u_mem.stall = 1'b1;
+    start();
+    lane_permille = 1000;
+    frame_permille = 0;
+    source_on = 1'b1;
+    cycles(700);
+    source_on = 1'b0;
+    cycles(20);
+    if (ctl.drop_buffer == 0) fail("no buffer drops with the bus stalled");
+    if (ctl.drop_ring != 0) fail("ring drops with an empty ring");
+    u_mem.stall = 1'b0;
+    cycles(100);
+    source_on = 1'b1;
+    cycles(200);
+    finish_traffic();
+    if (!first_marker_seen || first_marker_entry < BUFFER_WORDS
+        || first_marker_entry > BUFFER_WORDS + W_FIFO_SLACK) begin
+      fail($sformatf("%0d words buffered before the first drop", first_marker_entry));
+    end
+    if (marker_reasons_seen != 3'b010) fail($sformatf("marker reasons %b", marker_reasons_seen));
+    $display("buffer_full: %0d words taken before the first drop, %0d dropped", first_marker_entry,
+             ctl.drop_buffer);
+  endtask
+
+  task automatic test_moderation_count();
+    configure(16384);
+    irq_count = 100;
+    irq_timeout = '1;
+    wb_enable = 1'b1;
+    wb_addr = 40'h0F_0000_2000;
+    u_mem.aw_ready_percent = 80;
+    u_mem.w_ready_percent = 80;
+    u_mem.b_latency_max = 100;
+    start();
+    lane_permille = 150;
+    source_on = 1'b1;
+    cycles(20000);
+    source_on = 1'b0;
+    cycles(500);
+    if (reports < 20) fail($sformatf("only %0d reports", reports));
+    if (min_report_words < 100) fail($sformatf("a report of %0d words", min_report_words));
+    $display("moderation_count: %0d reports, smallest %0d words", reports, min_report_words);
+    finish_traffic();
+  endtask
+
+  task automatic test_moderation_timeout();
+    longint unsigned sent_at;
+    longint unsigned delay;
+    configure(4096);
+    irq_count = '1;
+    irq_timeout = 500;
+    u_mem.b_latency_max = 60;
+    start();
+    lane_permille  = 1000;
+    frame_permille = 0;
+    directed_only  = 1'b1;
+    for (int round = 0; round < 6; round++) begin
+      longint unsigned pulses_before;
+      pulses_before = ring_pulses;
+      repeat (3 + 2 * round) directed.push_back(make_record(round == 3));
+      sent_at   = cycle;
+      source_on = 1'b1;
+      while (directed.size() != 0 || held_valid) cycles(1);
+      source_on = 1'b0;
+      while (ring_pulses == pulses_before && cycle - sent_at < 2000) cycles(1);
+      delay = cycle - sent_at;
+      if (delay < longint'(irq_timeout))
+        fail($sformatf("report %0d cycles after the first word", delay));
+      if (delay > longint'(irq_timeout) + 120)
+        fail($sformatf("report only %0d cycles after the first word", delay));
+      $display("moderation_timeout: round %0d reported %0d cycles after the first word", round,
+               delay);
+      cycles(300);
+    end
+    if (u_mem.strobe_low_only == 0 || u_mem.strobe_high_only == 0) fail("no partial beats");
+    finish_traffic();
+  endtask
+
+  task automatic test_writeback();
+    configure(8192);
+    wb_enable = 1'b1;
+    irq_count = 48;
+    u_mem.b_latency_max = 200;
+    start();
+    lane_permille = 400;
+    source_on = 1'b1;
+    cycles(15000);
+    finish_traffic();
+    if (ring_pulses < 20) fail($sformatf("only %0d RING interrupts", ring_pulses));
+  endtask
+
+  // Bus error: a frame start ends block 0 and begins block 1, and block 1 fails
+  task automatic test_bus_error_split();
+    longint unsigned max_wr;
+    configure(2048);
+    irq_count = 1;
+    host_on = 1'b0;
+    report_checks = 1'b0;
+    u_mem.fail_addr.push_back(ring_base + 256);
+    u_mem.fail_resp = RESP_SLVERR;
+    repeat (31) directed.push_back(make_record(1'b0));
+    directed.push_back(make_record(1'b1));
+    repeat (40) directed.push_back(make_record(1'b0));
+    start();
+    lane_permille = 1000;
+    frame_permille = 0;
+    directed_only = 1'b1;
+    source_on = 1'b1;
+    max_wr = 0;
+    while (error_pulses == 0 && cycle < 5000) begin
+      cycles(1);
+      if (ctl.ring_wr > max_wr) max_wr = ctl.ring_wr;
+    end
+    source_on = 1'b0;
+    if (error_pulses == 0) fail("no error after SLVERR");
+    for (int wait_cycle = 0; wait_cycle < 400; wait_cycle++) begin
+      cycles(1);
+      if (ctl.ring_wr > max_wr) max_wr = ctl.ring_wr;
+    end
+    if (max_wr != 31 * 8)
+      fail($sformatf("RING_WR reached %0d in the error state, expected %0d", max_wr, 31 * 8));
+    if (!ctl.error || ctl.error_resp != RESP_SLVERR || ctl.error_addr != ring_base + 256) begin
+      fail($sformatf("DMA_ERR %0d resp %0d ERR_ADDR %h", ctl.error, ctl.error_resp, ctl.error_addr
+           ));
+    end
+    if (!ctl.idle) fail("not idle with every B back");
+    directed_only = 1'b0;
+    clear_error();
+    host_on   = 1'b1;
+    host_wake = 1'b1;
+    source_on = 1'b1;
+    cycles(200);
+    finish_traffic();
+    if (bus_marker_entry != 31)
+      fail($sformatf("bus-error marker at entry %0d, expected 31", bus_marker_entry));
+    if (bus_markers != 1 || ctl.drop_bus == 0)
+      fail($sformatf("%0d bus markers, DROP_BUS %0d", bus_markers, ctl.drop_bus));
+  endtask
+
+  // Bus error on the burst that holds a drop marker, with DMA_ERR cleared at once: the
+  // marker's count moves into the bus-error marker written in its place
+  task automatic test_bus_error_marker();
+    configure(512);
+    irq_count = 1;
+    irq_timeout = 50;
+    host_on = 1'b0;
+    report_checks = 1'b0;
+    repeat (62) directed.push_back(make_record(1'b0));
+    directed.push_back(make_record(1'b1));
+    repeat (37) directed.push_back(make_record(1'b0));
+    u_mem.fail_addr.push_back(ring_base + 31 * 16);
+    start();
+    lane_permille = 1000;
+    directed_only = 1'b1;
+    source_on = 1'b1;
+    while (directed.size() != 0 || held_valid) cycles(1);
+    source_on = 1'b0;
+    cycles(200);
+    host_on   = 1'b1;
+    host_wake = 1'b1;
+    while (error_pulses == 0 && cycle < 5000) cycles(1);
+    if (error_pulses == 0) fail("no error after SLVERR");
+    clear_error();
+    while (ctl.error && cycle < 6000) cycles(1);
+    repeat (10) directed.push_back(make_record(1'b0));
+    finish_traffic();
+    if (bus_marker_entry != 63)
+      fail($sformatf("bus-error marker at entry %0d, expected 63", bus_marker_entry));
+    if (lost_records != 38 || marker_count != 2 || marker_reasons_seen != 3'b101) begin
+      fail($sformatf(
+           "markers: %0d lost, %0d markers, reasons %b",
+           lost_records,
+           marker_count,
+           marker_reasons_seen
+           ));
+    end
+    if (ctl.drop_ring != 38 || ctl.drop_bus != 0) begin
+      fail($sformatf("DROP_RING %0d DROP_BUS %0d", ctl.drop_ring, ctl.drop_bus));
+    end
+  endtask
+
+  // Bus error in mid-stream, RUN = 0 must go idle, then resume without reset
+  task automatic test_bus_error_drain();
+    configure(8192);
+    irq_count = 32;
+    report_checks = 1'b0;
+    u_mem.b_latency_min = 100;
+    u_mem.b_latency_max = 150;
+    u_mem.aw_ready_percent = 70;
+    u_mem.w_ready_percent = 70;
+    u_mem.write_failed_data = 1'b1;
+    u_mem.fail_addr.push_back(ring_base + 256 * 9);
+    u_mem.fail_addr.push_back(ring_base + 256 * 10);
+    start();
+    lane_permille = 500;
+    source_on = 1'b1;
+    while (error_pulses == 0 && cycle < 20000) cycles(1);
+    if (error_pulses == 0) fail("no error after SLVERR");
+    cycles(30);
+    run = 1'b0;
+    source_on = 1'b0;
+    wait_idle("error state with RUN = 0");
+    if (!ctl.error || ctl.error_addr != ring_base + 256 * 9)
+      fail($sformatf("ERR_ADDR %h", ctl.error_addr));
+    if (longint'(ctl.ring_wr) / 8 > 9 * 32)
+      fail($sformatf("RING_WR %0d past the failing burst", ctl.ring_wr));
+    if (error_pulses != 1) fail($sformatf("%0d DMA_ERROR pulses", error_pulses));
+    cycles(100);
+    run = 1'b1;
+    clear_error();
+    source_on = 1'b1;
+    cycles(8000);
+    finish_traffic();
+    if (bus_markers != 1 || ctl.drop_bus == 0)
+      fail($sformatf("%0d bus markers, DROP_BUS %0d", bus_markers, ctl.drop_bus));
+  endtask
+
+  task automatic test_run_drain();
+    configure(32768);
+    irq_count = 1000;
+    irq_timeout = '1;
+    u_mem.b_latency_max = 300;
+    start();
+    lane_permille = 500;
+    source_on = 1'b1;
+    cycles(3000);
+    source_on = 1'b0;
+    cycles(2);
+    run = 1'b0;
+    wait_idle("RUN = 0");
+    if (longint'(ctl.ring_wr) / 8 != sent_words) begin
+      fail($sformatf("RING_WR %0d after the drain, %0d words sent", ctl.ring_wr / 8, sent_words));
+    end
+    finish_traffic();
+  endtask
+
+  // Sustained two words per cycle, then the mean rate, AXI accepting 60 % and 1 us responses
+  task automatic test_rate(input int peak_cycles, input int mean_cycles, input bit stall_phase,
+                           input bit writeback);
+    longint unsigned start_cycle;
+    longint unsigned start_words;
+    configure(65536);
+    wb_enable = writeback;
+    u_mem.aw_ready_percent = 60;
+    u_mem.w_ready_percent = 60;
+    u_mem.b_latency_min = 384;
+    u_mem.b_latency_max = 384;
+    host_delay_max = 50;
+    start();
+    frame_permille = 5;
+    lane_permille = 1000;
+    source_on = 1'b1;
+    cycles(peak_cycles);
+    lane_permille = 420;
+    start_cycle   = cycle;
+    start_words   = sent_words;
+    cycles(mean_cycles / 2);
+    if (stall_phase) begin
+      u_mem.stall = 1'b1;
+      cycles(768);
+      u_mem.stall = 1'b0;
+    end
+    cycles(mean_cycles / 2);
+    $display("rate: %0d words in %0d cycles after the peak, %0.3f words per cycle",
+             sent_words - start_words, cycle - start_cycle,
+             real'(sent_words - start_words) / real'(cycle - start_cycle));
+    finish_traffic();
+    if (ctl.drop_ring + ctl.drop_buffer + ctl.drop_bus != 0) begin
+      fail($sformatf(
+           "records lost: ring %0d buffer %0d bus %0d", ctl.drop_ring, ctl.drop_buffer, ctl.drop_bus
+           ));
+    end
+  endtask
+
+  // Reset in mid-traffic; records and AXI ready in the first cycle after it
+  task automatic test_reset();
+    configure(8192);
+    u_mem.aw_ready_percent = 70;
+    u_mem.w_ready_percent = 70;
+    u_mem.b_latency_max = 300;
+    start();
+    lane_permille = 600;
+    source_on = 1'b1;
+    cycles(3000);
+    if (axi.awvalid == 1'b0) begin
+      while (!axi.awvalid) cycles(1);
+    end
+    run = 1'b0;
+    reset_dut(3);
+    for (longint unsigned entry = 0; entry < ring_words(); entry++)
+      u_mem.forget_word(entry_addr(entry));
+    lost_records = 0;
+    consumed_records = 0;
+    ring_drop_pulses = 0;
+    buffer_drop_pulses = 0;
+    first_marker_seen = 1'b0;
+    if (u_mem.first_cycle_handshakes != 0) fail("AXI handshake in the first cycle after reset");
+    cycles(12);
+    run = 1'b1;
+    cycles(5000);
+    finish_traffic();
+    if (marker_count == 0) fail("records in the first cycles after reset were not marked");
+  endtask
+
+  initial begin
+    rst_n = 1'b0;
+    errors = 0;
+    cycle = 0;
+    run = 1'b0;
+    ring_bytes = 0;
+    ring_base = '0;
+    wb_enable = 1'b0;
+    wb_addr = '0;
+    irq_count = '0;
+    irq_timeout = '0;
+    error_clear = 1'b0;
+    source_on = 1'b0;
+    host_on = 1'b0;
+    host_delay_max = 0;
+    host_partial = 1'b0;
+    report_checks = 1'b0;
+    held_valid = 1'b0;
+    marker_reasons_seen = '0;
+    auto_clear = 1'b0;
+    host_restart = 1'b0;
+    if (!$value$plusargs("test=%s", test_name)) test_name = "pack";
+    if (!$value$plusargs("max_cycles=%d", max_cycles)) max_cycles = 400000;
+    case (test_name)
+      "pack": test_pack();
+      "ring_full": test_ring_full();
+      "buffer_full": test_buffer_full();
+      "moderation_count": test_moderation_count();
+      "moderation_timeout": test_moderation_timeout();
+      "writeback": test_writeback();
+      "bus_error_split": test_bus_error_split();
+      "bus_error_drain": test_bus_error_drain();
+      "bus_error_marker": test_bus_error_marker();
+      "run_drain": test_run_drain();
+      "peak_rate": test_rate(800, 20000, 1'b0, 1'b1);
+      "mean_rate": test_rate(0, 60000, 1'b1, 1'b0);
+      "reset": test_reset();
+      "random": test_random(8);
+      default: $fatal(1, "unknown test %s", test_name);
+    endcase
+    if (!wb_enable && u_mem.mem.exists({24'h0, wb_addr[39:3], 3'b000})) begin
+      fail("writeback address written with WB_EN clear");
+    end
+    $display("%s: %0d records read, %0d lost in markers, %0d cycles", test_name, consumed_records,
+             lost_records, cycle);
+    if (errors != 0) $fatal(1, "TEST FAILED: %0d errors", errors);
+    $display("TEST PASSED");
+    $finish;
+  end
+
+endmodule
