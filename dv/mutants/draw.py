@@ -10,8 +10,8 @@ import tempfile
 from pathlib import Path
 
 ROOT = Path(__file__).resolve().parents[2]
-UNIT_FOLDERS = ("tdc", "merge", "slot", "servo", "dma", "csr")
-DEFAULT_GROUPS = "tdc merge slot,servo dma csr"
+UNIT_FOLDERS = ("tdc", "merge", "slot", "servo", "dma", "csr", "acq", "fsync", "stats")
+DEFAULT_GROUPS = "tdc merge slot,servo dma csr acq fsync,stats"
 
 HEADER = """\
 # Deliberate test bugs. Each row is applied, one at a time, to a copy of rtl/ and dv/
@@ -177,8 +177,8 @@ def shuffle(lines, count, source):
 def main():
     parser = argparse.ArgumentParser(description=__doc__)
     parser.add_argument("--seed", type=int, default=20261220)
-    parser.add_argument("--per-group", type=int, default=5, help="mutants per group")
-    parser.add_argument("--extra", type=int, default=5, help="more, spread by line count")
+    parser.add_argument("--per-group", type=int, default=4, help="mutants per group")
+    parser.add_argument("--extra", type=int, default=2, help="more, spread by line count")
     parser.add_argument("--groups", default=DEFAULT_GROUPS,
                         help="groups of unit folders; a comma joins folders into one group")
     parser.add_argument("--root", default=str(ROOT), help="repository root")
