@@ -16,7 +16,8 @@ module abq_servo_chk (
     input logic                   [                 31:0] epoch_count,
     input logic                                           recip_done,
     input logic                   [abq_pkg::PERIOD_W-1:0] recip_period,
-    input logic                   [ abq_pkg::RECIP_W-1:0] recip_value
+    input logic                   [ abq_pkg::RECIP_W-1:0] recip_value,
+    input abq_pkg::time_t                                 watermark
 );
   import abq_pkg::*;
 
@@ -108,6 +109,41 @@ module abq_servo_chk (
           && (last_period == '0 || !advance[FIXED_W-1] && advance != '0)))
   else $error("servo: epoch %h does not follow %h", bundle.epoch, last_epoch[FIXED_W-1-:TIME_W]);
 
+  // Timely epochs
+  //
+  // Once epochs run, the next one must be out before the watermark is one and
+  // a half pilot periods past the newest, or the slot map would have no epoch
+  // for the events that follow. Checked in closed loop, where the servo's own
+  // decisions pace the epochs; open-loop benches may move the watermark
+  // faster than the contract allows on purpose.
+  logic epochs_running;
+  time_t newest_epoch;
+  logic [PERIOD_W-PERIOD_FRAC_W-1:0] newest_period;
+  time_t lead;
+  logic late;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n || restart || ctl_restart) begin
+      epochs_running <= 1'b0;
+    end else if (publish) begin
+      epochs_running <= 1'b1;
+    end
+    if (publish) begin
+      newest_epoch  <= bundle.epoch;
+      newest_period <= bundle.period[PERIOD_W-1:PERIOD_FRAC_W];
+    end
+  end
+
+  assign lead = watermark - newest_epoch;
+  assign late = !lead[TIME_W-1] && lead > TIME_W'(384) * TIME_W'(newest_period);
+
+  a_epoch_in_time :
+  assert property (@(posedge clk) disable iff (!rst_n) epochs_running && closed_mode && !publish |-> !late)
+  else
+    $error(
+        "servo: watermark %h is 1.5 pilot periods past the newest epoch %h", watermark, newest_epoch
+    );
+
 endmodule
 
 bind abq_servo abq_servo_chk u_servo_chk (
@@ -124,5 +160,6 @@ bind abq_servo abq_servo_chk u_servo_chk (
     .epoch_count (epoch_count),
     .recip_done  (recip_done),
     .recip_period(recip_period),
-    .recip_value (recip_value)
+    .recip_value (recip_value),
+    .watermark   (lanes.watermark)
 );
