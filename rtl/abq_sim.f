@@ -1,4 +1,5 @@
 -F abq.f
+models/abq_sram_model.sv
 models/fakeram_256x128.sv
 models/fakeram7_256x32.sv
 models/fakeram7_256x256.sv

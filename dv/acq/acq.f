@@ -3,6 +3,7 @@
 ../../rtl/if/abq_servo_ctl_if.sv
 ../../rtl/if/abq_acq_handoff_if.sv
 ../../rtl/lib/abq_ram_sp.sv
+../../rtl/models/abq_sram_model.sv
 ../../rtl/models/fakeram7_2048x39.sv
 ../../rtl/acq/abq_acq_div.sv
 ../../rtl/acq/abq_acq_mul.sv

@@ -3,6 +3,7 @@
 ../../rtl/if/abq_dma_ctl_if.sv
 ../../rtl/if/abq_axi_wr_if.sv
 ../../rtl/lib/abq_ram_sp.sv
+../../rtl/models/abq_sram_model.sv
 ../../rtl/models/fakeram_256x128.sv
 ../../rtl/dma/abq_dma_pkg.sv
 ../../rtl/dma/abq_dma_admit.sv

@@ -2,6 +2,7 @@
 ../../rtl/if/abq_record_if.sv
 ../../rtl/if/abq_stats_ctl_if.sv
 ../../rtl/lib/abq_ram_sp.sv
+../../rtl/models/abq_sram_model.sv
 ../../rtl/models/fakeram7_256x32.sv
 ../../rtl/stats/abq_stats_hist.sv
 ../../rtl/stats/abq_stats.sv

@@ -6,6 +6,7 @@
 ../../rtl/lib/abq_sync.sv
 ../../rtl/lib/abq_ram_1r1w.sv
 ../../rtl/lib/abq_ram_sp.sv
+../../rtl/models/abq_sram_model.sv
 ../../rtl/models/fakeram7_256x32.sv
 ../../rtl/tdc/abq_timebase.sv
 ../../rtl/tdc/abq_ones_count.sv

@@ -1,23 +1,23 @@
 // Simulation model of the fakeram_256x128 macro
 module fakeram_256x128 (
-    input  logic         clk,
-    input  logic         ce_in,
-    input  logic         we_in,
-    input  logic [  7:0] addr_in,
-    input  logic [127:0] wd_in,
+    input logic clk,
+    input logic ce_in,
+    input logic we_in,
+    input logic [7:0] addr_in,
+    input logic [127:0] wd_in,
     output logic [127:0] rd_out
 );
 
-  logic [127:0] mem[256];
-
-  // Read-first: a write cycle returns the word it replaces
-  always_ff @(posedge clk) begin
-    if (ce_in) begin
-      if (we_in) begin
-        mem[addr_in] <= wd_in;
-      end
-      rd_out <= mem[addr_in];
-    end
-  end
+  abq_sram_model #(
+      .DEPTH(256),
+      .WIDTH(128)
+  ) u_model (
+      .clk(clk),
+      .ce_in(ce_in),
+      .we_in(we_in),
+      .addr_in(addr_in),
+      .wd_in(wd_in),
+      .rd_out(rd_out)
+  );
 
 endmodule
