@@ -44,20 +44,32 @@ Data flow
      - 48-bit coarse count with preload
      -
    * - abq_tdc_cal
-     - table banks, nine lookups, skew, dead-time mask and gap;
-       later the code-density run and background recalibration
+     - table banks, nine lookups, skew, dead-time mask and gap, the
+       code-density run and background recalibration
      - nine lookups per cycle
    * - abq_merge
      - per-input FIFOs, two oldest eligible events per cycle, watermark,
        overflow counts
      - 2 events per cycle
+   * - abq_pilot_acq
+     - eight hypothesis histograms per pass, correlator scan, peak test,
+       interpolation, hand-off
+     - one pilot event per 2 cycles
    * - abq_servo
-     - epochs, reciprocal, DCO word; later the loop, lock and holdover
+     - epochs, reciprocal, PI loop, lock, holdover, photon offset, DCO
+       word
      - one epoch per pilot period
    * - abq_slot_map
      - slot, phase, flags, frame numbering, frame starts, offsets,
        commit
      - 2 events per cycle
+   * - abq_frame_sync
+     - slot histogram, 16-lane correlator, contrast test, tracking and
+       slips
+     - 2 records per cycle in
+   * - abq_stats
+     - counts, gate efficiency, residual histograms, snapshot
+     - 2 records per cycle in
    * - abq_dma
      - admission, buffer, bursts, ring, reporting, errors
      - 2 record words per cycle in
@@ -123,6 +135,31 @@ applied at their own slot 0 with a realignment record. Shadowed
 configuration is committed at the same point, so every record of a
 frame sees one configuration.
 
+Acquisition and the loop
+------------------------
+
+The acquisition runs eight frequency hypotheses at once, each with its
+own epoch stepped by the watermark, so a pilot event costs one bin
+update per hypothesis and never a search. Between passes the histograms
+are scanned through the correlator while being cleared. The final pass
+measures phase drift instead of comparing peak heights, because at
+30 ps of jitter peaks 1/8 ppm apart are not separable in one dwell.
+
+The servo loop decides each pilot once the watermark is half a period
+past its epoch, so missing pilots are found without a timer. Its
+accumulators saturate and only the epoch is modular, which makes the
+48-bit wrap ordinary. The photon term lives in its own bounded offset,
+so the integrator does not cancel it.
+
+Frame sync
+----------
+
+The slot histogram is 4,096 words of 16 bins in sixteen banks,
+interleaved so that the correlator reads one word per cycle. Records of
+a frame arrive in slot order, so a write-back register merges updates
+to one word before each read-modify-write. The histogram counts mapped
+slots, so its peak is an absolute offset even after a slip.
+
 DMA
 ---
 
@@ -176,11 +213,19 @@ Memories
      - record buffer, 2 banks
      - 256 x 128
      - fakeram_256x128
-   * - pilot_acq (not built)
+   * - tdc_cal
+     - histogram, 1 per input
+     - 192 x 24
+     - fakeram7_256x32
+   * - pilot_acq
      - hypothesis histogram x8
      - 2,048 x 16
      - fakeram7_2048x39
-   * - frame_sync (not built)
+   * - frame_sync
      - slot histogram x16
      - 256 x 256
      - fakeram7_256x256
+   * - stats
+     - phase histogram, 2 per data input
+     - 256 x 32
+     - fakeram7_256x32
