@@ -105,8 +105,11 @@ Merge and the watermark
 
 The front ends and the lookup have one fixed latency, so every event
 still to come is later than a bound B that follows the newest capture
-count. B uses the most negative skew the register allows, so a skew
-written while events flow cannot break the order. The merge pops the
+count. B uses the most negative skew the register allows, so any skew
+setting keeps the order across inputs. Within one input the FIFO cannot
+reorder, so a skew lowered while that input has events in flight could
+put a later event before an earlier one, and firmware changes skews
+while the inputs are disabled. The merge pops the
 oldest eligible head to lane 0. Lane 1 competes among the other heads
 and the second entry of lane 0's own FIFO, because the two oldest events
 can sit in one FIFO when an input hits twice within the bound.

@@ -30,8 +30,8 @@ First review
      - Eligibility is tested against the capture bound B, which uses the
        most negative skew the register allows. W = min(B, oldest head)
        is only published.
-     - merge unit tests ``merge_lone``, ``merge_skew_limits``; the
-       merge proof is not finished (see the README)
+     - merge unit tests ``merge_lone``, ``merge_skew_limits``; merge
+       proof ``formal/merge.sby``
    * - DR2
      - The driver sequence never writes WB_ADDR, so the first writeback
        went to address 0.
@@ -134,7 +134,7 @@ Second review
      - high
      - Lane 1 competes among the other heads and the second entry of
        lane 0's own FIFO.
-     - merge ``merge_review``
+     - merge ``merge_review``; merge proof (order)
    * - R2
      - A dead-time mask in whole cycles drops hits only from the last
        third of the coarse period, biasing code-density tables by up to

@@ -115,7 +115,10 @@ are ordered by input number, lowest first.
 The time base is a 48-bit register, ``count``. At every rising edge it
 becomes 0 when ``rst_n`` is low, PRELOAD when a load is accepted, and
 ``count + 1`` otherwise. A load (TB_CTRL.LOAD) is accepted only while
-RUN = 0 and CH_EN = 0. Otherwise it is refused, the count is untouched
+RUN = 0 and CH_EN = 0. Events already taken still drain for a few
+cycles after CH_EN is cleared, and a load that moves the count backwards
+holds them in the merge until the count catches up, so firmware waits
+64 cycles after clearing CH_EN before it loads. Otherwise it is refused, the count is untouched
 and the PRELOAD_REFUSED cause is set. The count runs whatever RUN and
 CH_EN are, and COUNT_LO and COUNT_HI read it.
 

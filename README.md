@@ -106,8 +106,8 @@ prints it in the test's log under build/test/.
 - The accuracy figures use 70,000 hits per input after the swap, with
   bubbles off. The RMS figure uses 0.36 of the 1 ps allowed in Poppy and
   0.77 ps in Verilator on the same seed.
-- The merge and ring proofs (`formal/merge.sby`, `formal/dma_ring.sby`)
-  are not finished: no decided result was obtained for them. The
+- The ring proof (`formal/dma_ring.sby`) is not finished: no decided
+  result was obtained for it. The
   frame-sync progress proof is bounded (depth 24), and the unbounded one
   did not converge in 10 minutes. The servo saturation proof passes.
   `make formal` is not part of CI yet.
@@ -125,6 +125,15 @@ prints it in the test's log under build/test/.
   not set up.
 - The synthesis tool warns that the 192-entry table arrays can be read
   past their end. The lookup and window never address beyond 191.
+- A skew lowered while its input has events in flight can put a later
+  event of that input before an earlier one, because a per-input FIFO
+  cannot reorder. The specification has firmware change skews with the
+  inputs disabled; the calibration unit does not yet refuse the
+  negative gap.
+- The merge proof (`formal/merge.sby`, structure, order, no duplicate
+  and no loss by induction at three inputs and 8-entry FIFOs) cuts times
+  to 36 bits and holds for the first 2^22 cycles after reset. It takes
+  about 10 minutes with five solvers and is not part of CI.
 - Histogram update queues in stats and frame sync drop an update only if
   they overflow, which the tests never reach; only an assertion reports
   it, with no counter.
