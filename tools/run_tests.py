@@ -134,13 +134,16 @@ def poppy_command(root, test, threads, status_path):
     return command
 
 
+# Line and branch coverage of the RTL in Verilator runs (make coverage)
+COVERAGE = os.environ.get("ABQ_COVERAGE", "") == "1"
+
 _verilator_lock = threading.Lock()
 _verilator_builds = {}
 
 
 def verilator_binary(root, test, out_root, threads, deadline):
     """Build the test's bench once per (filelist, top, randinit) and share it."""
-    key = f"{test.filelist}|{test.top}|{test.randinit}"
+    key = f"{test.filelist}|{test.top}|{test.randinit}|{COVERAGE}"
     with _verilator_lock:
         entry = _verilator_builds.setdefault(key, {"lock": threading.Lock()})
     with entry["lock"]:
@@ -154,6 +157,8 @@ def verilator_binary(root, test, out_root, threads, deadline):
                        "-Mdir", build_dir, "-o", "sim", "--build-jobs", str(threads)]
             if test.randinit:
                 command += ["--x-assign", "unique", "--x-initial", "unique"]
+            if COVERAGE:
+                command += ["--coverage-line", root / "tools" / "coverage.vlt"]
             code = run_step(command, build_dir / "build.log", build_dir, deadline)
             entry["result"] = (code, build_dir)
         return entry["result"]
@@ -225,6 +230,8 @@ def run_one(root, test, out_dir, timeout=DEFAULT_TIMEOUT, sim="poppy", threads=1
         command = [build_dir / "sim", f"+verilator+seed+{test.seed}"]
         if test.randinit:
             command.append("+verilator+rand+reset+2")
+        if COVERAGE:
+            command.append(f"+verilator+coverage+file+{Path(out_dir).resolve() / 'coverage.dat'}")
         code = run_step(command + plusargs, log_path, out_dir, deadline)
         if code is None:
             return done("timeout", "simulation")

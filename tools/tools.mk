@@ -32,3 +32,12 @@ pnr_command = $(MAKE) -f tools/flow.mk $(ORFS_VARS) SYNTH_NETLIST_FILES=$(SYNTH_
 
 # Equivalence of a synthesized netlist against the RTL, from a job file
 EQUIV = eqcheck --config
+
+# Line and branch coverage: every test in Verilator with coverage on, then the
+# merged points of the RTL, summarised by verilator_coverage
+define coverage_command
+	rm -rf $(BUILD)/coverage
+	-ABQ_COVERAGE=1 python3 tools/run_tests.py --sim verilator --out $(BUILD)/coverage/test --jobs $(JOBS) $(if $(TESTS),--filter '$(TESTS)')
+	verilator_coverage --write $(BUILD)/coverage/merged.dat $(BUILD)/coverage/test/*/coverage.dat
+	verilator_coverage --annotate $(BUILD)/coverage/annotated --annotate-min 1 $(BUILD)/coverage/merged.dat | tee $(BUILD)/coverage/summary.txt
+endef
