@@ -95,7 +95,7 @@ pnr: synth
 	$(call pnr_command,finish)
 
 coverage:
-	@echo "error: make coverage is not set up yet"; exit 1
+	$(coverage_command)
 
 clean:
 	rm -rf $(BUILD)/lint $(BUILD)/test $(BUILD)/elab $(BUILD)/formal $(BUILD)/mutants $(BUILD)/flow
