@@ -71,8 +71,9 @@ dv/mutants/mutants.tsv.
 
 ## Measured results
 
-Each figure but the last two comes from a test of `make test`, which
-prints it in the test's log under build/test/.
+Each figure but the last three comes from a test of `make test`, which
+prints it in the test's log under build/test/. `make coverage` runs the
+same 185 tests in Verilator, where they pass alike.
 
 | Figure | Target | Measured | Test |
 |---|---|---|---|
@@ -86,6 +87,7 @@ prints it in the test's log under build/test/.
 | frame sync, pilot-aligned, 100 seeded acquisitions | 98 within 64 frames, no false lock | 100, no false lock | `fsync_figure` |
 | frame sync, all offsets, 100 seeded acquisitions | 98 within 64 frames, no false lock | 2, no false lock (a known miss) | `fsync_figure_all` |
 | mutants | 30, at most two waived | 28 killed, 2 waived as equivalent | `make mutants` |
+| line and branch coverage of the RTL | 90% each | 86.0% of lines, 83.7% of branches | `make coverage` |
 | synthesis at 384 MHz, slow corner | no negative slack | +70 ps by the router's timing, -77 ps by the synthesis estimate | `make synth` |
 
 ## Known issues
@@ -111,8 +113,12 @@ prints it in the test's log under build/test/.
   frame-sync progress proof is bounded (depth 24), and the unbounded one
   did not converge in 10 minutes. The servo saturation proof passes.
   `make formal` is not part of CI yet.
-- Coverage (`make coverage`) is not set up; `make test SIM=verilator`
-  runs every test in Verilator.
+- Coverage misses its target: 86.0% of RTL lines and 83.7% of branches
+  against 90% each (`make coverage`), with no exclusions yet. The test
+  plan's cover points are not written. Every unit now runs at the top
+  level, but coverage and formal are not yet part of CI: coverage misses
+  its figure, the ring proof has no decided result, and the full
+  coverage run takes about 17 minutes on 8 cores.
 - `make synth` takes the whole block to 537,518 cells (160,979 um^2,
   with 51 macros). The router's timing of that netlist meets 2.604 ns
   with +70 ps worst setup slack, but the synthesis tool's own estimate
