@@ -109,9 +109,8 @@ same 185 tests in Verilator, where they pass alike.
   bubbles off. The RMS figure uses 0.36 of the 1 ps allowed in Poppy and
   0.77 ps in Verilator on the same seed.
 - The ring proof (`formal/dma_ring.sby`) is not finished: no decided
-  result was obtained for it. The
-  frame-sync progress proof is bounded (depth 24), and the unbounded one
-  did not converge in 10 minutes. The servo saturation proof passes.
+  result was obtained for it. The frame-sync progress proof is bounded
+  (depth 24), and the unbounded one did not converge in 10 minutes. The servo saturation proof passes.
   `make formal` is not part of CI yet.
 - Coverage misses its target: 86.0% of RTL lines and 83.7% of branches
   against 90% each (`make coverage`), with no exclusions yet. The test
