@@ -195,7 +195,6 @@ module tb_abq_dma;
   longint unsigned buffer_drop_pulses;
   longint unsigned error_pulses;
   longint unsigned words_consumed;
-  logic [63:0] host_word;
 
   function automatic bit read_entry(input longint unsigned entry, output logic [63:0] word);
     if (!u_mem.read_word(entry_addr(entry), word)) begin

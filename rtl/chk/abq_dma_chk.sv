@@ -33,7 +33,6 @@ module abq_dma_chk #(
     input logic wlast,
     input logic wvalid,
     input logic wready,
-    input logic [1:0] bresp,
     input logic bvalid,
     input logic bready
 );
@@ -145,7 +144,7 @@ module abq_dma_chk #(
       entry_addr = {1'b0, beat_addr} + 41'(8 * half);
       half_in_ring[half] = ring_words != 0 && entry_addr >= {1'b0, ring_base}
           && entry_addr < {1'b0, ring_base} + 41'(ring_words * 8);
-      half_entry[half] = half_in_ring[half] ? longint'((entry_addr - {1'b0, ring_base}) >> 3) : 0;
+      half_entry[half] = half_in_ring[half] ? longint'(41'(entry_addr - {1'b0, ring_base}) >> 3) : 0;
       half_outside_free[half] = half_in_ring[half] && half_written[half] &&
           ring_mod(longint'(half_entry[half]) - longint'(write_word), ring_words) >=
           ring_mod(longint'(read_word) - longint'(write_word) - 1, ring_words);
@@ -281,7 +280,6 @@ bind abq_dma abq_dma_chk #(
     .wlast(axi.wlast),
     .wvalid(axi.wvalid),
     .wready(axi.wready),
-    .bresp(axi.bresp),
     .bvalid(axi.bvalid),
     .bready(axi.bready)
 );

@@ -1,0 +1,35 @@
+# Ring proof at a 16-beat buffer, two bursts outstanding and rings of one to three 256-byte
+# blocks: no W beat writes a ring entry outside [RING_WR, RING_RD - 1) while the host frees only
+# reported entries. bmc: 20 cycles from reset, with the harness lemmas. prove: abc pdr, limited
+# to 30 minutes; it has not concluded so far.
+[tasks]
+prove
+bmc
+
+[options]
+prove: mode prove
+prove: timeout 1800
+bmc: mode bmc
+bmc: depth 20
+
+[engines]
+prove: abc pdr
+bmc: abc bmc3
+
+[script]
+read_slang --top abq_dma_formal abq_pkg.sv abq_record_if.sv abq_dma_ctl_if.sv abq_axi_wr_if.sv abq_ram_sp.sv abq_dma_pkg.sv abq_dma_admit.sv abq_dma_pack.sv abq_dma_axi.sv abq_dma_report.sv abq_dma.sv abq_dma_formal.sv
+prep -top abq_dma_formal
+
+[files]
+../rtl/pkg/abq_pkg.sv
+../rtl/if/abq_record_if.sv
+../rtl/if/abq_dma_ctl_if.sv
+../rtl/if/abq_axi_wr_if.sv
+../rtl/lib/abq_ram_sp.sv
+../rtl/dma/abq_dma_pkg.sv
+../rtl/dma/abq_dma_admit.sv
+../rtl/dma/abq_dma_pack.sv
+../rtl/dma/abq_dma_axi.sv
+../rtl/dma/abq_dma_report.sv
+../rtl/dma/abq_dma.sv
+abq_dma_formal.sv
