@@ -108,8 +108,11 @@ same 185 tests in Verilator, where they pass alike.
 - The accuracy figures use 70,000 hits per input after the swap, with
   bubbles off. The RMS figure uses 0.36 of the 1 ps allowed in Poppy and
   0.77 ps in Verilator on the same seed.
-- The ring proof (`formal/dma_ring.sby`) is not finished: no decided
-  result was obtained for it. The frame-sync progress proof is bounded
+- The ring proof (`formal/dma_ring.sby`, a 16-beat buffer, two bursts
+  outstanding, rings of one to three 256-byte blocks) is not finished.
+  Its unbounded task (abc pdr) had not concluded after 30 minutes, and
+  its 20-cycle bounded task was not rerun on the final files, so
+  `make formal` fails on it. The frame-sync progress proof is bounded
   (depth 24), and the unbounded one did not converge in 10 minutes. The servo saturation proof passes.
   `make formal` is not part of CI yet.
 - Coverage misses its target: 86.0% of RTL lines and 83.7% of branches
