@@ -628,8 +628,9 @@ DMA and the host ring
 The ring is RING_SIZE bytes at RING_BASE in host memory. Both are
 multiples of 256 bytes. The host owns RING_RD and the block owns RING_WR.
 Both are byte offsets in steps of 8 bytes, one record word per entry.
-The ring is empty when they are equal, and the block never writes the
-entry at RING_RD, so at most RING_SIZE/8 - 1 entries are in use.
+The ring is empty when they are equal. Written entries stay in
+[RING_WR, RING_RD - 1) modulo the ring, so at most RING_SIZE/8 - 1
+entries are in use and no entry the host has not read is overwritten.
 
 Admission
 ~~~~~~~~~

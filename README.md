@@ -110,9 +110,9 @@ same 185 tests in Verilator, where they pass alike.
   0.77 ps in Verilator on the same seed.
 - The ring proof (`formal/dma_ring.sby`, a 16-beat buffer, two bursts
   outstanding, rings of one to three 256-byte blocks) is not finished.
-  Its unbounded task (abc pdr) had not concluded after 30 minutes, and
-  its 20-cycle bounded task was not rerun on the final files, so
-  `make formal` fails on it. The frame-sync progress proof is bounded
+  Its bounded task passes to depth 20, which covers about 12 cycles of
+  traffic and never reaches a full ring or a wrap. Its unbounded task
+  (abc pdr) timed out after 30 minutes, so `make formal` fails on it. The frame-sync progress proof is bounded
   (depth 24), and the unbounded one did not converge in 10 minutes. The servo saturation proof passes.
   `make formal` is not part of CI yet.
 - Coverage misses its target: 86.0% of RTL lines and 83.7% of branches
