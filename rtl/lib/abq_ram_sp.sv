@@ -33,92 +33,60 @@ module abq_ram_sp #(
       end
     end
 
-  end else if (DEPTH <= 256 && WIDTH <= 32) begin : g_256x32
-    logic [ 7:0] macro_addr;
-    logic [31:0] macro_wdata;
-    // Macro bits above WIDTH are spare
+  end else begin : g_macro
+    // The smallest macro that holds the shape; its bits above WIDTH are spare
+    localparam int unsigned MACRO_AW = DEPTH <= 256 ? 8 : 11;
+    localparam int unsigned MACRO_W = DEPTH > 256 ? 39 : WIDTH <= 32 ? 32 : WIDTH <= 128 ? 128 : 256;
+
+    logic [MACRO_AW-1:0] macro_addr;
+    logic [ MACRO_W-1:0] macro_wdata;
     /* verilator lint_off UNUSEDSIGNAL */
-    logic [31:0] macro_rdata;
+    logic [ MACRO_W-1:0] macro_rdata;
     /* verilator lint_on UNUSEDSIGNAL */
 
-    assign macro_addr = 8'(addr);
-    assign macro_wdata = 32'(wdata);
+    assign macro_addr = MACRO_AW'(addr);
+    assign macro_wdata = MACRO_W'(wdata);
     assign rdata = macro_rdata[WIDTH-1:0];
 
-    fakeram7_256x32 u_macro (
-        .clk    (clk),
-        .ce_in  (en),
-        .we_in  (we),
-        .addr_in(macro_addr),
-        .wd_in  (macro_wdata),
-        .rd_out (macro_rdata)
-    );
-
-  end else if (DEPTH <= 256 && WIDTH <= 128) begin : g_256x128
-    logic [  7:0] macro_addr;
-    logic [127:0] macro_wdata;
-    // Macro bits above WIDTH are spare
-    /* verilator lint_off UNUSEDSIGNAL */
-    logic [127:0] macro_rdata;
-    /* verilator lint_on UNUSEDSIGNAL */
-
-    assign macro_addr = 8'(addr);
-    assign macro_wdata = 128'(wdata);
-    assign rdata = macro_rdata[WIDTH-1:0];
-
-    fakeram_256x128 u_macro (
-        .clk    (clk),
-        .ce_in  (en),
-        .we_in  (we),
-        .addr_in(macro_addr),
-        .wd_in  (macro_wdata),
-        .rd_out (macro_rdata)
-    );
-
-  end else if (DEPTH <= 256 && WIDTH <= 256) begin : g_256x256
-    logic [  7:0] macro_addr;
-    logic [255:0] macro_wdata;
-    // Macro bits above WIDTH are spare
-    /* verilator lint_off UNUSEDSIGNAL */
-    logic [255:0] macro_rdata;
-    /* verilator lint_on UNUSEDSIGNAL */
-
-    assign macro_addr = 8'(addr);
-    assign macro_wdata = 256'(wdata);
-    assign rdata = macro_rdata[WIDTH-1:0];
-
-    fakeram7_256x256 u_macro (
-        .clk    (clk),
-        .ce_in  (en),
-        .we_in  (we),
-        .addr_in(macro_addr),
-        .wd_in  (macro_wdata),
-        .rd_out (macro_rdata)
-    );
-
-  end else if (DEPTH <= 2048 && WIDTH <= 39) begin : g_2048x39
-    logic [10:0] macro_addr;
-    logic [38:0] macro_wdata;
-    // Macro bits above WIDTH are spare
-    /* verilator lint_off UNUSEDSIGNAL */
-    logic [38:0] macro_rdata;
-    /* verilator lint_on UNUSEDSIGNAL */
-
-    assign macro_addr = 11'(addr);
-    assign macro_wdata = 39'(wdata);
-    assign rdata = macro_rdata[WIDTH-1:0];
-
-    fakeram7_2048x39 u_macro (
-        .clk    (clk),
-        .ce_in  (en),
-        .we_in  (we),
-        .addr_in(macro_addr),
-        .wd_in  (macro_wdata),
-        .rd_out (macro_rdata)
-    );
-
-  end else begin : g_no_macro
-    $error("abq_ram_sp: no macro for %0d x %0d", DEPTH, WIDTH);
+    if (DEPTH <= 256 && WIDTH <= 32) begin : g_256x32
+      fakeram7_256x32 u_macro (
+          .clk    (clk),
+          .ce_in  (en),
+          .we_in  (we),
+          .addr_in(macro_addr),
+          .wd_in  (macro_wdata),
+          .rd_out (macro_rdata)
+      );
+    end else if (DEPTH <= 256 && WIDTH <= 128) begin : g_256x128
+      fakeram_256x128 u_macro (
+          .clk    (clk),
+          .ce_in  (en),
+          .we_in  (we),
+          .addr_in(macro_addr),
+          .wd_in  (macro_wdata),
+          .rd_out (macro_rdata)
+      );
+    end else if (DEPTH <= 256 && WIDTH <= 256) begin : g_256x256
+      fakeram7_256x256 u_macro (
+          .clk    (clk),
+          .ce_in  (en),
+          .we_in  (we),
+          .addr_in(macro_addr),
+          .wd_in  (macro_wdata),
+          .rd_out (macro_rdata)
+      );
+    end else if (DEPTH <= 2048 && WIDTH <= 39) begin : g_2048x39
+      fakeram7_2048x39 u_macro (
+          .clk    (clk),
+          .ce_in  (en),
+          .we_in  (we),
+          .addr_in(macro_addr),
+          .wd_in  (macro_wdata),
+          .rd_out (macro_rdata)
+      );
+    end else begin : g_no_macro
+      $error("abq_ram_sp: no macro for %0d x %0d", DEPTH, WIDTH);
+    end
   end
 
 endmodule
