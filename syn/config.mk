@@ -13,8 +13,9 @@ export VERILOG_FILES = $(filter-out %/models/%,$(addprefix $(dir $(ABQ_FILELIST)
 export SYNTH_HDL_FRONTEND = slang
 export SDC_FILE = $(ABQ_ROOT)/syn/abq.sdc
 
-# Macros: every RAM macro the wrappers may pick
-ABQ_MACROS = $(basename $(notdir $(wildcard $(ABQ_ROOT)/rtl/models/*.sv)))
+# Macros the RAM wrappers may pick; each has a LEF and a Liberty file in the
+# platform, and rtl/models holds our simulation model of each
+ABQ_MACROS = fakeram_256x128 fakeram7_256x32 fakeram7_256x256 fakeram7_2048x39 fakeregfile_128x64
 export ADDITIONAL_LEFS = $(foreach macro,$(ABQ_MACROS),$(PLATFORM_DIR)/lef/$(macro).lef)
 export ADDITIONAL_LIBS = $(foreach macro,$(ABQ_MACROS),$(LIB_DIR)/$(macro).lib)
 export GDS_ALLOW_EMPTY = fake.*
