@@ -81,6 +81,7 @@ def main():
     parser.add_argument("--out", default="build/mutants")
     parser.add_argument("--jobs", type=int, default=os.cpu_count() or 1)
     parser.add_argument("--timeout", type=float, default=run_tests.DEFAULT_TIMEOUT)
+    parser.add_argument("--only", default="", help="run only the rows of these units or ids (comma-separated)")
     args = parser.parse_args()
 
     root = Path(args.root).resolve()
@@ -100,6 +101,10 @@ def main():
 
     selected = [row for row in rows if row["unit"] in units]
     skipped = len(rows) - len(selected)
+    if args.only:
+        wanted = set(args.only.split(","))
+        selected = [row for row in selected if row["unit"] in wanted or row["id"] in wanted]
+        skipped = len(rows) - len(selected)
     jobs = max(1, min(args.jobs, len(selected) or 1))
     threads = max(1, args.jobs // jobs)
     counts = {}
@@ -126,7 +131,7 @@ def main():
     order = ("KILLED", "SURVIVED", "WAIVED", "STALE", "BUILD", "TIMEOUT", "ERROR")
     summary = ", ".join(f"{counts.get(key, 0)} {key.lower()}" for key in order if counts.get(key)
                         or key in ("KILLED", "SURVIVED"))
-    print(f"mutants: {summary}; {skipped} not run (unit not in units.txt)")
+    print(f"mutants: {summary}; {skipped} not run (unit not in units.txt, or left out by --only)")
     return 1 if failed else 0
 
 
