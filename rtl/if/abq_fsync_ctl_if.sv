@@ -18,6 +18,7 @@ interface abq_fsync_ctl_if;
   logic fs_lock_pulse;
   logic fs_miss_pulse;
   logic fs_slip_pulse;
+  logic fs_hist_drop_pulse;
 
   modport csr(
       output fs_enable,
@@ -35,7 +36,8 @@ interface abq_fsync_ctl_if;
       input fs_peak_count,
       input fs_lock_pulse,
       input fs_miss_pulse,
-      input fs_slip_pulse
+      input fs_slip_pulse,
+      input fs_hist_drop_pulse
   );
   modport fsync(
       input fs_enable,
@@ -53,6 +55,7 @@ interface abq_fsync_ctl_if;
       output fs_peak_count,
       output fs_lock_pulse,
       output fs_miss_pulse,
-      output fs_slip_pulse
+      output fs_slip_pulse,
+      output fs_hist_drop_pulse
   );
 endinterface
