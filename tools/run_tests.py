@@ -28,6 +28,7 @@ class Test:
     seed: int
     randinit: str = ""
     case: str = ""
+    check: str = ""
     plusargs: list = field(default_factory=list)
     origin: str = ""
     error: str = ""
@@ -72,6 +73,8 @@ def parse_lists(root, lists=None):
                     test.randinit = value
                 elif key == "model" and value:
                     test.case = value
+                elif key == "check" and value:
+                    test.check = value
                 else:
                     test.error = f"unknown flag: {flag}"
             for word in test.plusargs:
@@ -203,6 +206,8 @@ def run_one(root, test, out_dir, timeout=DEFAULT_TIMEOUT, sim="poppy", threads=1
         if code != 0:
             return done("error", f"model gen exit {code}")
         plusargs.append(f"+dir={out_dir}")
+    elif test.check:
+        plusargs.append(f"+dir={out_dir}")
 
     log_path = out_dir / "sim.log"
     ending = ""
@@ -251,6 +256,16 @@ def run_one(root, test, out_dir, timeout=DEFAULT_TIMEOUT, sim="poppy", threads=1
             return done("timeout", "model check")
         if code != 0:
             return done("fail", f"model check exit {code}")
+    if test.check:
+        script = root / test.check
+        if not script.is_file():
+            return done("error", f"missing {test.check}")
+        code = run_step([sys.executable, script, "--out", out_dir],
+                        out_dir / "check.log", root, deadline)
+        if code is None:
+            return done("timeout", "check script")
+        if code != 0:
+            return done("fail", f"check script exit {code}")
     return done("pass")
 
 
