@@ -141,12 +141,28 @@ package abq_pkg;
   function automatic record_t pack_detection(
       input input_id_t input_id, input record_flags_t flags, input logic [PHASE_W-1:0] phase,
       input logic [SLOT_W-1:0] slot, input logic [FRAME_W-1:0] frame);
-    return {input_id, flags, phase, slot, frame[FRAME_LOW_W-1:0]};
+    record_t word;
+    word = '0;
+    word[REC_INPUT_LSB+:INPUT_W] = input_id;
+    word[REC_FLAGS_LSB+FLAG_IN_GATE] = flags.in_gate;
+    word[REC_FLAGS_LSB+FLAG_IN_MARKER] = flags.in_marker;
+    word[REC_FLAGS_LSB+FLAG_AFTERPULSE] = flags.afterpulse;
+    word[REC_FLAGS_LSB+FLAG_UNLOCKED] = flags.unlocked;
+    word[REC_PHASE_LSB+:PHASE_W] = phase;
+    word[REC_SLOT_LSB+:SLOT_W] = slot;
+    word[REC_FRAME_LSB+:FRAME_LOW_W] = frame[FRAME_LOW_W-1:0];
+    return word;
   endfunction
 
   function automatic record_t pack_frame_first(input logic realign, input logic unlocked,
                                                input logic [FRAME_W-1:0] frame);
-    return {REC_CODE_FRAME, 1'b0, realign, 1'b0, unlocked, 8'd0, frame};
+    record_t word;
+    word = '0;
+    word[REC_INPUT_LSB+:INPUT_W] = REC_CODE_FRAME;
+    word[REC_FLAGS_LSB+FRAME_FLAG_REALIGN] = realign;
+    word[REC_FLAGS_LSB+FLAG_UNLOCKED] = unlocked;
+    word[FRAME_W-1:0] = frame;
+    return word;
   endfunction
 
   function automatic record_t pack_frame_second(input servo_state_e state,
@@ -189,6 +205,7 @@ package abq_pkg;
   localparam logic [APB_ADDR_W-1:0] REG_COUNT_LO = 16'h002C;
   localparam logic [APB_ADDR_W-1:0] REG_COUNT_HI = 16'h0030;
   localparam logic [APB_ADDR_W-1:0] REG_CNT_CTRL = 16'h0034;
+  localparam logic [APB_ADDR_W-1:0] REG_CH_STAT = 16'h0038;
   localparam logic [APB_ADDR_W-1:0] REG_SKEW0 = 16'h0040;
   localparam logic [APB_ADDR_W-1:0] REG_OVF_COUNT0 = 16'h0080;
   localparam logic [APB_ADDR_W-1:0] REG_DT_DROP0 = 16'h00C0;
