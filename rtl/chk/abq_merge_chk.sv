@@ -114,6 +114,31 @@ module abq_merge_chk #(
       watermark, $past(watermark)
   ));
 
+  // Each input leaves in its own time order. A load may move the count
+  // backwards with events of an input still queued, so the history restarts.
+  logic        [INPUTS-1:0] input_have_last;
+  check_time_t [INPUTS-1:0] input_last_time;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n || !settled) begin
+      input_have_last <= '0;
+    end else begin
+      for (int lane = 0; lane < abq_pkg::LANES; lane++) begin
+        if (lane_valid[lane] && lane_event[lane].input_id < INPUTS) begin
+          input_have_last[lane_event[lane].input_id] <= 1'b1;
+          input_last_time[lane_event[lane].input_id] <= lane_time[lane];
+        end
+      end
+    end
+  end
+
+  for (genvar lane = 0; lane < abq_pkg::LANES; lane++) begin : g_lane
+    a_input_order :
+    assert property (@(posedge clk) disable iff (!rst_n || !settled)
+        lane_valid[lane] && input_have_last[lane_event[lane].input_id]
+        |-> earlier(input_last_time[lane_event[lane].input_id], lane_time[lane]));
+  end
+
   // Overflow
   for (genvar input_index = 0; input_index < INPUTS; input_index++) begin : g_input
     a_full_push_pulses :

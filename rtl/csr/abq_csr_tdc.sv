@@ -4,7 +4,9 @@
 // controls, the drop counters of the merge and the dead-time mask, and the
 // table window. A TBL_DATA access goes to the calibration as one request and
 // ends when the table acknowledges it. The calibration checks input, address
-// and bank when it answers, and ADDR steps only after an accepted access.
+// and bank when it answers, and ADDR steps only after an accepted access. A
+// SKEW write is refused unless its input is idle, so that one merge FIFO never
+// holds events of two skews.
 module abq_csr_tdc (
     input logic clk,
     input logic rst_n,
@@ -54,6 +56,7 @@ module abq_csr_tdc (
   logic [INPUT_W-1:0] table_input;
   logic [NUM_INPUTS-1:0][COUNTER_W-1:0] overflow_count;
   logic [NUM_INPUTS-1:0][COUNTER_W-1:0] dead_time_count;
+  logic [NUM_INPUTS-1:0] idle;
 
   // Commands
   logic [APB_DATA_W-1:0] merged;
@@ -67,12 +70,14 @@ module abq_csr_tdc (
   logic table_write;
   logic [TABLE_W-1:0] table_wdata;
   logic read_only;
+  logic skew_refused;
 
   // Read image and decode
   always_comb begin
     rdata = '0;
     hit = 1'b1;
     read_only = 1'b0;
+    skew_refused = 1'b0;
     table_hit = 1'b0;
     case (addr)
       REG_CH_EN: rdata = APB_DATA_W'(ch_en);
@@ -89,6 +94,10 @@ module abq_csr_tdc (
         read_only = 1'b1;
       end
       REG_CNT_CTRL: rdata = '0;
+      REG_CH_STAT: begin
+        rdata = APB_DATA_W'(idle);
+        read_only = 1'b1;
+      end
       REG_CAL_CTRL: begin
         rdata[2] = cal_auto_swap;
         rdata[3] = cal_bg_enable;
@@ -114,7 +123,8 @@ module abq_csr_tdc (
     for (int i = 0; i < NUM_INPUTS; i++) begin
       if (addr == REG_SKEW0 + APB_ADDR_W'(4 * i)) begin
         rdata = {{(APB_DATA_W - SKEW_W) {skew[i][SKEW_W-1]}}, skew[i]};
-        hit   = 1'b1;
+        hit = 1'b1;
+        skew_refused = !idle[i];
       end
       if (addr == REG_OVF_COUNT0 + APB_ADDR_W'(4 * i)) begin
         rdata = overflow_count[i];
@@ -134,7 +144,7 @@ module abq_csr_tdc (
     end
   end
 
-  assign error   = hit && write && read_only;
+  assign error   = hit && write && (read_only || skew_refused);
   assign merged  = (rdata & ~wmask) | (wdata & wmask);
   assign command = wdata[1:0] & wmask[1:0];
 
@@ -181,6 +191,20 @@ module abq_csr_tdc (
       load_pulse <= write_commit && addr == REG_TB_CTRL && command[0];
       cal_start_pulse <= write_commit && addr == REG_CAL_CTRL && command[0];
       cal_swap_pulse <= write_commit && addr == REG_CAL_CTRL && command[1];
+    end
+  end
+
+  // Input idle status
+  //
+  // The status is one cycle old when a SKEW write is decoded and the write
+  // lands one cycle later. A hit taken in either of those two cycles reaches
+  // the skew adder after the write, so every event of an input that is still
+  // in the merge FIFO or the lookup has seen one skew.
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      idle <= ALL_INPUTS;
+    end else begin
+      idle <= ~(tdc.input_busy | merge.pending);
     end
   end
 

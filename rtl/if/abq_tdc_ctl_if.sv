@@ -14,6 +14,7 @@ interface abq_tdc_ctl_if;
   logic signed [NUM_INPUTS-1:0][SKEW_W-1:0] skew;
   logic [DEAD_TIME_W-1:0] dead_time;
   logic [NUM_INPUTS-1:0] dead_time_drop;
+  logic [NUM_INPUTS-1:0] input_busy;
 
   // Calibration run and tables
   logic cal_start;
@@ -50,6 +51,7 @@ interface abq_tdc_ctl_if;
       output skew,
       output dead_time,
       input dead_time_drop,
+      input input_busy,
       output cal_start,
       output cal_swap,
       output cal_auto_swap,
@@ -86,6 +88,7 @@ interface abq_tdc_ctl_if;
       input skew,
       input dead_time,
       output dead_time_drop,
+      output input_busy,
       input cal_start,
       input cal_swap,
       input cal_auto_swap,

@@ -59,6 +59,7 @@ module abq_merge #(
 
   // Input FIFOs
   logic   [INPUTS-1:0]                         queue_full;
+  logic   [INPUTS-1:0]                         queue_empty;
   logic   [INPUTS-1:0][WINDOW-1:0]             present;
   logic   [INPUTS-1:0][       1:0]             fresh;
   entry_t [INPUTS-1:0][WINDOW-1:0]             window_entry;
@@ -81,6 +82,7 @@ module abq_merge #(
         .pop_one   (pop_one[input_index]),
         .pop_two   (pop_two[input_index]),
         .full      (queue_full[input_index]),
+        .empty     (queue_empty[input_index]),
         .window    (window_bits),
         .present   (present[input_index]),
         .fresh     (fresh[input_index])
@@ -236,5 +238,6 @@ module abq_merge #(
   end
 
   assign ctl.overflow = abq_pkg::NUM_INPUTS'(overflow);
+  assign ctl.pending  = abq_pkg::NUM_INPUTS'(~queue_empty);
 
 endmodule

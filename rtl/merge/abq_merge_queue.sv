@@ -17,6 +17,7 @@ module abq_merge_queue #(
     input  logic                         pop_one,
     input  logic                         pop_two,
     output logic                         full,
+    output logic                         empty,
     output logic [WINDOW-1:0][WIDTH-1:0] window,
     output logic [WINDOW-1:0]            present,
     output logic [       1:0]            fresh
@@ -58,6 +59,7 @@ module abq_merge_queue #(
   logic                            to_spill;
 
   assign full = count == count_t'(DEPTH);
+  assign empty = count == '0;
   assign accept = push && !full;
   assign pop_count = {pop_two, pop_one};
   assign remaining = count - count_t'(pop_count);

@@ -81,12 +81,15 @@ module abq_tdc_cal (
   logic [NUM_INPUTS-1:0] timed_valid;
   timed_event_t [NUM_INPUTS-1:0] timed_event;
   logic [NUM_INPUTS-1:0] dead_time_drop;
+  logic [NUM_INPUTS-1:0] lookup_busy;
+  logic [NUM_INPUTS-1:0] front_busy;
 
   // Raw events
   for (genvar i = 0; i < NUM_INPUTS; i++) begin : g_raw
     assign event_valid[i] = raw[i].valid;
     assign event_hit[i] = raw[i].hit;
     assign raw[i].tables_ready = tables_ready;
+    assign front_busy[i] = raw[i].busy;
   end
 
   // Fill after reset
@@ -222,7 +225,8 @@ module abq_tdc_cal (
         .enable_at_take(enable_delay[ENABLE_DELAY-1][i]),
         .timed_valid   (timed_valid[i]),
         .timed_event   (timed_event[i]),
-        .dead_time_drop(dead_time_drop[i])
+        .dead_time_drop(dead_time_drop[i]),
+        .busy          (lookup_busy[i])
     );
   end
 
@@ -246,6 +250,7 @@ module abq_tdc_cal (
   assign capture_coarse = capture_delay[CAPTURE_DELAY-1];
   assign timed.capture_coarse = capture_coarse;
   assign ctl.dead_time_drop = dead_time_drop;
+  assign ctl.input_busy = front_busy | event_valid | lookup_busy;
   assign ctl.tables_ready = tables_ready;
   assign ctl.active_bank = active_bank;
   assign ctl.table_ack = window_ack;

@@ -84,5 +84,6 @@ module abq_tdc_fe (
   assign raw.valid = hit_valid;
   assign raw.hit.code = hit_code;
   assign raw.hit.coarse = hit_coarse;
+  assign raw.busy = count_valid || hit_valid;
 
 endmodule

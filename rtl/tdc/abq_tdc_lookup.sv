@@ -17,7 +17,8 @@ module abq_tdc_lookup (
     input logic enable_at_take,
     output logic timed_valid,
     output abq_pkg::timed_event_t timed_event,
-    output logic dead_time_drop
+    output logic dead_time_drop,
+    output logic busy
 );
   import abq_pkg::*;
 
@@ -154,5 +155,6 @@ module abq_tdc_lookup (
   assign timed_valid = timed_valid_q;
   assign timed_event = timed_event_q;
   assign dead_time_drop = dead_time_drop_q;
+  assign busy = read_valid || offset_valid || stamp_valid || decide_valid || timed_valid_q;
 
 endmodule
