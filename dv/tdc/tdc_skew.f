@@ -1,0 +1,31 @@
+../../rtl/pkg/abq_pkg.sv
+../../rtl/if/abq_raw_event_if.sv
+../../rtl/if/abq_tdc_ctl_if.sv
+../../rtl/if/abq_timed_event_if.sv
+../../rtl/if/abq_bg_sample_if.sv
+../../rtl/if/abq_lane_if.sv
+../../rtl/if/abq_merge_ctl_if.sv
+../../rtl/lib/abq_sync.sv
+../../rtl/lib/abq_ram_1r1w.sv
+../../rtl/lib/abq_ram_sp.sv
+../../rtl/models/abq_sram_model.sv
+../../rtl/models/fakeram7_256x32.sv
+../../rtl/tdc/abq_timebase.sv
+../../rtl/tdc/abq_ones_count.sv
+../../rtl/tdc/abq_tdc_fe.sv
+../../rtl/tdc/abq_tdc_table_init.sv
+../../rtl/tdc/abq_tdc_table_window.sv
+../../rtl/tdc/abq_tdc_lookup.sv
+../../rtl/tdc/abq_tdc_hist.sv
+../../rtl/tdc/abq_tdc_build_ctl.sv
+../../rtl/tdc/abq_tdc_cal.sv
+../../rtl/merge/abq_merge_queue.sv
+../../rtl/merge/abq_merge_order.sv
+../../rtl/merge/abq_merge_select.sv
+../../rtl/merge/abq_merge.sv
+../../rtl/csr/abq_csr_tdc.sv
+../../rtl/chk/abq_timebase_chk.sv
+../../rtl/chk/abq_tdc_fe_chk.sv
+../../rtl/chk/abq_tdc_cal_chk.sv
+../../rtl/chk/abq_merge_chk.sv
+tb_abq_tdc_skew.sv
