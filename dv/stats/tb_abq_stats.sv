@@ -6,7 +6,9 @@
 // hot bins to make the histogram updates collide. Its own model counts the
 // records, keeps both histogram intervals and predicts every snapshot and
 // every window read. +test=NAME runs one group (all but saturation by
-// default), and +rounds=N sizes the random run.
+// default), and +rounds=N sizes the random run. The overflow test floods one
+// input past its queue, where the bins of an interval must add up to its
+// count less STATS_HIST_DROP.
 module tb_abq_stats #(
     parameter int unsigned COUNT_W = 32
 );
@@ -57,6 +59,8 @@ module tb_abq_stats #(
   int marker_percent;
   int pulse_percent;
   logic [NUM_DATA_INPUTS-1:0] input_mask;
+  int flood_input;
+  int drop_pulses_seen;
   logic [7:0] hot_bins[4];
   int credit[NUM_DATA_INPUTS];
 
@@ -194,7 +198,12 @@ module tb_abq_stats #(
     end
     expect_equal({"STATS_SLIPS ", when}, ctl.slips, snap_slips);
     expect_equal({"STATS_LOCK_LOSS ", when}, ctl.lock_losses, snap_lock_losses);
+    if (flood_input < 0) expect_equal({"STATS_HIST_DROP ", when}, ctl.hist_drops, 0);
   endfunction
+
+  always @(posedge clk) begin
+    if (rst_n && ctl.hist_drop_pulse) drop_pulses_seen++;
+  end
 
   // Stream: per-input credit of half a record a cycle, up to a burst
   function automatic logic [7:0] pick_bin();
@@ -239,6 +248,16 @@ module tb_abq_stats #(
       if (credit[i] < 2 * int'(BURST_CREDIT)) credit[i]++;
     end
     if (!traffic_on) return;
+
+    // Both lanes of one input on two bins every cycle
+    if (flood_input >= 0) begin
+      bin = 8'($urandom);
+      rec.valid = 2'b11;
+      rec.word[0] = detection_word(flood_input, bin);
+      rec.word[1] = detection_word(flood_input, bin + 8'($urandom_range(1, 255)));
+      records_sent += 2;
+      return;
+    end
     slip_pulse = $urandom_range(0, 99) < pulse_percent;
     lock_lost_pulse = $urandom_range(0, 99) < pulse_percent;
     if ($urandom_range(0, 99) >= busy_percent) return;
@@ -550,6 +569,62 @@ module tb_abq_stats #(
     traffic_on = 1'b0;
   endtask
 
+  // Every record of an interval is in its bins or in STATS_HIST_DROP
+  task check_interval_sum(string when);
+    longint unsigned value;
+    longint unsigned expected;
+    longint unsigned bin_sum;
+    bin_sum = 0;
+    for (int b = 0; b < BINS; b++) begin
+      read_bin(flood_input, b, value, expected);
+      bin_sum += value;
+    end
+    expect_equal({"bins plus STATS_HIST_DROP against the count ", when},
+                 bin_sum + ctl.hist_drops, snap_count[flood_input]);
+    for (int i = 0; i < NUM_DATA_INPUTS; i++) begin
+      expect_equal($sformatf("STATS_COUNT%0d %s", i, when), ctl.count[i], snap_count[i]);
+    end
+  endtask
+
+  // Two records of one input every cycle fill its queue, which drains one
+  // bin every two cycles. A snapshot under the flood splits the losses.
+  task test_overflow();
+    longint unsigned first_drops;
+    longint unsigned second_drops;
+    $display("test overflow");
+    traffic_defaults();
+    flood_input = $urandom_range(0, NUM_DATA_INPUTS - 1);
+    traffic_on = 1'b1;
+    idle(400);
+    snapshot();
+    idle(300);
+    traffic_on = 1'b0;
+    wait_pulses();
+    checks++;
+    if (ctl.hist_drops < 400) begin
+      fail($sformatf("STATS_HIST_DROP %0d after 400 flooded cycles", ctl.hist_drops));
+    end
+    first_drops = ctl.hist_drops;
+    check_interval_sum("in the first flooded interval");
+    idle(DRAIN_BOUND);
+    snapshot();
+    wait_pulses();
+    checks++;
+    if (ctl.hist_drops < 200) begin
+      fail($sformatf("STATS_HIST_DROP %0d after 300 flooded cycles", ctl.hist_drops));
+    end
+    second_drops = ctl.hist_drops;
+    check_interval_sum("in the second flooded interval");
+    expect_equal("drop pulses seen", drop_pulses_seen > 0, 1);
+
+    // The next interval without a flood loses nothing
+    snapshot();
+    wait_pulses();
+    expect_equal("STATS_HIST_DROP after the flood", ctl.hist_drops, 0);
+    $display("%0d and %0d histogram updates dropped", first_drops, second_drops);
+    flood_input = -1;
+  endtask
+
   function logic selected(string name);
     return test_name == name || (test_name == "all" && name != "saturation");
   endfunction
@@ -569,6 +644,8 @@ module tb_abq_stats #(
     records_sent = 0;
     collisions_sent = 0;
     traffic_on = 1'b0;
+    flood_input = -1;
+    drop_pulses_seen = 0;
     for (int i = 0; i < NUM_DATA_INPUTS; i++) credit[i] = 0;
     traffic_defaults();
     drive_idle();
@@ -585,6 +662,7 @@ module tb_abq_stats #(
     if (selected("snapshot")) test_snapshot();
     if (selected("saturation")) test_saturation();
     if (selected("reset_mid")) test_reset_mid();
+    if (selected("overflow")) test_overflow();
 
     idle(4);
     if (checks == 0) fail($sformatf("no check ran for test %s", test_name));

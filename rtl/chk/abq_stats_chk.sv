@@ -6,7 +6,7 @@ module abq_stats_chk #(
     input logic clk,
     input logic rst_n,
 
-    input logic [abq_pkg::NUM_DATA_INPUTS-1:0] queue_overflow,
+    input logic [abq_pkg::NUM_DATA_INPUTS-1:0][1:0] drop_records,
     input logic [abq_pkg::NUM_DATA_INPUTS-1:0] frozen_pending,
 
     // Snapshot
@@ -49,12 +49,19 @@ module abq_stats_chk #(
     previous_gated_live <= gated_live;
   end
 
-  // A count is never lost to a full queue
-  for (genvar i = 0; i < NUM_DATA_INPUTS; i++) begin : g_input
-    queue_no_overflow :
-    assert property (@(posedge clk) disable iff (!rst_n) !queue_overflow[i])
-    else $error("stats: histogram queue %0d overflowed", i);
+  logic [3:0] drop_sum;
 
+  always_comb begin
+    drop_sum = '0;
+    for (int i = 0; i < NUM_DATA_INPUTS; i++) drop_sum = drop_sum + 4'(drop_records[i]);
+  end
+
+  // Lost updates fit the two-bit step of the drop counter
+  drops_within_lanes :
+  assert property (@(posedge clk) disable iff (!rst_n) drop_sum <= 4'd2)
+  else $error("stats: %0d histogram drops in one cycle", drop_sum);
+
+  for (genvar i = 0; i < NUM_DATA_INPUTS; i++) begin : g_input
     gated_within_count :
     assert property (@(posedge clk) disable iff (!rst_n) gated_live[i] <= count_live[i]
         && gated_snap[i] <= count_snap[i])
@@ -65,6 +72,12 @@ module abq_stats_chk #(
         count_live[i] >= previous_count_live[i] && gated_live[i] >= previous_gated_live[i])
     else $error("stats: live count of input %0d fell without a snapshot", i);
   end
+
+  // The bank cleared at a snapshot owes no update, so a bin valid bit taken
+  // with a read is still right at its write
+  clear_when_empty :
+  assert property (@(posedge clk) disable iff (!rst_n) take_q |-> frozen_pending == '0)
+  else $error("stats: bank cleared while updates are queued for it");
 
   // The frozen bank is complete before the next swap and before any read
   take_after_drain :
@@ -110,7 +123,7 @@ bind abq_stats abq_stats_chk #(
 ) u_abq_stats_chk (
     .clk(clk),
     .rst_n(rst_n),
-    .queue_overflow(queue_overflow),
+    .drop_records(drop_records),
     .frozen_pending(frozen_pending),
     .take(take),
     .take_q(take_q),

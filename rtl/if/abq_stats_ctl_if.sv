@@ -8,6 +8,8 @@ interface abq_stats_ctl_if;
   logic [NUM_DATA_INPUTS-1:0][31:0] gated;
   logic [31:0] slips;
   logic [31:0] lock_losses;
+  logic [31:0] hist_drops;
+  logic hist_drop_pulse;
   logic resid_request;
   logic [INPUT_W-1:0] resid_input;
   logic [7:0] resid_bin;
@@ -21,6 +23,8 @@ interface abq_stats_ctl_if;
       input gated,
       input slips,
       input lock_losses,
+      input hist_drops,
+      input hist_drop_pulse,
       output resid_request,
       output resid_input,
       output resid_bin,
@@ -34,6 +38,8 @@ interface abq_stats_ctl_if;
       output gated,
       output slips,
       output lock_losses,
+      output hist_drops,
+      output hist_drop_pulse,
       input resid_request,
       input resid_input,
       input resid_bin,

@@ -6,7 +6,8 @@
 // counters into the registers the host reads, clears the live ones and swaps
 // the histogram banks, all at one cycle. Records from that cycle on belong to
 // the next interval. Updates still queued for the old bank drain into it, and
-// snapshot_pulse says when the frozen bank is complete.
+// snapshot_pulse says when the frozen bank is complete. A histogram update
+// lost to a full queue is counted per interval like the other events.
 module abq_stats #(
     parameter int unsigned QUEUE_DEPTH = 32,
     parameter int unsigned COUNT_W = 32
@@ -57,6 +58,14 @@ module abq_stats #(
   logic [COUNT_W-1:0] slips_snap;
   logic [COUNT_W-1:0] lock_losses_snap;
 
+  // Histogram updates lost to a full queue
+  logic [NUM_DATA_INPUTS-1:0][1:0] drop_records;
+  logic [1:0] drop_step;
+  logic [COUNT_W-1:0] drops_live;
+  logic [COUNT_W-1:0] drops_total;
+  logic [COUNT_W-1:0] drops_snap;
+  logic drop_pulse;
+
   // Snapshot
   logic snapshot_pending;
   logic take;
@@ -76,11 +85,6 @@ module abq_stats #(
   logic [NUM_DATA_INPUTS-1:0][31:0] window_data;
   logic resid_ack;
   logic [31:0] resid_rdata;
-
-  // Read by the bound checker only
-  /* verilator lint_off UNUSEDSIGNAL */
-  logic [NUM_DATA_INPUTS-1:0] queue_overflow;
-  /* verilator lint_on UNUSEDSIGNAL */
 
   function automatic logic [COUNT_W-1:0] add_saturate(input logic [COUNT_W-1:0] value,
                                                       input logic [1:0] step);
@@ -203,8 +207,38 @@ module abq_stats #(
         .window_bank   (!active_bank),
         .window_bin    (window_bin),
         .window_data   (window_data[i]),
-        .overflow      (queue_overflow[i])
+        .drop_records  (drop_records[i])
     );
+  end
+
+  // Lost updates. Both lanes carry at most two records a cycle, so the sum
+  // over the inputs fits the step. The drops arrive a cycle late: those in
+  // the cycle of take_q still belong to the interval being copied.
+  always_comb begin
+    logic [3:0] sum;
+    sum = '0;
+    for (int i = 0; i < NUM_DATA_INPUTS; i++) begin
+      sum = sum + 4'(drop_records[i]);
+    end
+    drop_step = sum[1:0];
+  end
+
+  assign drops_total = add_saturate(drops_live, drop_step);
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      drops_live <= '0;
+      drops_snap <= '0;
+      drop_pulse <= 1'b0;
+    end else begin
+      drop_pulse <= drop_step != 2'd0;
+      if (take_q) begin
+        drops_snap <= drops_total;
+        drops_live <= '0;
+      end else begin
+        drops_live <= drops_total;
+      end
+    end
   end
 
   // Residual window: one read of the frozen bank per request, once it has
@@ -256,6 +290,8 @@ module abq_stats #(
 
   assign ctl.slips = 32'(slips_snap);
   assign ctl.lock_losses = 32'(lock_losses_snap);
+  assign ctl.hist_drops = 32'(drops_snap);
+  assign ctl.hist_drop_pulse = drop_pulse;
   assign ctl.snapshot_pulse = snapshot_pulse;
   assign ctl.resid_ack = resid_ack;
   assign ctl.resid_rdata = resid_rdata;

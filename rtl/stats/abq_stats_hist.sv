@@ -4,8 +4,9 @@
 // one update every two cycles: the bin is read in one cycle and written in
 // the next. Each bin of each bank has a valid bit, so a bank is cleared in
 // one cycle by dropping its valid bits, and a bin read while its bit is low
-// counts as 0. The frozen bank is read through the window once the queue
-// holds no more updates for it.
+// counts as 0. An update that finds the queue full is dropped and reported
+// on drop_records. The frozen bank is read through the window once the
+// queue holds no more updates for it.
 module abq_stats_hist #(
     parameter int unsigned DEPTH   = 32,
     parameter int unsigned COUNT_W = 32
@@ -30,7 +31,8 @@ module abq_stats_hist #(
     input  logic [ 7:0] window_bin,
     output logic [31:0] window_data,
 
-    output logic overflow
+    // Records whose update was dropped, one cycle late
+    output logic [1:0] drop_records
 );
   import abq_pkg::*;
 
@@ -55,7 +57,10 @@ module abq_stats_hist #(
   logic [INDEX_W-1:0] read_index;
   logic [INDEX_W-1:0] write_index;
   logic [LEVEL_W-1:0] level;
+  logic [1:0] offer_count;
   logic [1:0] push_count;
+  logic [LEVEL_W:0] room;
+  logic [1:0] dropped;
   entry_t push_first;
   entry_t push_second;
   logic pop;
@@ -86,17 +91,17 @@ module abq_stats_hist #(
   always_comb begin
     push_first  = '0;
     push_second = '0;
-    push_count  = 2'd0;
+    offer_count  = 2'd0;
     if (lane_hit[0] && lane_hit[1] && lane_bin[0] == lane_bin[1]) begin
       push_first = '{bin: lane_bin[0], twice: 1'b1, bank: push_bank};
-      push_count = 2'd1;
+      offer_count = 2'd1;
     end else if (lane_hit[0]) begin
       push_first  = '{bin: lane_bin[0], twice: 1'b0, bank: push_bank};
       push_second = '{bin: lane_bin[1], twice: 1'b0, bank: push_bank};
-      push_count  = lane_hit[1] ? 2'd2 : 2'd1;
+      offer_count  = lane_hit[1] ? 2'd2 : 2'd1;
     end else if (lane_hit[1]) begin
       push_first = '{bin: lane_bin[1], twice: 1'b0, bank: push_bank};
-      push_count = 2'd1;
+      offer_count = 2'd1;
     end
   end
 
@@ -107,7 +112,34 @@ module abq_stats_hist #(
 
   assign head = slots[read_index];
   assign head_valid = level != '0;
-  assign overflow = 32'(level) + 32'(push_count) - 32'(pop) > DEPTH;
+
+  // Entries that do not fit are dropped, the second one first. The room is
+  // taken before this cycle's pop to keep the pop out of the push path.
+  assign room = (LEVEL_W + 1)'(DEPTH) - (LEVEL_W + 1)'(level);
+
+  always_comb begin
+    push_count = offer_count;
+    dropped = 2'd0;
+    if (room == '0) begin
+      push_count = 2'd0;
+      if (offer_count == 2'd2 || (offer_count == 2'd1 && push_first.twice)) begin
+        dropped = 2'd2;
+      end else if (offer_count == 2'd1) begin
+        dropped = 2'd1;
+      end
+    end else if (room == (LEVEL_W + 1)'(1) && offer_count == 2'd2) begin
+      push_count = 2'd1;
+      dropped = 2'd1;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      drop_records <= 2'd0;
+    end else begin
+      drop_records <= dropped;
+    end
+  end
 
   // A read starts whenever no write is due. In the write cycle, a head on the
   // same bin is folded into the write.
@@ -155,9 +187,14 @@ module abq_stats_hist #(
     end
   end
 
+  // The valid bit of the bin is taken with the read. Neither a write nor a
+  // clear can reach that bin before its write: no write shares the read
+  // cycle, and a clear only hits the new active bank, which holds no queued
+  // update when it is cleared.
   always_ff @(posedge clk) begin
     if (pop && !write_valid) begin
-      write_entry <= head;
+      write_entry  <= head;
+      stored_valid <= bin_valid[head.bank][head.bin];
     end
   end
 
@@ -169,7 +206,6 @@ module abq_stats_hist #(
     end
   end
 
-  assign stored_valid = bin_valid[write_entry.bank][write_entry.bin];
   assign stored = stored_valid ? ram_rdata[write_entry.bank][COUNT_W-1:0] : '0;
   assign sum = {1'b0, stored} + (COUNT_W + 1)'(step);
   assign updated = sum > COUNT_MAX ? COUNT_MAX[COUNT_W-1:0] : sum[COUNT_W-1:0];
