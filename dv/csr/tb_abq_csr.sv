@@ -17,6 +17,8 @@ module tb_abq_csr;
   localparam int unsigned RESID_BINS = 256;
   localparam logic [31:0] PRESET_OVERFLOW = 32'hFFFF_FFFD;
   localparam logic [31:0] PRESET_DEAD_TIME = 32'hFFFF_FFFE;
+  localparam logic [31:0] PRESET_FS_DROP = 32'hFFFF_FFFC;
+  localparam logic [31:0] CAUSE_ALL = 32'hFFFF;
 
   typedef enum int {
     KIND_RW,
@@ -100,6 +102,12 @@ module tb_abq_csr;
     release dut.u_tdc.dead_time_count;
   end
 
+  always @(posedge bench.preset) begin
+    force dut.u_slot.fs_hist_drops = PRESET_FS_DROP;
+    @(negedge bench.clk);
+    release dut.u_slot.fs_hist_drops;
+  end
+
   class csr_bench;
     virtual tb_abq_csr_if bench;
     virtual abq_apb_if apb;
@@ -129,6 +137,9 @@ module tb_abq_csr;
     logic [NUM_INPUTS-1:0] commit_dead_time;
     logic [NUM_INPUTS-1:0][31:0] overflow_model;
     logic [NUM_INPUTS-1:0][31:0] dead_time_model;
+    logic fs_drop_source;
+    logic commit_fs_drop;
+    logic [31:0] fs_drop_model;
 
     // Pulse monitors
     int pulse_count[PULSE_COUNT];
@@ -174,6 +185,8 @@ module tb_abq_csr;
       fsync.fs_miss_pulse = cause_source[12];
       fsync.fs_slip_pulse = cause_source[13];
       stats.snapshot_pulse = cause_source[14];
+      stats.hist_drop_pulse = cause_source[15];
+      fsync.fs_hist_drop_pulse = fs_drop_source;
       tdc.dead_time_drop = dead_time_source;
     endfunction
 
@@ -192,10 +205,19 @@ module tb_abq_csr;
         if (!bench.rst_n) begin
           overflow_model  = '0;
           dead_time_model = '0;
+          fs_drop_model   = '0;
         end else begin
           for (int i = 0; i < NUM_INPUTS; i++) begin
             if (merge.overflow[i] && overflow_model[i] != '1) overflow_model[i]++;
             if (tdc.dead_time_drop[i] && dead_time_model[i] != '1) dead_time_model[i]++;
+          end
+
+          // FS_HIST_DROP restarts when a write sets ENABLE from 0
+          if (apb.psel && apb.penable && apb.pready && apb.pwrite && apb.paddr == 16'h500
+              && apb.pstrb[0] && apb.pwdata[0] && !fsync.fs_enable) begin
+            fs_drop_model = '0;
+          end else if (fsync.fs_hist_drop_pulse && fs_drop_model != '1) begin
+            fs_drop_model++;
           end
         end
       end
@@ -357,8 +379,8 @@ module tb_abq_csr;
       add_reg("VERSION", 16'h004, KIND_RO, 32'h0001_0000, '0);
       add_reg("RUN", 16'h008, KIND_RW, 32'h0, 32'h1);
       add_reg("STATUS", 16'h00C, KIND_RO, '0, '0);
-      add_reg("IRQ_CAUSE", 16'h010, KIND_W1C, 32'h0, 32'h7FFF);
-      add_reg("IRQ_MASK", 16'h014, KIND_RW, 32'h0, 32'h7FFF);
+      add_reg("IRQ_CAUSE", 16'h010, KIND_W1C, 32'h0, CAUSE_ALL);
+      add_reg("IRQ_MASK", 16'h014, KIND_RW, 32'h0, CAUSE_ALL);
       add_reg("CH_EN", 16'h018, KIND_RW, 32'h1FF, 32'h1FF);
       add_reg("DEAD_TIME", 16'h01C, KIND_RW, 32'd8, 32'hFF);
       add_reg("PRELOAD_LO", 16'h020, KIND_RW, 32'h0, 32'hFFFF_FFFF);
@@ -412,6 +434,7 @@ module tb_abq_csr;
       add_reg("FS_TEST", 16'h508, KIND_RW, 32'h0020_0008, 32'h00FF_FFFF);
       add_reg("FS_TRACK", 16'h50C, KIND_RW, 32'h0000_0304, 32'h0000_FFFF);
       add_reg("FS_PEAK", 16'h510, KIND_RO, '0, '0);
+      add_reg("FS_HIST_DROP", 16'h514, KIND_RO, '0, '0);
       for (int i = 0; i < 32; i++) begin
         add_reg($sformatf("MARKER%0d", i), 16'h580 + 16'(4 * i), KIND_RW, 32'h0, 32'hFFFF_FFFF);
       end
@@ -441,6 +464,7 @@ module tb_abq_csr;
       add_reg("STATS_LOCK_LOSS", 16'h6C4, KIND_RO, '0, '0);
       add_reg("RESID_ADDR", 16'h6C8, KIND_RW, 32'h0, 32'h7FF);
       add_reg("RESID_DATA", 16'h6CC, KIND_RESID, 32'h0, 32'h0);
+      add_reg("STATS_HIST_DROP", 16'h6D0, KIND_RO, '0, '0);
     endfunction
 
     function int find_reg(logic [APB_ADDR_W-1:0] addr);
@@ -521,6 +545,7 @@ module tb_abq_csr;
         16'h41C: image = {31'd0, slot.offset_pending};
         16'h504: image = {30'd0, fsync.fs_busy, fsync.fs_locked};
         16'h510: image = {fsync.fs_peak_count, fsync.fs_peak_offset};
+        16'h514: image = fs_drop_model;
         16'h710: image = {dma.ring_wr[31:3], 3'd0};
         16'h728: image = {29'd0, dma.error_resp, dma.error};
         16'h72C: image = dma.error_addr[31:0];
@@ -531,6 +556,7 @@ module tb_abq_csr;
         16'h740: image = {23'd0, dma.bursts_outstanding, 2'd0, dma.error, dma.idle};
         16'h6C0: image = stats.slips;
         16'h6C4: image = stats.lock_losses;
+        16'h6D0: image = stats.hist_drops;
         default: begin
           for (int i = 0; i < NUM_DATA_INPUTS; i++) begin
             if (addr == 16'h640 + 16'(4 * i)) image = stats.count[i];
@@ -653,6 +679,7 @@ module tb_abq_csr;
       end
       stats.slips = $urandom;
       stats.lock_losses = $urandom;
+      stats.hist_drops = $urandom;
     endtask
 
     // Every bench task returns just after a falling edge
@@ -696,15 +723,18 @@ module tb_abq_csr;
       cause_source = cause_source | commit_cause;
       overflow_source = overflow_source | commit_overflow;
       dead_time_source = dead_time_source | commit_dead_time;
+      fs_drop_source = fs_drop_source | commit_fs_drop;
       drive_sources();
       @(negedge bench.clk);
       cause_source = cause_source & ~commit_cause;
       overflow_source = overflow_source & ~commit_overflow;
       dead_time_source = dead_time_source & ~commit_dead_time;
+      fs_drop_source = fs_drop_source & ~commit_fs_drop;
       drive_sources();
       commit_cause = '0;
       commit_overflow = '0;
       commit_dead_time = '0;
+      commit_fs_drop = 1'b0;
       bus_idle();
     endtask
 
@@ -932,7 +962,7 @@ module tb_abq_csr;
       logic [IRQ_W-1:0] causes;
       $display("test irq");
       apply_reset(2);
-      write_expect(16'h014, 32'h7FFF, 4'hF, 1'b0);
+      write_expect(16'h014, CAUSE_ALL, 4'hF, 1'b0);
       idle(2);
       expect_equal("irq with no cause", 32'(bench.irq), 0);
 
@@ -960,7 +990,7 @@ module tb_abq_csr;
       read_expect(16'h010, 32'h0, "IRQ_CAUSE after writing ones");
 
       // Mask
-      pulse_causes(15'h7FFF, '0, '0);
+      pulse_causes('1, '0, '0);
       for (int bit_index = 0; bit_index < IRQ_W; bit_index++) begin
         write_expect(16'h014, 32'(1) << bit_index, 4'hF, 1'b0);
         idle(1);
@@ -975,7 +1005,7 @@ module tb_abq_csr;
       read_expect(16'h010, 32'h0, "IRQ_CAUSE after clears");
 
       // A set in the cycle of its clear wins
-      write_expect(16'h014, 32'h7FFF, 4'hF, 1'b0);
+      write_expect(16'h014, CAUSE_ALL, 4'hF, 1'b0);
       for (int bit_index = 0; bit_index < IRQ_W; bit_index++) begin
         pulse_causes(IRQ_W'(1) << bit_index, '0, '0);
         commit_cause = IRQ_W'(1) << bit_index;
@@ -990,24 +1020,33 @@ module tb_abq_csr;
       read_expect(16'h010, 32'h10, "overflow set in the cycle of its clear");
 
       // A clear of one cause and a set of another in one cycle
-      pulse_causes(15'h0001, '0, '0);
-      commit_cause = 15'h0002;
+      pulse_causes(IRQ_W'(1), '0, '0);
+      commit_cause = IRQ_W'(2);
       write_expect(16'h010, 32'h11, 4'hF, 1'b0);
       read_expect(16'h010, 32'h2, "clear one, set another");
 
       // Byte strobes gate the clear
-      pulse_causes(15'h0101, '0, '0);
+      pulse_causes(IRQ_W'(16'h0101), '0, '0);
       write_expect(16'h010, 32'hFFFF, 4'h2, 1'b0);
       read_expect(16'h010, 32'h3, "clear of byte 1 only");
       write_expect(16'h010, 32'hFFFF, 4'h1, 1'b0);
       read_expect(16'h010, 32'h0, "clear of byte 0");
 
       // Several causes together, and the mask read back
-      causes = 15'($urandom);
+      causes = IRQ_W'($urandom);
       pulse_causes(causes, '0, '0);
       read_expect(16'h010, 32'(causes), "several causes");
-      read_expect(16'h014, 32'h7FFF, "IRQ_MASK");
-      write_expect(16'h010, 32'h7FFF, 4'hF, 1'b0);
+      read_expect(16'h014, CAUSE_ALL, "IRQ_MASK");
+      write_expect(16'h010, CAUSE_ALL, 4'hF, 1'b0);
+
+      // The frame-sync drop pulse sets the same cause as the stats one
+      fs_drop_source = 1'b1;
+      drive_sources();
+      @(negedge bench.clk);
+      fs_drop_source = 1'b0;
+      drive_sources();
+      read_expect(16'h010, 32'(1) << IRQ_HIST_DROP, "HIST_DROP cause from frame sync");
+      write_expect(16'h010, CAUSE_ALL, 4'hF, 1'b0);
     endtask
 
     // Drop counters and CNT_CTRL.CLEAR
@@ -1534,12 +1573,80 @@ module tb_abq_csr;
 
       // Snapshot cause
       write_expect(16'h014, 32'h4000, 4'hF, 1'b0);
-      pulse_causes(15'h4000, '0, '0);
+      pulse_causes(IRQ_W'(16'h4000), '0, '0);
       idle(1);
       expect_equal("irq after the snapshot cause", 32'(bench.irq), 1);
       read_expect(16'h010, 32'h4000, "SNAPSHOT cause");
       write_expect(16'h010, 32'h4000, 4'h2, 1'b0);
       read_expect(16'h010, 32'h0, "SNAPSHOT cause cleared");
+    endtask
+
+    // Histogram drop counters and their cause
+    task fs_drop_pulses(int count);
+      repeat (count) begin
+        fs_drop_source = 1'b1;
+        drive_sources();
+        @(negedge bench.clk);
+        fs_drop_source = 1'b0;
+        drive_sources();
+        if ($urandom_range(0, 1) == 0) idle(1);
+      end
+    endtask
+
+    task test_hist_drop();
+      int pulses;
+      $display("test hist_drop");
+      apply_reset(2);
+      read_expect(16'h514, 32'h0, "FS_HIST_DROP after reset");
+      write_expect(16'h014, 32'(1) << IRQ_HIST_DROP, 4'hF, 1'b0);
+
+      // STATS_HIST_DROP shows the unit's snapshot and refuses writes
+      repeat (3) begin
+        randomize_status();
+        read_expect(16'h6D0, stats.hist_drops, "STATS_HIST_DROP");
+      end
+      write_expect(16'h6D0, 32'h0, 4'hF, 1'b1);
+      read_expect(16'h6D0, stats.hist_drops, "STATS_HIST_DROP after a refused write");
+
+      // Frame-sync drops count one each, back to back or apart
+      pulses = $urandom_range(5, 40);
+      fs_drop_pulses(pulses);
+      read_expect(16'h514, 32'(pulses), "FS_HIST_DROP after drops");
+      expect_equal("irq after a frame-sync drop", 32'(bench.irq), 1);
+      read_expect(16'h010, 32'(1) << IRQ_HIST_DROP, "HIST_DROP cause");
+      write_expect(16'h010, 32'(1) << IRQ_HIST_DROP, 4'h2, 1'b0);
+      write_expect(16'h514, 32'h0, 4'hF, 1'b1);
+      read_expect(16'h514, 32'(pulses), "FS_HIST_DROP after a refused write");
+
+      // Setting ENABLE from 0 clears it, also against a drop in that cycle
+      commit_fs_drop = 1'b1;
+      write_stored(find_reg(16'h500), 32'h0000_0801, 4'hF);
+      read_expect(16'h514, 32'h0, "FS_HIST_DROP after ENABLE set against a drop");
+      fs_drop_pulses(3);
+      read_expect(16'h514, 32'h3, "FS_HIST_DROP counting again");
+
+      // A write that leaves ENABLE at 1, or misses its strobe, keeps the count
+      write_stored(find_reg(16'h500), 32'h0000_0803, 4'hF);
+      read_expect(16'h514, 32'h3, "FS_HIST_DROP after ENABLE written while set");
+      write_stored(find_reg(16'h500), 32'h0000_0800, 4'hF);
+      write_stored(find_reg(16'h500), 32'h0000_0001, 4'h2);
+      read_expect(16'h514, 32'h3, "FS_HIST_DROP after writes that do not set ENABLE");
+      write_stored(find_reg(16'h500), 32'h0000_0001, 4'h1);
+      read_expect(16'h514, 32'h0, "FS_HIST_DROP after ENABLE set");
+
+      // The count stays at the top
+      bench.preset = 1'b1;
+      fs_drop_model = PRESET_FS_DROP;
+      @(negedge bench.clk);
+      bench.preset = 1'b0;
+      @(negedge bench.clk);
+      fs_drop_pulses(6);
+      read_expect(16'h514, 32'hFFFF_FFFF, "FS_HIST_DROP saturated");
+
+      // Reset clears it
+      apply_reset(1);
+      read_expect(16'h514, 32'h0, "FS_HIST_DROP after reset");
+      write_expect(16'h010, CAUSE_ALL, 4'hF, 1'b0);
     endtask
 
     task max_resid_waits();
@@ -1653,6 +1760,8 @@ module tb_abq_csr;
       commit_cause = '0;
       commit_overflow = '0;
       commit_dead_time = '0;
+      fs_drop_source = 1'b0;
+      commit_fs_drop = 1'b0;
       tdc.count = '0;
       tdc.table_ack = 1'b0;
       tdc.table_error = 1'b0;
@@ -1707,6 +1816,7 @@ module tb_abq_csr;
       if (selected("latched_halves")) test_latched_halves();
       if (selected("reset_mid")) test_reset_mid();
       if (selected("stats")) test_stats();
+      if (selected("hist_drop")) test_hist_drop();
       if (selected("random")) test_random();
 
       idle(4);

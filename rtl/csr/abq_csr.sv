@@ -188,6 +188,7 @@ module abq_csr (
     cause_set[IRQ_FRAME_MISS] = fsync.fs_miss_pulse;
     cause_set[IRQ_SLIP] = fsync.fs_slip_pulse;
     cause_set[IRQ_SNAPSHOT] = stats.snapshot_pulse;
+    cause_set[IRQ_HIST_DROP] = stats.hist_drop_pulse || fsync.fs_hist_drop_pulse;
   end
 
   abq_csr_irq u_irq (

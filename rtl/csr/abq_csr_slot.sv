@@ -50,6 +50,8 @@ module abq_csr_slot (
   logic [SLOT_W-1:0] offset;
   logic [FRAME_W-33:0] frame_high;
   logic fs_enable;
+  logic fs_start;
+  logic [APB_DATA_W-1:0] fs_hist_drops;
   logic fs_all_offsets;
   logic [7:0] fs_accumulate;
   logic [15:0] fs_min_peak;
@@ -129,6 +131,10 @@ module abq_csr_slot (
         rdata[31:16] = fsync.fs_peak_count;
         read_only = 1'b1;
       end
+      REG_FS_HIST_DROP: begin
+        rdata = fs_hist_drops;
+        read_only = 1'b1;
+      end
       default: hit = 1'b0;
     endcase
 
@@ -194,6 +200,20 @@ module abq_csr_slot (
       if (marker_hit) begin
         marker_word[marker_index] <= merged;
       end
+    end
+  end
+
+  // Frame-sync histogram drops, cleared when ENABLE is set from 0. A drop in
+  // that cycle belongs to the stopped search, so the count reads 0 after it.
+  assign fs_start = write_commit && addr == REG_FS_CTRL && wmask[0] && wdata[0] && !fs_enable;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      fs_hist_drops <= '0;
+    end else if (fs_start) begin
+      fs_hist_drops <= '0;
+    end else if (fsync.fs_hist_drop_pulse && fs_hist_drops != '1) begin
+      fs_hist_drops <= fs_hist_drops + 1'b1;
     end
   end
 

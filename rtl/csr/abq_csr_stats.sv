@@ -53,6 +53,7 @@ module abq_csr_stats (
       REG_STATS_CTRL: read_only = 1'b0;
       REG_STATS_SLIPS: rdata = stats.slips;
       REG_STATS_LOCK_LOSS: rdata = stats.lock_losses;
+      REG_STATS_HIST_DROP: rdata = stats.hist_drops;
       REG_RESID_ADDR: begin
         rdata[RESID_INPUT_LSB+:DATA_INPUT_W] = resid_input;
         rdata[BIN_W-1:0] = resid_bin;
