@@ -4,3 +4,7 @@ coverage_off -file "*tb_*"
 coverage_off -file "*servo_expect_pkg*"
 coverage_off -file "*/chk/*"
 coverage_off -file "*/models/*"
+// The simulator's own library and the bench's cover modules are not RTL; the
+// covergroups of dv/cover still count, as cover points
+coverage_off -file "*verilated_std.sv"
+coverage_off -file "*/dv/cover/*"

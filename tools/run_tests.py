@@ -161,7 +161,7 @@ def verilator_binary(root, test, out_root, threads, deadline):
             if test.randinit:
                 command += ["--x-assign", "unique", "--x-initial", "unique"]
             if COVERAGE:
-                command += ["--coverage-line", root / "tools" / "coverage.vlt"]
+                command += ["--coverage-line", "--coverage-user", root / "tools" / "coverage.vlt"]
             code = run_step(command, build_dir / "build.log", build_dir, deadline)
             entry["result"] = (code, build_dir)
         return entry["result"]
