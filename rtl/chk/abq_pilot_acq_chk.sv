@@ -98,6 +98,6 @@ bind abq_pilot_acq abq_pilot_acq_chk u_pilot_acq_chk (
     .watermark    (lanes.watermark),
     .nco_bin_valid(nco_bin_valid),
     .scan_finished(scan_finished),
-    .placing      (state == ACQ_PLACE),
-    .delta        (delta)
+    .placing      (state == abq_acq_pkg::ACQ_PLACE),
+    .delta        (u_solve.delta)
 );
