@@ -1,6 +1,8 @@
 // Unit testbench of the acquisition scan: random histograms and templates
 // stream through the correlator, and a direct model of the cyclic
-// correlation gives the peak, its neighbours and the second peak.
+// correlation gives the peak, its neighbours and the second peak. With
+// +dir the scores seen at the correlator's ports are written out with the
+// histogram and template of each round, for a check outside the simulator.
 module tb_abq_acq_scan;
 
   localparam int unsigned BINS = 2048;
@@ -64,6 +66,31 @@ module tb_abq_acq_scan;
   int unsigned histogram[BINS];
   int tap_value[TAPS];
   longint score[BINS];
+
+  // Scores at the correlator's output ports
+  longint seen[BINS];
+  int unsigned seen_count;
+
+  always @(posedge clk) begin
+    if (u_dut.u_corr.score_valid) begin
+      if (seen_count < BINS) begin
+        seen[seen_count] = longint'(u_dut.u_corr.score);
+      end
+      seen_count++;
+    end
+  end
+
+  // Surface file: per round a header, the taps, the bins and the scores
+  task automatic write_surface(input int fd, input int unsigned round);
+    $fdisplay(fd, "round %0d", round);
+    $fwrite(fd, "taps");
+    for (int j = 0; j < TAPS; j++) $fwrite(fd, " %0d", tap_value[j]);
+    $fwrite(fd, "\nbins");
+    for (int b = 0; b < BINS; b++) $fwrite(fd, " %0d", histogram[b]);
+    $fwrite(fd, "\nscores");
+    for (int k = 0; k < BINS; k++) $fwrite(fd, " %0d", seen[k]);
+    $fwrite(fd, "\n");
+  endtask
 
   // Histogram shapes: sparse noise, pulses anywhere or at the wrap, flat
   task automatic draw(input int unsigned round);
@@ -130,6 +157,7 @@ module tb_abq_acq_scan;
 
   task automatic stream();
     @(posedge clk);
+    seen_count = 0;
     clear <= 1'b1;
     @(posedge clk);
     clear <= 1'b0;
@@ -150,7 +178,14 @@ module tb_abq_acq_scan;
 
   initial begin
     int unsigned rounds;
+    string dir;
+    int fd;
     if (!$value$plusargs("rounds=%d", rounds)) rounds = 40;
+    fd = 0;
+    if ($value$plusargs("dir=%s", dir)) begin
+      fd = $fopen({dir, "/surface.txt"}, "w");
+      if (fd == 0) $fatal(1, "cannot write %s/surface.txt", dir);
+    end
     errors = 0;
     clear = 1'b0;
     bin_valid = 1'b0;
@@ -163,7 +198,14 @@ module tb_abq_acq_scan;
       draw(round);
       stream();
       check_round(round);
+      if (seen_count != BINS) begin
+        $error("round %0d: %0d scores at the correlator ports, expected %0d", round, seen_count,
+               BINS);
+        errors++;
+      end
+      if (fd != 0) write_surface(fd, round);
     end
+    if (fd != 0) $fclose(fd);
     repeat (5) @(posedge clk);
     if (errors == 0) begin
       $display("TEST PASSED");

@@ -1,9 +1,7 @@
-// Cyclic correlation of one hypothesis histogram with the template, and the
-// peak search over it. Bins stream in once per cycle, the last fifteen bins
-// first (pre-roll) and then bins 0 to 2047, so output k is the sum over the
-// taps j of tap j times bin k - 15 + j. We keep the peak, its two
-// neighbours and the second peak, the largest output more than eight bins
-// from the peak (cyclic distance).
+// Correlation of one hypothesis histogram with the template, and the peak
+// search over its 2,048 scores. We keep the peak, its two neighbours and
+// the second peak, the largest score more than eight bins from the peak
+// (cyclic distance).
 module abq_acq_scan #(
     parameter int unsigned COUNT_W = 16,
     parameter int unsigned BIN_W   = 11,
@@ -28,63 +26,31 @@ module abq_acq_scan #(
     output logic        [  BIN_W-1:0] peak_bin
 );
 
-  localparam int unsigned PRODUCT_W = COUNT_W + TAP_W + 1;
-  localparam int unsigned GROUPS = 4;
-  localparam int unsigned GROUP_TAPS = TAPS / GROUPS;
   localparam int unsigned GUARD = 8;
   localparam int unsigned LAG = GUARD + 1;
   localparam logic [BIN_W-1:0] LAST_BIN = '1;
   localparam logic [BIN_W-1:0] WRAP_START = LAST_BIN - BIN_W'(GUARD - 1);
   localparam logic signed [SCORE_W-1:0] FLOOR = {1'b1, {(SCORE_W - 1) {1'b0}}};
 
-  // Window of the last sixteen bins, newest in element 0
-  logic [TAPS-1:0][COUNT_W-1:0] window;
-
-  always_ff @(posedge clk) begin
-    if (bin_valid) begin
-      window <= {window[TAPS-2:0], bin_count};
-    end
-  end
-
-  // Products, group sums, total
-  logic [2:0] stage_valid;
-  logic signed [PRODUCT_W-1:0] product[TAPS];
-  logic signed [SCORE_W-1:0] group_sum[GROUPS];
+  // Correlator
   logic signed [SCORE_W-1:0] score;
   logic score_valid;
 
-  always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      stage_valid <= '0;
-      score_valid <= 1'b0;
-    end else begin
-      stage_valid <= {stage_valid[1:0], bin_valid && bin_main};
-      score_valid <= stage_valid[2];
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    logic signed [SCORE_W-1:0] partial;
-    logic signed [SCORE_W-1:0] total;
-
-    for (int j = 0; j < TAPS; j++) begin
-      product[j] <= $signed(taps[j]) * $signed({1'b0, window[TAPS-1-j]});
-    end
-
-    for (int g = 0; g < GROUPS; g++) begin
-      partial = '0;
-      for (int j = 0; j < GROUP_TAPS; j++) begin
-        partial = partial + SCORE_W'(product[g*GROUP_TAPS+j]);
-      end
-      group_sum[g] <= partial;
-    end
-
-    total = '0;
-    for (int g = 0; g < GROUPS; g++) begin
-      total = total + group_sum[g];
-    end
-    score <= total;
-  end
+  abq_acq_corr #(
+      .COUNT_W(COUNT_W),
+      .TAPS   (TAPS),
+      .TAP_W  (TAP_W),
+      .SCORE_W(SCORE_W)
+  ) u_corr (
+      .clk        (clk),
+      .rst_n      (rst_n),
+      .taps       (taps),
+      .bin_valid  (bin_valid),
+      .bin_main   (bin_main),
+      .bin_count  (bin_count),
+      .score_valid(score_valid),
+      .score      (score)
+  );
 
   // Score index
   logic [BIN_W-1:0] index;
