@@ -1,0 +1,109 @@
+#!/usr/bin/env python3
+"""Prove a unit's routed netlist equal to its RTL with eqcheck."""
+
+import argparse
+import gzip
+import re
+import shutil
+import subprocess
+import sys
+from pathlib import Path
+
+# Cells of the layout with no logic: taps, fillers and decaps
+PHYSICAL_CELL = re.compile(r"^\s*(TAPCELL|FILLER|DECAP)\w*\s+\S+\s*\(\s*\)\s*;\s*$")
+
+
+def copy_netlist(source, target):
+    kept = [line for line in source.read_text().splitlines(keepends=True)
+            if not PHYSICAL_CELL.match(line)]
+    target.write_text("".join(kept))
+
+
+def copy_library(source, folder):
+    name = source.name[:-3] if source.name.endswith(".gz") else source.name
+    target = folder / name
+    opener = gzip.open if source.name.endswith(".gz") else open
+    with opener(source, "rb") as reader, open(target, "wb") as writer:
+        shutil.copyfileobj(reader, writer)
+    return target
+
+
+def main():
+    parser = argparse.ArgumentParser(description=__doc__)
+    parser.add_argument("--top", required=True)
+    parser.add_argument("--netlist", required=True, type=Path)
+    parser.add_argument("--stages", type=Path, help="stages folder of the synthesis run")
+    parser.add_argument("--lib", action="append", default=[], type=Path)
+    parser.add_argument("--blackbox", action="append", default=[])
+    parser.add_argument("--clock", default="clk")
+    parser.add_argument("--budget", type=int, default=1800, help="wall-clock budget, s")
+    parser.add_argument("--out", required=True, type=Path)
+    parser.add_argument("sources", nargs="+", type=Path)
+    args = parser.parse_args()
+
+    # eqcheck wants its inputs one folder below the one it runs in
+    out = args.out.resolve()
+    shutil.rmtree(out, ignore_errors=True)
+    inputs = out / "in"
+    (inputs / "libs").mkdir(parents=True)
+
+    if not args.netlist.is_file():
+        print(f"{args.top}: error: no routed netlist {args.netlist}")
+        return 1
+    copy_netlist(args.netlist, inputs / "net.v")
+    libraries = [copy_library(lib, inputs / "libs") for lib in args.lib]
+    hints = []
+    if args.stages:
+        if not args.stages.is_dir():
+            print(f"{args.top}: error: no stages folder {args.stages}")
+            return 1
+        shutil.copytree(args.stages, inputs / "stages")
+        hints = ["in/stages"]
+
+    # Reference of the RTL, read as synthesis reads it
+    reference = ["gatesyn", "ref", "--top", args.top, "--names", "slang", "--unit-per-file",
+                 "--no-translate-off", "--ignore-assertions",
+                 "--findings", inputs / "findings.txt", "-o", inputs / "ref.v"]
+    for lib in libraries:
+        reference += ["--lib", lib]
+    for box in args.blackbox:
+        reference += ["--blackbox", box]
+    reference += [source.resolve() for source in args.sources]
+    with open(out / "ref.log", "w") as log:
+        code = subprocess.run(reference, stdout=log, stderr=subprocess.STDOUT).returncode
+    if code != 0:
+        print(f"{args.top}: error: reference exit {code} (log {out / 'ref.log'})")
+        return 1
+
+    def quoted(items):
+        return "[" + ", ".join(f"'{item}'" for item in items) + "]"
+
+    lib_names = [f"in/libs/{lib.name}" for lib in libraries]
+    job = [
+        "input_paths:",
+        "  - ['in/ref.v', 'in/ref.v.boxes']",
+        "  - ['in/net.v', 'in/ref.v.boxes']",
+        f"verilog_design1_top: '{args.top}'",
+        f"verilog_design2_top: '{args.top}'",
+        f"liberty_files: {quoted(lib_names)}",
+        "mode: replace",
+        "golden_x: free",
+        "coarse_cells: true",
+        f"clock: {quoted([args.clock])}",
+        f"hints: {quoted(hints)}",
+        f"budget_wall_s: {args.budget}",
+        "report_json: report.json",
+    ]
+    (out / "job.yaml").write_text("\n".join(job) + "\n")
+
+    with open(out / "eqcheck.log", "w") as log:
+        code = subprocess.run(["eqcheck", "--config", "job.yaml"], cwd=out,
+                              stdout=log, stderr=subprocess.STDOUT).returncode
+    verdict = {0: "equivalent", 1: "NOT equivalent", 2: "no answer", 3: "netlist refused",
+               4: "job refused", 5: "could not run"}.get(code, "unknown exit")
+    print(f"{args.top}: eqcheck exit {code}, {verdict} (log {out / 'eqcheck.log'})")
+    return 0 if code == 0 else 1
+
+
+if __name__ == "__main__":
+    sys.exit(main())
