@@ -4,14 +4,23 @@ ABQ_ROOT := $(abspath $(dir $(lastword $(MAKEFILE_LIST)))/..)
 ABQ_FILELIST ?= $(ABQ_ROOT)/rtl/abq.f
 
 export PLATFORM = asap7
-export DESIGN_NAME = abq_top
+export DESIGN_NAME ?= abq_top
+
+# A unit laid out as its own top gets its own folders and the generic
+# constraints of one unit
+ifeq ($(DESIGN_NAME),abq_top)
 export DESIGN_NICKNAME = abq
+ABQ_SDC = abq.sdc
+else
+export DESIGN_NICKNAME = $(DESIGN_NAME)
+ABQ_SDC = abq_unit.sdc
+endif
 
 # Sources in the order of the file list; the macro models stay out
 export VERILOG_FILES = $(filter-out %/models/%,$(addprefix $(dir $(ABQ_FILELIST)),\
   $(shell sed -e 's@//.*@@' -e 's@#.*@@' $(ABQ_FILELIST) | grep -v '^[[:space:]]*[-+]')))
 export SYNTH_HDL_FRONTEND = slang
-export SDC_FILE = $(ABQ_ROOT)/syn/abq.sdc
+export SDC_FILE = $(ABQ_ROOT)/syn/$(ABQ_SDC)
 
 # Macros the RAM wrappers may pick; each has a LEF and a Liberty file in the
 # platform, and rtl/models holds our simulation model of each
@@ -31,3 +40,6 @@ export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 export CORE_UTILIZATION = 40
 export CORE_ASPECT_RATIO = 1
 export PLACE_DENSITY = 0.55
+
+# Slack at both corners and unrouted nets, for the layout check
+export POST_FINAL_REPORT_TCL = $(ABQ_ROOT)/syn/final_checks.tcl

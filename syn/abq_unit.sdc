@@ -1,0 +1,21 @@
+# Timing constraints of one unit laid out as its own top (ASAP7 Liberty time unit: ps)
+
+set clk_period 2604
+create_clock -name clk -period $clk_period [get_ports clk]
+
+# Port budgets
+# A path between two units is split at the port: the sending unit has the
+# first half of the period and the receiving unit the second. For hold, both
+# sides take the other to change its data right at the edge.
+set in_max [expr {0.50 * $clk_period}]
+set in_min [expr {0.00 * $clk_period}]
+set out_max [expr {0.50 * $clk_period}]
+set out_min [expr {0.00 * $clk_period}]
+
+set data_inputs [all_inputs -no_clocks]
+set data_outputs [all_outputs]
+
+set_input_delay -clock clk -max $in_max $data_inputs
+set_input_delay -clock clk -min $in_min $data_inputs
+set_output_delay -clock clk -max $out_max $data_outputs
+set_output_delay -clock clk -min $out_min $data_outputs
