@@ -2,6 +2,7 @@
 """Reference model of the record path: stimulus, expected ring stream and the check."""
 
 import argparse
+import importlib
 import json
 import os
 import sys
@@ -10,7 +11,7 @@ import numpy as np
 
 sys.path.insert(0, os.path.dirname(os.path.abspath(__file__)))
 
-from checker import check  # noqa: E402
+from checker import check, read_meta  # noqa: E402
 from datapath import (CaseError, LATENCY_MAX, build, ideal_table,  # noqa: E402
                       removal_windows)
 from registers import RegisterMap  # noqa: E402
@@ -105,6 +106,8 @@ def straddle_plan(expected, plan):
 def generate(case_path, out_dir):
     with open(case_path) as handle:
         case = json.load(handle)
+    if "extension" in case:
+        return importlib.import_module(case["extension"]).generate(case, case_path, out_dir)
     rng = np.random.default_rng(int(case["seed"]))
     regmap = RegisterMap()
     taps_cfg = case.get("taps", {})
@@ -212,6 +215,10 @@ def main():
             print("GEN FAILED: %s" % error)
             return 1
         return 0
+    meta_path = os.path.join(args.out, "expected_meta.txt")
+    extension = read_meta(meta_path).get("extension") if os.path.exists(meta_path) else None
+    if extension:
+        return 0 if importlib.import_module(extension[0]).check(args.out) else 1
     return 0 if check(args.out) else 1
 
 

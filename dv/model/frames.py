@@ -1,0 +1,516 @@
+"""Frame sync at the top level: marker photons, the acquisition and tracking model, and the check.
+
+The core model maps every record; this module adds the transmitter's marker to the stimulus,
+follows frame sync over the expected stream and hands each offset it arms back to the core's
+frame numbering, so the slot in frame of every record after a lock or slip is exact.
+"""
+
+import numpy as np
+
+import datapath
+import runs
+from checker import check as check_stream, read_meta
+from registers import field
+from stimulus import SLOT_PS, TICKS_PER_CYCLE, TICKS_PER_PS
+
+CLEAR_CYCLES = 258
+# Cycles from a frame start leaving the slot map to a decision taken on it
+DECISION_SLACK = 8
+# Slots after a boundary kept free of records where a +1 slip is decided
+DECISION_SLOTS = 100
+IRQ_FRAME_LOCK = 11
+IRQ_FRAME_MISS = 12
+IRQ_SLIP = 13
+
+
+class Rebuild(Exception):
+    """The walk armed an offset that the stream was not built with."""
+
+
+class NeedQuiet(Exception):
+    """Records may fall into a histogram clear; the data inputs must be quiet there."""
+
+    def __init__(self, first, last):
+        super().__init__("quiet %d..%d" % (first, last))
+        self.window = (int(first), int(last))
+
+
+class Capture:
+    """Wraps the core's Epochs and Numbering: keeps the epochs and applies planned offsets."""
+
+    def __init__(self):
+        self.epochs = None
+        self.planned = []
+        self.numbering = None
+
+    def install(self):
+        capture = self
+        base_epochs = datapath.Epochs
+        base_numbering = datapath.Numbering
+
+        class Epochs(base_epochs):
+            def __init__(self, *args):
+                super().__init__(*args)
+                capture.epochs = self
+
+        class Numbering(base_numbering):
+            def __init__(self, length, offset):
+                super().__init__(length, offset)
+                for arm in capture.planned:
+                    self.arm(arm["slot"], arm["offset"])
+                capture.numbering = self
+
+        self.saved = (base_epochs, base_numbering)
+        datapath.Epochs = Epochs
+        datapath.Numbering = Numbering
+
+    def remove(self):
+        datapath.Epochs, datapath.Numbering = self.saved
+
+
+def marker_bits(seed, length):
+    rng = np.random.default_rng(int(seed))
+    return [int(b) for b in rng.integers(0, 2, length)]
+
+
+def settings(segment, marker):
+    """Frame-sync settings from the script's last writes before ENABLE."""
+    def last(name):
+        return segment.timeline(name).values[-1]
+    frame_cfg = int(last("FRAME_CFG"))
+    fs_ctrl = int(last("FS_CTRL"))
+    fs_test = int(last("FS_TEST"))
+    fs_track = int(last("FS_TRACK"))
+    length = 256 * (field("FRAME_CFG", frame_cfg, "LEN_PILOTS_M1") + 1)
+    marker_len = field("FRAME_CFG", frame_cfg, "MARKER_LEN")
+    enables = [(e.lo, e.hi) for e in segment.writes
+               if e.name == "FS_CTRL" and field("FS_CTRL", e.value, "ENABLE")]
+    if len(enables) != 1:
+        raise datapath.CaseError("the frame-sync case sets ENABLE exactly once")
+    if field("FS_CTRL", fs_ctrl, "ALL_OFFSETS"):
+        raise datapath.CaseError("the top-level frame-sync model covers pilot-aligned mode")
+    return {"length": length, "marker_len": marker_len,
+            "frames": field("FRAME_CFG", frame_cfg, "FRAMES"),
+            "accumulate": max(1, field("FS_CTRL", fs_ctrl, "ACCUMULATE")),
+            "min_peak": field("FS_TEST", fs_test, "MIN_PEAK"),
+            "ratio": field("FS_TEST", fs_test, "RATIO"),
+            "window": max(1, field("FS_TRACK", fs_track, "WINDOW")),
+            "bad": max(1, field("FS_TRACK", fs_track, "BAD")),
+            "enable": enables[0],
+            "weights": np.array([1 if marker[j] else -1 for j in range(marker_len)],
+                                dtype=np.int64),
+            "scan_cycles": (length // 256) * (-(-marker_len // 16))}
+
+
+def scan(hist, cfg):
+    """Pilot-aligned scan: every offset that is a multiple of 256."""
+    length = cfg["length"]
+    positions = np.arange(cfg["marker_len"])
+    scores = []
+    for offset in range(0, length, 256):
+        scores.append(int(np.sum(hist[(offset + positions) % length] * cfg["weights"])))
+    best = int(np.argmax(scores))
+    peak = scores[best]
+    others = [s for i, s in enumerate(scores) if i != best]
+    second = max(0, max(others)) if others else 0
+    passed = peak >= cfg["min_peak"] and 16 * peak >= cfg["ratio"] * second
+    return {"offset": 256 * best, "peak": peak, "second": second, "passed": bool(passed)}
+
+
+class Walk:
+    """Frame sync over one expected stream. Stops at the first offset it arms that the stream
+    was not built with, so the caller rebuilds with it."""
+
+    def __init__(self, items, epochs, counts, cfg, planned):
+        self.items = items
+        self.epochs = epochs
+        self.counts = counts
+        self.cfg = cfg
+        self.planned = planned
+        self.arms = []
+        self.scans = []
+        self.changes = []
+        self.slips = 0
+        self.losses = 0
+        self.complete = False
+        self.offset = 0
+
+    def slot_at(self, cycle):
+        time = int(self.counts.count([cycle])[0]) * datapath.FINE
+        return int(self.epochs.map(np.array([time]))[0][0])
+
+    def eligible(self, item):
+        word = item["words"][0]
+        return item["kind"] == "det" and (word >> 59) & 1 and not (word >> 56) & 1
+
+    def mapped(self, item):
+        return int(self.epochs.map(np.array([item["time"]]))[0][0]) % self.cfg["length"]
+
+    def change(self, lo, hi, register, value):
+        self.changes.append({"lo": int(lo), "hi": int(hi), "register": register,
+                             "value": int(value)})
+
+    def arm(self, kind, slot, offset, lo, hi):
+        arm = {"kind": kind, "slot": int(slot), "offset": int(offset), "lo": int(lo),
+               "hi": int(hi)}
+        index = len(self.arms)
+        self.arms.append(arm)
+        if index >= len(self.planned) or self.planned[index]["slot"] != arm["slot"] or \
+                self.planned[index]["offset"] != arm["offset"]:
+            raise Rebuild()
+        return arm
+
+    def realign_after(self, position, offset):
+        for index in range(position + 1, len(self.items)):
+            item = self.items[index]
+            if item["kind"] == "frame" and not item["optional"]:
+                if (item["words"][0] >> 58) & 1:
+                    return index
+        return None
+
+    def run(self):
+        try:
+            self.walk()
+            self.complete = True
+        except Rebuild:
+            pass
+
+    def walk(self):
+        cfg = self.cfg
+        lo, hi = cfg["enable"]
+        clear_hi = hi + CLEAR_CYCLES + DECISION_SLACK
+        for item in self.items:
+            if item["kind"] == "frame" and item["cycle"] <= clear_hi and \
+                    item["cycle"] + runs.LATENCY >= lo:
+                raise datapath.CaseError("frame start at cycle %d may meet the clear after "
+                                         "ENABLE at %d..%d" % (item["cycle"], lo, hi))
+        start = 0
+        while start < len(self.items) and self.items[start]["cycle"] < lo - runs.LATENCY:
+            start += 1
+        self.acquire(start, lo, hi, "lock")
+
+    def acquire(self, position, lo, hi, kind):
+        """Clear from a trigger at cycles lo..hi, then accumulate and scan until a pass."""
+        cfg = self.cfg
+        clear_hi = hi + CLEAR_CYCLES + DECISION_SLACK
+        self.change(lo, hi, "busy", 1)
+        self.change(lo + CLEAR_CYCLES, clear_hi, "busy", 0)
+        index = position
+        while index < len(self.items) and self.items[index]["cycle"] <= clear_hi:
+            if self.eligible(self.items[index]):
+                raise NeedQuiet(lo - runs.LATENCY, clear_hi + 16)
+            if self.items[index]["kind"] == "frame" and not self.items[index]["optional"]:
+                raise datapath.CaseError("frame start at cycle %d inside the clear" %
+                                         self.items[index]["cycle"])
+            index += 1
+        hist = np.zeros(cfg["length"], dtype=np.int64)
+        frames = 0
+        since_clear = 0
+        counting = True
+        while index < len(self.items):
+            item = self.items[index]
+            if item["kind"] == "frame":
+                if item["optional"]:
+                    return
+                frames += 1
+                since_clear += 1
+                if frames >= cfg["accumulate"]:
+                    result = scan(np.minimum(hist, 0xFFFF), cfg)
+                    cycle = item["cycle"]
+                    done_lo = cycle + cfg["scan_cycles"]
+                    done_hi = cycle + runs.LATENCY + cfg["scan_cycles"] + DECISION_SLACK
+                    result.update({"frame": int(item["words"][0] & ((1 << 48) - 1)),
+                                   "cycle": cycle, "records": int(hist.sum()), "kind": kind})
+                    self.scans.append(result)
+                    self.change(cycle, cycle + runs.LATENCY + DECISION_SLACK, "busy", 1)
+                    self.change(done_lo, done_hi, "busy", 0)
+                    self.change(done_lo, done_hi, "peak",
+                                ((result["peak"] & 0xFFFF) << 16) | result["offset"])
+                    if result["passed"]:
+                        self.change(done_lo, done_hi, "locked", 1)
+                        self.lock(index, result["offset"], done_lo, done_hi, kind)
+                        return
+                    if since_clear >= cfg["frames"]:
+                        raise datapath.CaseError("frame sync misses; the model stops there")
+                    for later in self.items[index + 1:]:
+                        if later["cycle"] > done_hi:
+                            break
+                        if self.eligible(later):
+                            raise datapath.CaseError("record at cycle %d may meet a scan" %
+                                                     later["cycle"])
+                    frames = 0
+            elif counting and self.eligible(item):
+                hist[self.mapped(item)] += 1
+            index += 1
+
+    def lock(self, position, offset, lo, hi, kind):
+        # The slot map may still be up to a record latency behind the arm
+        first = self.slot_at(lo - runs.LATENCY)
+        last = self.slot_at(hi + 4)
+        length = self.cfg["length"]
+
+        def boundaries(slot):
+            return (slot + (self.offset - slot) % length, slot + (offset - slot) % length)
+
+        if boundaries(first) != boundaries(last):
+            raise datapath.CaseError("frame sync arms %d next to a frame boundary" % offset)
+        self.arm(kind, last, offset, lo, hi)
+        self.follow(position, offset)
+
+    def follow(self, position, offset):
+        realign = self.realign_after(position, offset)
+        if realign is None:
+            return
+        item = self.items[realign]
+        self.offset = offset
+        self.change(item["cycle"], item["cycle"] + runs.LATENCY + DECISION_SLACK, "offset",
+                    offset)
+        self.track(realign)
+
+    def quiet_after(self, index, frame_item):
+        """The first record after a boundary must leave the decision time to arm."""
+        for item in self.items[index + 1:]:
+            if item["kind"] != "det":
+                continue
+            if int(self.epochs.map(np.array([item["time"]]))[0][0]) - frame_item["slot"] <= \
+                    DECISION_SLOTS:
+                raise NeedQuiet(frame_item["cycle"] - 2, frame_item["cycle"] + 20)
+            return
+
+    def track(self, position):
+        cfg = self.cfg
+        weights = cfg["weights"]
+
+        def weight(slot):
+            return int(weights[slot]) if 0 <= slot < cfg["marker_len"] else 0
+
+        zero = minus = plus = 0
+        frames = 0
+        bad_run = 0
+        for index in range(position + 1, len(self.items)):
+            item = self.items[index]
+            if item["kind"] == "det":
+                if self.eligible(item):
+                    slot = (item["words"][0] >> 28) & 0xFFFF
+                    zero += weight(slot)
+                    minus += weight(slot + 1)
+                    plus += weight(slot - 1)
+                continue
+            if item["optional"]:
+                return
+            frames += 1
+            if frames < cfg["window"]:
+                continue
+            threshold = cfg["min_peak"] * cfg["window"]
+            scale = cfg["accumulate"]
+            minus_wins = minus > zero and (minus - zero) * scale >= threshold
+            plus_wins = plus > zero and (plus - zero) * scale >= threshold
+            cycle = item["cycle"]
+            lo, hi = cycle, cycle + runs.LATENCY + DECISION_SLACK
+            frame = int(item["words"][0] & ((1 << 48) - 1))
+            if minus_wins or plus_wins:
+                step = -1 if minus_wins and (not plus_wins or minus >= plus) else 1
+                self.slips += 1
+                self.change(lo, hi, "slips", self.slips)
+                self.scans.append({"kind": "slip%+d" % step, "frame": frame, "cycle": cycle,
+                                   "zero": zero, "minus": minus, "plus": plus})
+                # A +1 slip takes the point one slot past this boundary, because no record
+                # of the new frame has gone out before the decision; a -1 slip takes the
+                # point just before the next boundary
+                offset = (self.offset + step) % cfg["length"]
+                if step > 0:
+                    self.quiet_after(index, item)
+                self.arm("slip%+d" % step, item["slot"] + 1, offset, lo, hi)
+                self.follow(index, offset)
+                return
+            if zero * scale < threshold:
+                bad_run += 1
+                if bad_run == cfg["bad"]:
+                    self.losses += 1
+                    self.change(lo, hi, "locked", 0)
+                    self.scans.append({"kind": "lost", "frame": frame, "cycle": cycle,
+                                       "zero": zero})
+                    self.acquire(index + 1, lo, hi, "relock")
+                    return
+            else:
+                bad_run = 0
+            zero = minus = plus = 0
+            frames = 0
+
+
+def value_at(changes, register, initial, lo, hi):
+    value = initial
+    for change in changes:
+        if change["register"] != register:
+            continue
+        if change["hi"] < lo:
+            value = change["value"]
+        elif change["lo"] <= hi:
+            raise datapath.CaseError("%s changes at cycles %d..%d, during a read at %d..%d" %
+                                     (register, change["lo"], change["hi"], lo, hi))
+    return value
+
+
+def marker_photons(case, delays, cfg_length, marker, quiet):
+    """Photons of the transmitter at the centres of its marker slots."""
+    spec = case["frame_sync"]
+    pilot = case["pilot"]
+    if pilot.get("jitter_ps", 0.0) or pilot.get("offset_ppm", 0.0):
+        raise datapath.CaseError("marker photons are placed on an ideal pilot grid")
+    rng = np.random.default_rng(int(case["seed"]) + 7)
+    first_pilot = pilot["start_cycle"] * TICKS_PER_CYCLE + pilot.get("phase_ps", 0.0) * \
+        TICKS_PER_PS
+    slot_ticks = SLOT_PS * TICKS_PER_PS
+    ones = [j for j, bit in enumerate(marker) if bit]
+    schedule = sorted(spec["offsets"])
+    hits = []
+    for frame in range(spec["first_frame"], spec["last_frame"] + 1):
+        offset = [o for f, o in schedule if f <= frame][-1]
+        for j in ones:
+            if rng.random() >= spec["probability"]:
+                continue
+            slot = frame * cfg_length + offset + j
+            ticks = int(round(first_pilot + (slot + 0.5) * slot_ticks))
+            input_id = int(rng.choice(spec["inputs"]))
+            entry = runs.placed_hit(delays, input_id, ticks)
+            if any(first - 16 <= entry[0] <= last + 16 for first, last in quiet):
+                continue
+            hits.append(entry)
+    return hits
+
+
+def expand_script(case, marker):
+    steps = []
+    for step in case["script"]:
+        if step[0] == "marker":
+            for word in range(32):
+                value = sum(marker[32 * word + b] << b for b in range(32)
+                            if 32 * word + b < len(marker))
+                steps.append(["wr", "MARKER%d" % word, value])
+        else:
+            steps.append(step)
+    return steps
+
+
+def generate(case, case_path, out_dir):
+    spec = case["frame_sync"]
+    marker = marker_bits(spec["marker_seed"], spec["marker_len"])
+    for position in range(spec.get("marker_clear_below", 0)):
+        marker[position] = 0
+    case = dict(case)
+    case["script"] = expand_script(case, marker)
+    delays = runs.delays_of(case)
+    script = runs.timed_script(case, delays)
+    quiet = [tuple(window) for window in case.get("quiet", [])]
+    base_extra = list(case.get("extra_hits", []))
+
+    for attempt in range(6):
+        case["quiet"] = [list(window) for window in quiet]
+        segment = datapath.Segment(script)
+        cfg = settings(segment, marker + [0] * 1024)
+        case["extra_hits"] = base_extra + marker_photons(case, delays, cfg["length"], marker,
+                                                         quiet)
+        capture = Capture()
+        outcome = {}
+
+        def build(build_case, build_delays, hits, build_script):
+            capture.planned = []
+            for _ in range(12):
+                expected = datapath.build(build_case, build_delays, hits, build_script)
+                walk = Walk(expected.items, capture.epochs, expected.counts, cfg,
+                            capture.planned)
+                walk.run()
+                if walk.complete and len(walk.arms) == len(capture.planned):
+                    outcome["walk"] = walk
+                    outcome["expected"] = expected
+                    return expected
+                capture.planned = walk.arms
+            raise datapath.CaseError("frame-sync offsets do not settle")
+
+        capture.install()
+        try:
+            runs.run_core(case, case_path, out_dir, build=build)
+        except NeedQuiet as need:
+            quiet.append(need.window)
+            print("adding quiet cycles %d..%d for a histogram clear" % need.window)
+            continue
+        finally:
+            capture.remove()
+        break
+    else:
+        raise datapath.CaseError("quiet windows do not settle")
+
+    walk = outcome["walk"]
+    reads = []
+    for read in script.reads:
+        label = read["label"]
+        lo, hi = read["lo"], read["hi"]
+        if label.startswith("fs_stat"):
+            locked = value_at(walk.changes, "locked", 0, lo, hi)
+            busy = value_at(walk.changes, "busy", 0, lo, hi)
+            reads.append((label, locked | busy << 1, 0x3))
+        elif label.startswith("fs_peak"):
+            reads.append((label, value_at(walk.changes, "peak", 0, lo, hi), 0xFFFFFFFF))
+        elif label.startswith("frame_offset"):
+            reads.append((label, value_at(walk.changes, "offset", 0, lo, hi), 0xFFFF))
+        elif label.startswith("stats_slips"):
+            reads.append((label, walk.slips, 0xFFFFFFFF))
+        elif label.startswith("stats_lock_loss"):
+            reads.append((label, 0, 0xFFFFFFFF))
+        elif label.startswith("irq_cause"):
+            bits = 1 << IRQ_FRAME_LOCK | (1 << IRQ_SLIP if walk.slips else 0)
+            reads.append((label, bits, 1 << IRQ_FRAME_LOCK | 1 << IRQ_FRAME_MISS | 1 << IRQ_SLIP))
+        else:
+            raise datapath.CaseError("no model value for the read %s" % label)
+
+    summary = {"scans": walk.scans, "arms": walk.arms, "reads": reads, "slips": walk.slips,
+               "losses": walk.losses, "quiet": quiet}
+    runs.write_json(out_dir, "frames_expected.json", summary)
+    runs.append_meta(out_dir, [("extension", "frames")])
+    for entry in walk.scans:
+        print("  model: %s" % entry)
+    for arm in walk.arms:
+        print("  model arm: %s" % arm)
+    for label, value, mask in reads:
+        print("  model read %s = %08x" % (label, value))
+    return 0
+
+
+def check(out_dir):
+    print("stream against the model:")
+    passed = check_stream(out_dir)
+    summary = runs.read_json(out_dir, "frames_expected.json")
+    print("frame sync as the model follows it:")
+    for entry in summary["scans"]:
+        if entry["kind"] in ("lock", "relock"):
+            print("  %s scan at frame %d: %d records, peak %d at offset %d, second %d, %s" %
+                  (entry["kind"], entry["frame"], entry["records"], entry["peak"],
+                   entry["offset"], entry["second"], "pass" if entry["passed"] else "fail"))
+        elif entry["kind"] == "lost":
+            print("  lock lost at frame %d (last window sum %d)" % (entry["frame"],
+                                                                  entry["zero"]))
+        else:
+            print("  %s at frame %d (sums -1 %d, 0 %d, +1 %d)" % (
+                entry["kind"], entry["frame"], entry["minus"], entry["zero"], entry["plus"]))
+    words = runs.seen_words(out_dir)
+    realigns = [(w & ((1 << 48) - 1)) for i, w in enumerate(words)
+                if w >> 60 == 0xF and not (w >> 59) & 1 and (w >> 58) & 1]
+    print("realign frame starts seen at frames %s" % " ".join(str(f) for f in realigns))
+    marked = sum(1 for w in words if w >> 60 <= 7 and (w >> 58) & 1)
+    print("records with the in-marker flag seen: %d" % marked)
+    print("register reads:")
+    failures = runs.check_reads([tuple(r) for r in summary["reads"]],
+                                runs.logged_registers(out_dir))
+    for failure in failures:
+        print("FAIL: " + failure)
+    if len(realigns) != len(summary["arms"]):
+        print("FAIL: %d realign frame starts, the model arms %d offsets" %
+              (len(realigns), len(summary["arms"])))
+        failures.append("realigns")
+    ok = passed and not failures
+    print("FRAME SYNC CHECK %s" % ("PASSED" if ok else "FAILED"))
+    return ok
+
+
+if __name__ == "__main__":
+    raise SystemExit("run through abq_model.py")
