@@ -71,11 +71,12 @@ module abq_stats_hist #(
   logic write_valid;
   entry_t write_entry;
   logic fold;
-  logic [STEP_W-1:0] step;
+  logic [STEP_W-1:0] base_step;
   logic [BANKS-1:0][BINS-1:0] bin_valid;
   logic stored_valid;
   logic [COUNT_W-1:0] stored;
-  logic [COUNT_W:0] sum;
+  logic [2:0][COUNT_W:0] sum;
+  logic [2:0][COUNT_W-1:0] saturated;
   logic [COUNT_W-1:0] updated;
 
   // RAM ports
@@ -198,17 +199,25 @@ module abq_stats_hist #(
     end
   end
 
-  // Saturating sum of up to four counts
+  // Saturating sums of the written entry alone and with a folded head of one
+  // or two counts. All three are formed from the RAM data and the fold only
+  // selects among them, because the head compare would otherwise sit in
+  // front of the carry chain.
+  assign base_step = write_entry.twice ? STEP_W'(2) : STEP_W'(1);
+
   always_comb begin
-    step = write_entry.twice ? STEP_W'(2) : STEP_W'(1);
-    if (fold) begin
-      step = step + (head.twice ? STEP_W'(2) : STEP_W'(1));
+    for (int k = 0; k < 3; k++) begin
+      sum[k] = {1'b0, stored} + (COUNT_W + 1)'(base_step) + (COUNT_W + 1)'(k);
+      saturated[k] = sum[k][COUNT_W] ? COUNT_MAX[COUNT_W-1:0] : sum[k][COUNT_W-1:0];
     end
   end
 
   assign stored = stored_valid ? ram_rdata[write_entry.bank][COUNT_W-1:0] : '0;
-  assign sum = {1'b0, stored} + (COUNT_W + 1)'(step);
-  assign updated = sum > COUNT_MAX ? COUNT_MAX[COUNT_W-1:0] : sum[COUNT_W-1:0];
+  always_comb begin
+    if (!fold) updated = saturated[0];
+    else if (head.twice) updated = saturated[2];
+    else updated = saturated[1];
+  end
 
   // Valid bits
   always_ff @(posedge clk) begin
