@@ -117,7 +117,7 @@ module abq_tb_apb
 
   // Wait in the access phase for PREADY; returns just after the edge that completes
   // the transfer. Cycles in reset are not waits, and only a transfer held through a
-  // reset or one to TBL_DATA may wait.
+  // reset or one to TBL_DATA or RESID_DATA may wait.
   task automatic complete(input logic write, input logic [APB_ADDR_W-1:0] address,
                           input logic [APB_DATA_W-1:0] data, input logic [APB_DATA_W/8-1:0] strobe,
                           input bit may_wait, output logic [APB_DATA_W-1:0] read_data,
@@ -168,10 +168,11 @@ module abq_tb_apb
       @(posedge clk);
     end
     if (write && error === 1'b0) record_write(address, data, strobe);
-    if (address != REG_TBL_DATA && !may_wait && waited > 0) begin
+    if (address != REG_TBL_DATA && address != REG_RESID_DATA && !may_wait && waited > 0) begin
       abq_tb_pkg::fail($sformatf("%0d wait states on 0x%03h", waited, address));
     end
-    if (address != REG_TBL_DATA && !may_wait && waited > most_waits) most_waits = waited;
+    if (address != REG_TBL_DATA && address != REG_RESID_DATA && !may_wait && waited > most_waits)
+      most_waits = waited;
     transfers++;
     #1;
     psel = 1'b0;
