@@ -17,17 +17,20 @@ module abq_frame_sync_chk (
     input logic                              slip_pulse,
 
     // Histogram
-    input logic                                      hist_accumulate,
-    input logic                                      hist_clear,
-    input logic                                      clear_busy,
-    input logic                                      hist_idle,
-    input logic                                      update_lost,
-    input logic [1:0]                                pop,
-    input logic [1:0][abq_fsync_pkg::BANK_SEL_W-1:0] head_bank,
-    input logic [3:0]                                queue_count,
+    input logic                                       hist_accumulate,
+    input logic                                       hist_clear,
+    input logic                                       clear_busy,
+    input logic                                       hist_idle,
+    input logic [15:0]                                drops_owed,
+    input logic [ 1:0]                                pop,
+    input logic [ 1:0][abq_fsync_pkg::BANK_SEL_W-1:0] head_bank,
+    input logic [ 3:0]                                queue_count,
 
     // Correlator
     input logic read_en,
+    input logic read_marked,
+    input logic result_reload,
+    input logic results_waiting,
     input logic scan_start,
     input logic scan_busy
 );
@@ -75,16 +78,23 @@ module abq_frame_sync_chk (
       read_en |-> hist_idle && !hist_accumulate && !clear_busy)
   else $error("frame sync: scan read while the histogram updates or clears");
 
+  // Sparse scan: only marked words are read, and a group's results never
+  // land on results still waiting to leave
+  assert property (@(posedge clk) disable iff (!rst_n) read_en |-> read_marked)
+  else $error("frame sync: scan read a word the occupancy map shows empty");
+
+  assert property (@(posedge clk) disable iff (!rst_n) result_reload |-> !results_waiting)
+  else $error("frame sync: scan results overwritten before they left");
+
   assert property (@(posedge clk) disable iff (!rst_n) scan_start |-> hist_idle && !scan_busy)
   else $error("frame sync: scan started before the histogram drained");
 
   assert property (@(posedge clk) disable iff (!rst_n) hist_clear |-> !scan_busy)
   else $error("frame sync: clear during a scan");
 
-  // Updates are never lost in silence: the bench counts these, and here
-  // they are reported as they happen
-  assert property (@(posedge clk) disable iff (!rst_n) !update_lost)
-  else $error("frame sync: histogram update lost at a full queue");
+  // Every lost update gets its pulse, so the owed count never saturates
+  assert property (@(posedge clk) disable iff (!rst_n) drops_owed != '1)
+  else $error("frame sync: histogram drop pulses owed past the counter");
 
   // Progress: busy stretches are bounded, and an acquisition decides after
   // at most ceil(FRAMES / ACCUMULATE) scans since its clear
@@ -136,11 +146,14 @@ bind abq_frame_sync abq_frame_sync_chk u_frame_sync_chk (
     .hist_clear     (hist_clear),
     .clear_busy     (hist_clear_busy),
     .hist_idle      (hist_idle),
-    .update_lost    (hist_lost),
+    .drops_owed     (u_hist.drops_owed),
     .pop            (u_hist.pop),
     .head_bank      (u_hist.head_bank),
     .queue_count    (u_hist.queue_count),
     .read_en        (read_en),
+    .read_marked    (u_hist.occupied[read_addr]),
+    .result_reload  (u_corr.tag_sum.valid && u_corr.tag_sum.last),
+    .results_waiting(u_corr.shift_valid[abq_fsync_pkg::CORR_LANES-1:1] != '0),
     .scan_start     (scan_start),
     .scan_busy      (scan_busy)
 );

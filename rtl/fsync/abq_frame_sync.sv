@@ -54,62 +54,67 @@ module abq_frame_sync
                       : marker_len;
 
   // Units
-  logic                      hist_accumulate;
-  logic                      hist_clear;
-  logic                      hist_clear_busy;
-  logic                      hist_idle;
+  logic                       hist_accumulate;
+  logic                       hist_clear;
+  logic                       hist_clear_busy;
+  logic                       hist_idle;
   // Seen by the checker only
   /* verilator lint_off UNUSEDSIGNAL */
-  logic                      hist_lost;
-  logic                      scan_busy;
+  logic                       scan_busy;
   /* verilator lint_on UNUSEDSIGNAL */
-  logic                      read_en;
-  logic   [HWORD_ADDR_W-1:0] read_addr;
-  hword_t                    read_data;
-  logic                      scan_start;
-  logic                      scan_stop;
-  logic                      result_valid;
-  score_t                    result_score;
-  logic   [      SLOT_W-1:0] result_offset;
-  logic                      scan_done;
-  logic                      track_enable;
-  logic                      window_done;
-  logic                      window_bad;
-  logic                      window_slip;
-  logic                      window_minus;
+  logic   [PILOT_INDEX_W-1:0] occupied_row_addr;
+  logic   [         BINS-1:0] occupied_row;
+  logic                       read_en;
+  logic   [ HWORD_ADDR_W-1:0] read_addr;
+  hword_t                     read_data;
+  logic                       scan_start;
+  logic                       scan_stop;
+  logic                       result_valid;
+  score_t                     result_score;
+  logic   [       SLOT_W-1:0] result_offset;
+  logic                       scan_done;
+  logic                       track_enable;
+  logic                       window_done;
+  logic                       window_bad;
+  logic                       window_slip;
+  logic                       window_minus;
 
   abq_fsync_hist u_hist (
-      .clk        (clk),
-      .rst_n      (rst_n),
-      .accumulate (hist_accumulate),
-      .hit_valid  (hit_valid),
-      .hit_slot   (hit_mapped),
-      .clear_start(hist_clear),
-      .clear_busy (hist_clear_busy),
-      .read_en    (read_en),
-      .read_addr  (read_addr),
-      .read_data  (read_data),
-      .idle       (hist_idle),
-      .update_lost(hist_lost)
+      .clk              (clk),
+      .rst_n            (rst_n),
+      .accumulate       (hist_accumulate),
+      .hit_valid        (hit_valid),
+      .hit_slot         (hit_mapped),
+      .clear_start      (hist_clear),
+      .clear_busy       (hist_clear_busy),
+      .read_en          (read_en),
+      .read_addr        (read_addr),
+      .read_data        (read_data),
+      .occupied_row_addr(occupied_row_addr),
+      .occupied_row     (occupied_row),
+      .idle             (hist_idle),
+      .drop_pulse       (ctl.fs_hist_drop_pulse)
   );
 
   abq_fsync_corr u_corr (
-      .clk          (clk),
-      .rst_n        (rst_n),
-      .start        (scan_start),
-      .stop         (scan_stop),
-      .all_offsets  (ctl.fs_all_offsets),
-      .len_pilots_m1(len_pilots_m1),
-      .marker_len   (marker_slots),
-      .marker       (ctl.marker),
-      .read_en      (read_en),
-      .read_addr    (read_addr),
-      .read_data    (read_data),
-      .result_valid (result_valid),
-      .result_score (result_score),
-      .result_offset(result_offset),
-      .done         (scan_done),
-      .busy         (scan_busy)
+      .clk              (clk),
+      .rst_n            (rst_n),
+      .start            (scan_start),
+      .stop             (scan_stop),
+      .all_offsets      (ctl.fs_all_offsets),
+      .len_pilots_m1    (len_pilots_m1),
+      .marker_len       (marker_slots),
+      .marker           (ctl.marker),
+      .read_en          (read_en),
+      .read_addr        (read_addr),
+      .read_data        (read_data),
+      .occupied_row_addr(occupied_row_addr),
+      .occupied_row     (occupied_row),
+      .result_valid     (result_valid),
+      .result_score     (result_score),
+      .result_offset    (result_offset),
+      .done             (scan_done),
+      .busy             (scan_busy)
   );
 
   abq_fsync_track u_track (

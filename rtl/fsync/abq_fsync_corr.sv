@@ -1,10 +1,11 @@
 // Marker correlator of the frame sync. A scan walks the frozen histogram in
-// sweeps: each sweep reads successive words from a base word, and 16 lanes
-// each add one word's 16 bins times the bipolar marker weights of their own
-// offset, so lane l of the sweep at word g scores offset 16g + l. In
-// pilot-aligned mode a sweep starts at word 16i and only lane 0 is used.
-// All-offsets results leave one per cycle through a shift register, which
-// is why such a sweep is never shorter than 16 words.
+// sweeps: lane l of the sweep at base word g scores offset 16g + l, adding
+// each word's 16 bins times the bipolar marker weights of its own offset.
+// A sweep reads only the words that the occupancy map marks, found with a
+// priority pick over a window of map rows, so a sparse histogram is scanned
+// at one cycle per base word and a full one at one cycle per word read. In
+// all-offsets mode the 16 results leave one per cycle through a shift
+// register, so such sweeps end at least 16 cycles apart.
 module abq_fsync_corr
   import abq_pkg::*;
   import abq_fsync_pkg::*;
@@ -24,6 +25,10 @@ module abq_fsync_corr
     output logic   [HWORD_ADDR_W-1:0] read_addr,
     input  hword_t                    read_data,
 
+    // Occupancy map rows, data one cycle after the address
+    output logic [PILOT_INDEX_W-1:0] occupied_row_addr,
+    input  logic [         BINS-1:0] occupied_row,
+
     // Scores in offset order
     output logic                result_valid,
     output score_t              result_score,
@@ -32,24 +37,25 @@ module abq_fsync_corr
     output logic                busy
 );
 
-  // Sweep sequencer
+  localparam int unsigned WINDOW_ROWS = 6;
+  localparam int unsigned WINDOW_W = WINDOW_ROWS * BINS;
+  localparam int unsigned SWEEP_W = MARKER_CHUNKS + 1;
+  localparam int unsigned FILL_W = $clog2(WINDOW_ROWS + 1);
+  localparam int unsigned POSITION_W = $clog2(WINDOW_W);
+  localparam int unsigned SPACING_W = $clog2(CORR_LANES);
+
   typedef enum logic [1:0] {
     SEQ_IDLE,
+    SEQ_FILL,
     SEQ_RUN,
     SEQ_FLUSH
   } seq_state_e;
 
   seq_state_e                    seq_state;
-  logic       [HWORD_ADDR_W-1:0] word;
-  logic       [HWORD_ADDR_W-1:0] base;
-  logic       [HWORD_ADDR_W-1:0] last_word;
-  logic       [HWORD_ADDR_W-1:0] last_base;
-  logic       [      STEP_W-1:0] step;
-  logic       [      STEP_W-1:0] last_step;
-  logic       [      STEP_W-1:0] pilot_steps;
-  logic       [      STEP_W-1:0] all_steps;
   logic                          mode_all;
-  logic                          sweep_last;
+  logic       [HWORD_ADDR_W-1:0] base;
+  logic       [HWORD_ADDR_W-1:0] last_base;
+  logic       [      STEP_W-1:0] sweep_words;
   logic                          scan_last;
 
   // Words per sweep: lane 15 needs bins up to 15 + MARKER_LEN - 1 past the base
@@ -60,52 +66,160 @@ module abq_fsync_corr
                                >> BIN_SEL_W);
   assign all_words = STEP_W'(((MARKER_LEN_W + 1)'(marker_len) + (MARKER_LEN_W + 1)'(2 * BINS - 2))
                              >> BIN_SEL_W);
-  assign pilot_steps = pilot_words == '0 ? STEP_W'(1) : pilot_words;
-  assign all_steps = all_words < STEP_W'(MIN_ALL_STEPS) ? STEP_W'(MIN_ALL_STEPS) : all_words;
-  assign last_word = {len_pilots_m1, {BIN_SEL_W{1'b1}}};
-  assign last_base = mode_all ? last_word : {len_pilots_m1, {BIN_SEL_W{1'b0}}};
-  assign sweep_last = step == last_step;
-  assign scan_last = sweep_last && base == last_base;
+  assign last_base = mode_all ? {len_pilots_m1, {BIN_SEL_W{1'b1}}}
+                   : {len_pilots_m1, {BIN_SEL_W{1'b0}}};
+
+  // Map window: row slot r holds map row row_index[r], the row of base
+  // word g in slot 0 and the five that follow it, modulo LEN
+  logic [     WINDOW_W-1:0]                    window;
+  logic [  WINDOW_ROWS-1:0][PILOT_INDEX_W-1:0] row_index;
+  logic [PILOT_INDEX_W-1:0]                    fetch_row;
+  logic [PILOT_INDEX_W-1:0]                    fetch_row_q;
+  logic                                        fetch_request;
+  logic                                        fetch_pending;
+  logic [       FILL_W-1:0]                    fill_count;
+  logic                                        row_advance;
+
+  assign occupied_row_addr = fetch_row;
+
+  // Sweep picks
+  logic [      SWEEP_W-1:0] sweep_mask;
+  logic [      SWEEP_W-1:0] remaining;
+  logic [      SWEEP_W-1:0] pick_set;
+  logic [      SWEEP_W-1:0] pick_left;
+  logic                     sweep_first;
+  logic                     pick_found;
+  logic [       STEP_W-1:0] pick_step;
+  logic [   POSITION_W-1:0] pick_position;
+  logic                     final_step;
+  logic                     gap_ok;
+  logic [    SPACING_W-1:0] since_final;
+  logic                     issue;
+  logic [PILOT_INDEX_W-1:0] pick_row;
+  logic [ HWORD_ADDR_W-1:0] pick_word;
+
+  always_comb begin
+    sweep_mask = SWEEP_W'(window >> base[BIN_SEL_W-1:0]);
+    for (int bit_index = 0; bit_index < SWEEP_W; bit_index++) begin
+      if (STEP_W'(bit_index) >= sweep_words) begin
+        sweep_mask[bit_index] = 1'b0;
+      end
+    end
+    pick_set = sweep_first ? sweep_mask : remaining;
+  end
+
+  // Lowest marked word of the sweep
+  always_comb begin
+    pick_found = 1'b0;
+    pick_step  = '0;
+    for (int bit_index = SWEEP_W - 1; bit_index >= 0; bit_index--) begin
+      if (pick_set[bit_index]) begin
+        pick_found = 1'b1;
+        pick_step  = STEP_W'(bit_index);
+      end
+    end
+    pick_left = pick_set;
+    pick_left[pick_step] = 1'b0;
+    pick_position = POSITION_W'(pick_step) + POSITION_W'(base[BIN_SEL_W-1:0]);
+    pick_row = row_index[0];
+    for (int slot = 1; slot < WINDOW_ROWS; slot++) begin
+      if (32'(pick_position[POSITION_W-1:BIN_SEL_W]) == slot) begin
+        pick_row = row_index[slot];
+      end
+    end
+    pick_word = {pick_row, pick_position[BIN_SEL_W-1:0]};
+  end
+
+  // An empty sweep still issues one step without a read, so every offset
+  // gets its score. The final step waits for the result shift register and,
+  // where the next base starts a new map row, for the row fetch.
+  assign final_step = !pick_found || pick_left == '0;
+  assign gap_ok = !mode_all || since_final == '1;
+  assign row_advance = (!mode_all || base[BIN_SEL_W-1:0] == '1) && !scan_last;
+  assign scan_last = base == last_base;
+  assign issue = seq_state == SEQ_RUN
+              && (!final_step || (gap_ok && !(row_advance && fetch_pending)));
 
   always_ff @(posedge clk) begin
     if (!rst_n || stop) begin
       seq_state <= SEQ_IDLE;
     end else begin
       case (seq_state)
-        SEQ_IDLE:  if (start) seq_state <= SEQ_RUN;
-        SEQ_RUN:   if (scan_last) seq_state <= SEQ_FLUSH;
+        SEQ_IDLE:  if (start) seq_state <= SEQ_FILL;
+        SEQ_FILL:  if (fill_count == FILL_W'(WINDOW_ROWS) && fetch_pending) seq_state <= SEQ_RUN;
+        SEQ_RUN:   if (issue && final_step && scan_last) seq_state <= SEQ_FLUSH;
         SEQ_FLUSH: if (done) seq_state <= SEQ_IDLE;
         default:   seq_state <= SEQ_IDLE;
       endcase
     end
   end
 
+  // Row fetches
+  assign fetch_request = (seq_state == SEQ_FILL && fill_count != FILL_W'(WINDOW_ROWS))
+                      || (issue && final_step && row_advance);
+
+  always_ff @(posedge clk) begin
+    if (!rst_n || stop || seq_state == SEQ_IDLE) begin
+      fetch_pending <= 1'b0;
+    end else begin
+      fetch_pending <= fetch_request;
+    end
+  end
+
   always_ff @(posedge clk) begin
     if (seq_state == SEQ_IDLE) begin
-      mode_all <= all_offsets;
-      last_step <= (all_offsets ? all_steps : pilot_steps) - 1'b1;
-      base <= '0;
-      word <= '0;
-      step <= '0;
+      fetch_row  <= '0;
+      fill_count <= '0;
+    end else if (fetch_request) begin
+      fetch_row  <= fetch_row == len_pilots_m1 ? '0 : fetch_row + 1'b1;
+      fill_count <= fill_count == FILL_W'(WINDOW_ROWS) ? fill_count : fill_count + 1'b1;
+    end
+    fetch_row_q <= fetch_row;
+  end
+
+  // A fill shifts each row in at the top, and a row advance drops slot 0
+  // and leaves the top slot to the fetch that it starts
+  always_ff @(posedge clk) begin
+    if (seq_state == SEQ_FILL && fetch_pending) begin
+      window    <= {occupied_row, window[WINDOW_W-1:BINS]};
+      row_index <= {fetch_row_q, row_index[WINDOW_ROWS-1:1]};
     end else if (seq_state == SEQ_RUN) begin
-      if (sweep_last) begin
-        step <= '0;
-        base <= base + (mode_all ? HWORD_ADDR_W'(1) : HWORD_ADDR_W'(BINS));
-        word <= base + (mode_all ? HWORD_ADDR_W'(1) : HWORD_ADDR_W'(BINS));
-      end else begin
-        step <= step + 1'b1;
-        word <= word == last_word ? '0 : word + 1'b1;
+      if (issue && final_step && row_advance) begin
+        window    <= {{BINS{1'b0}}, window[WINDOW_W-1:BINS]};
+        row_index <= {fetch_row_q, row_index[WINDOW_ROWS-1:1]};
+      end else if (fetch_pending) begin
+        window[WINDOW_W-1-:BINS] <= occupied_row;
+        row_index[WINDOW_ROWS-1] <= fetch_row_q;
       end
     end
   end
 
-  assign read_en   = seq_state == SEQ_RUN;
-  assign read_addr = word;
-  assign busy      = seq_state != SEQ_IDLE;
+  // Sweep sequencer
+  always_ff @(posedge clk) begin
+    if (seq_state == SEQ_IDLE) begin
+      mode_all    <= all_offsets;
+      sweep_words <= all_offsets ? all_words : (pilot_words == '0 ? STEP_W'(1) : pilot_words);
+      base        <= '0;
+      sweep_first <= 1'b1;
+      since_final <= '1;
+    end else if (seq_state == SEQ_RUN) begin
+      if (issue) begin
+        sweep_first <= final_step;
+        remaining   <= pick_left;
+      end
+      if (issue && final_step) begin
+        base        <= base + (mode_all ? HWORD_ADDR_W'(1) : HWORD_ADDR_W'(BINS));
+        since_final <= '0;
+      end else if (since_final != '1) begin
+        since_final <= since_final + 1'b1;
+      end
+    end
+  end
 
   // Tags ride with the read
   typedef struct packed {
     logic valid;
+    logic empty;
     logic first;
     logic last;
     logic final_sweep;
@@ -113,23 +227,41 @@ module abq_fsync_corr
     logic [SLOT_W-1:0] offset;
   } tag_t;
 
-  tag_t issue_tag;
-  tag_t tag_read;
-  tag_t tag_data;
-  tag_t tag_tree;
-  // The step number is not needed past the window stage
+  tag_t                    issue_tag;
+  logic [HWORD_ADDR_W-1:0] issue_word;
+  tag_t                    tag_read;
+  tag_t                    tag_data;
+  tag_t                    tag_tree;
+  // The step number and the empty flag are not needed past the window stage
   /* verilator lint_off UNUSEDSIGNAL */
-  tag_t tag_sum;
+  tag_t                    tag_sum;
   /* verilator lint_on UNUSEDSIGNAL */
 
-  assign issue_tag = '{
-          valid: read_en,
-          first: step == '0,
-          last: sweep_last,
-          final_sweep: base == last_base,
-          step: step,
-          offset: SLOT_W'(base) << BIN_SEL_W
-      };
+  always_ff @(posedge clk) begin
+    if (!rst_n || stop) begin
+      issue_tag.valid <= 1'b0;
+    end else begin
+      issue_tag.valid <= issue;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    issue_tag[$bits(
+        tag_t
+    )-2:0] <= {
+      !pick_found,
+      sweep_first,
+      final_step,
+      scan_last,
+      pick_found ? pick_step : STEP_W'(0),
+      SLOT_W'(base) << BIN_SEL_W
+    };
+    issue_word <= pick_word;
+  end
+
+  assign read_en   = issue_tag.valid && !issue_tag.empty;
+  assign read_addr = issue_word;
+  assign busy      = seq_state != SEQ_IDLE;
 
   always_ff @(posedge clk) begin
     if (!rst_n || stop) begin
@@ -152,7 +284,8 @@ module abq_fsync_corr
     tag_sum[$bits(tag_t)-2:0]  <= tag_tree[$bits(tag_t)-2:0];
   end
 
-  // Weight window: position p holds marker slot 16 (step - 1) + p
+  // Weight window: position p holds marker slot 16 (step - 1) + p. An
+  // empty step gets no weights, so whatever the banks return adds nothing.
   logic [MARKER_CHUNKS-1:0][BINS-1:0] chunks;
   logic [WINDOW_BITS-1:0] window_plus;
   logic [WINDOW_BITS-1:0] window_minus;
@@ -178,7 +311,8 @@ module abq_fsync_corr
       automatic logic in_range;
       slot_index = $signed({2'b00, tag_read.step, {BIN_SEL_W{1'b0}}}) -
           (STEP_W + BIN_SEL_W + 2)'(BINS) + (STEP_W + BIN_SEL_W + 2)'(position);
-      in_range = slot_index >= 0 && slot_index < $signed((STEP_W + BIN_SEL_W + 2)'(marker_len));
+      in_range = !tag_read.empty && slot_index >= 0 &&
+          slot_index < $signed((STEP_W + BIN_SEL_W + 2)'(marker_len));
       window_plus[position]  <= in_range && window_bits[position];
       window_minus[position] <= in_range && !window_bits[position];
     end

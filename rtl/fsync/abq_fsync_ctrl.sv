@@ -211,8 +211,12 @@ module abq_fsync_ctrl
   end
 
   // Frame counts since the clear and in this accumulation
+  //
+  // These are zeroed in the idle state rather than by the reset itself,
+  // which keeps the reset tree off their next-state logic. A reset always
+  // passes through idle before either count is used.
   always_ff @(posedge clk) begin
-    if (!rst_n || state == ST_IDLE || hist_clear) begin
+    if (state == ST_IDLE || hist_clear) begin
       frames_seen <= '0;
       accumulated <= '0;
     end else begin

@@ -3,7 +3,8 @@
 // and hand each finished word to a short queue. Two read-modify-write pipes
 // drain the queue into 16 single-port banks interleaved by word, and a
 // clear sweep writes every row of all banks at once. The correlator reads
-// one word per cycle while the histogram is frozen.
+// one word per cycle while the histogram is frozen, and skips words that
+// the occupancy map shows empty.
 module abq_fsync_hist
   import abq_pkg::*;
   import abq_fsync_pkg::*;
@@ -27,13 +28,19 @@ module abq_fsync_hist
     input  logic   [HWORD_ADDR_W-1:0] read_addr,
     output hword_t                    read_data,
 
+    // Occupancy map, one bit per word, read a row of 16 words at a time
+    input  logic [PILOT_INDEX_W-1:0] occupied_row_addr,
+    output logic [         BINS-1:0] occupied_row,
+
     output logic idle,
-    output logic update_lost
+    output logic drop_pulse
 );
 
   localparam int unsigned QUEUE_PTR_W = $clog2(QUEUE_DEPTH);
   localparam int unsigned QUEUE_COUNT_W = $clog2(QUEUE_DEPTH + 1);
   localparam int unsigned PORTS = 2;
+  localparam int unsigned DROP_OWED_W = 16;
+  localparam int unsigned WORDS = BANKS * BANK_DEPTH;
 
   // Write-back register
   logic                            wb_valid;
@@ -140,13 +147,30 @@ module abq_fsync_hist
     end
   end
 
-  // Updates are lost only when finished words come faster than two a cycle
-  // for longer than the queue can absorb
+  // Lost updates, one pulse each
+  //
+  // Updates are lost when finished words come faster than the pipes drain
+  // them for longer than the queue can absorb, for instance two a cycle that
+  // all fall in one bank. Up to two can be lost in a cycle, so we owe the
+  // pulses in a counter that pays one a cycle.
+  logic [            1:0] drops_now;
+  logic [  DROP_OWED_W:0] drops_total;
+  logic [DROP_OWED_W-1:0] drops_owed;
+
+  assign drops_now   = push_count - push_taken;
+  assign drops_total = (DROP_OWED_W + 1)'(drops_owed) + (DROP_OWED_W + 1)'(drops_now);
+
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      update_lost <= 1'b0;
+      drops_owed <= '0;
+      drop_pulse <= 1'b0;
     end else begin
-      update_lost <= push_taken != push_count;
+      drop_pulse <= drops_total != '0;
+      if (drops_total > (DROP_OWED_W + 1)'({DROP_OWED_W{1'b1}})) begin
+        drops_owed <= '1;
+      end else if (drops_total != '0) begin
+        drops_owed <= DROP_OWED_W'(drops_total - 1'b1);
+      end
     end
   end
 
@@ -214,6 +238,29 @@ module abq_fsync_hist
             sat_add(write_stage_old[port][bin], write_stage_inc[port][bin]);
       end
     end
+  end
+
+  // Occupancy map
+  //
+  // A word is marked when its first update is written and the map is
+  // zeroed with the clear request. It needs no reset of its own, because
+  // every acquisition starts with a clear and only a scan reads it.
+  logic [WORDS-1:0] occupied;
+
+  always_ff @(posedge clk) begin
+    if (clear_start) begin
+      occupied <= '0;
+    end else begin
+      for (int port = 0; port < PORTS; port++) begin
+        if (write_stage_valid[port]) begin
+          occupied[{write_stage_row[port], write_stage_bank[port]}] <= 1'b1;
+        end
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    occupied_row <= occupied[occupied_row_addr*BINS+:BINS];
   end
 
   // Clear sweep

@@ -21,7 +21,6 @@ package abq_fsync_pkg;
   localparam int unsigned STEP_W = 7;
   localparam int unsigned SCORE_W = 28;
   localparam int unsigned TREE_W = BIN_W + 6;
-  localparam int unsigned MIN_ALL_STEPS = 16;
 
   // Tracking sums
   localparam int unsigned TRACK_W = 32;
