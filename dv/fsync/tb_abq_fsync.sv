@@ -7,6 +7,7 @@
 // tracking decision.
 module tb_abq_fsync;
   import abq_pkg::*;
+  import abq_fsync_pkg::*;
 
   localparam int unsigned SETTLE = 8;
   localparam int unsigned BIN_MAX = 65535;
@@ -96,6 +97,13 @@ module tb_abq_fsync;
   longint unsigned cycle;
   longint unsigned watchdog;
 
+  // Cycles with FS_STAT.BUSY since the last restart, for the time to lock
+  longint unsigned busy_cycles;
+
+  always @(posedge clk) begin
+    if (ctl.fs_busy) busy_cycles <= busy_cycles + 1;
+  end
+
   always @(posedge clk) begin
     cycle <= cycle + 1;
     if (cycle > watchdog) begin
@@ -110,7 +118,7 @@ module tb_abq_fsync;
       if (ctl.fs_lock_pulse) lock_count++;
       if (ctl.fs_miss_pulse) miss_count++;
       if (ctl.fs_slip_pulse) slip_count++;
-      if (u_dut.u_hist.update_lost) lost_count++;
+      if (ctl.fs_hist_drop_pulse) lost_count++;
     end
   end
 
@@ -357,6 +365,7 @@ module tb_abq_fsync;
 
   // Acquisition from a fresh clear: returns 1 on lock, 0 on a miss
   int unsigned lock_frames;
+  longint unsigned lock_busy_cycles;
 
   task automatic acquire(output bit locked_ok, input bit check_model);
     decision_t decision;
@@ -407,6 +416,7 @@ module tb_abq_fsync;
       if (lock_count != locks_before) begin
         locked_ok = 1'b1;
         lock_frames = model_frames_since_clear;
+        lock_busy_cycles = busy_cycles;
         if (!ctl.fs_locked) fail("lock pulse without LOCKED");
         if (arms.size() == 0 || arms[$] != ctl.fs_peak_offset) fail("lock without an armed offset");
         return;
@@ -538,6 +548,7 @@ module tb_abq_fsync;
   task automatic restart();
     enable(1'b0);
     drive_idle(2);
+    busy_cycles = 0;
     enable(1'b1);
     track_state = TRACK_APPLY;
     expected_judges.delete();
@@ -645,7 +656,11 @@ module tb_abq_fsync;
       send_records(1'b1, 1'b0, 1'b1);
       send_frame_start();
     end
-    drive_idle(SETTLE + 100 + rnd32() % 500);
+    // A sparse scan lasts a few dozen cycles here, so catch it in the act
+    for (int wait_cycles = 0; wait_cycles < 1000 && !u_dut.u_corr.busy; wait_cycles++) begin
+      drive_idle(1);
+    end
+    drive_idle(1 + rnd32() % 8);
     if (!u_dut.u_corr.busy) fail("not scanning at the reset");
     @(posedge clk);
     rst_n <= 1'b0;
@@ -663,39 +678,57 @@ module tb_abq_fsync;
   endtask
 
   // Figure of merit: seeded acquisitions at full length in sparse light, each
-  // counted only when it locks on the right offset within 64 frames
+  // counted only when it locks on the right offset within 64 frames. The
+  // frames are sent back to back, so the time to lock is the frames
+  // accumulated plus the busy cycles (clear and scans) in whole frames of
+  // 65,536 slots at 2.5 GHz.
   localparam int unsigned FIGURE_FRAMES = 64;
-  // Frames of 65,536 slots that pass during a full-size scan, rounded up:
-  // 16,384 cycles pilot-aligned and 266,240 cycles over all offsets, against
-  // 10,066 cycles a frame
-  localparam int unsigned SCAN_FRAMES_PILOT = 2;
-  localparam int unsigned SCAN_FRAMES_ALL = 27;
+  localparam int unsigned FRAME_CYCLES = 10_067;
+  // Busy frames budgeted per acquisition: a sparse all-offsets scan takes
+  // 16 cycles per base word, 65,536 in all, and a pilot-aligned one a few
+  // hundred cycles
+  localparam int unsigned SCAN_FRAMES_PILOT = 1;
+  localparam int unsigned SCAN_FRAMES_ALL = 7;
 
-  task automatic test_figure(input int unsigned runs);
-    int found, false_locks;
+  task automatic test_figure(input int unsigned runs, input bit noise);
+    int found, false_locks, late;
+    longint unsigned busy_max;
     string misses;
     string mode;
-    configure(255, 1024, cfg_all);
-    signal_prob = 0.001;
-    dark_prob = 1.0e-5;
-    junk_prob = 0.0;
     found = 0;
     false_locks = 0;
+    late = 0;
+    busy_max = 0;
     misses = "";
     for (int unsigned run = 0; run < runs; run++) begin
       bit locked_ok;
+      int unsigned frames_used;
       rng_seed(seed * 1000 + run);
       random_marker();
       configure(255, 1024, cfg_all);
+      signal_prob = noise ? 0.0 : 0.001;
+      dark_prob = 1.0e-5;
+      junk_prob = 0.0;
       true_offset = cfg_all ? rnd32() % len : 256 * (rnd32() % 256);
       restart();
       acquire(locked_ok, 1'b1);
-      if (locked_ok && ctl.fs_peak_offset == true_offset &&
-          lock_frames + (cfg_all ? SCAN_FRAMES_ALL : SCAN_FRAMES_PILOT) <= FIGURE_FRAMES) begin
+      frames_used = lock_frames + int'((lock_busy_cycles + FRAME_CYCLES - 1) / FRAME_CYCLES);
+      if (locked_ok && lock_busy_cycles > busy_max) busy_max = lock_busy_cycles;
+      if (!locked_ok && busy_cycles > busy_max) busy_max = busy_cycles;
+      if (locked_ok && ctl.fs_peak_offset == true_offset && !noise
+          && frames_used <= FIGURE_FRAMES) begin
         found++;
-      end else if (locked_ok && ctl.fs_peak_offset == true_offset) begin
-        misses = {misses, $sformatf(" seed=%0d:late_lock_after_%0d_frames", seed * 1000 + run,
-                                    lock_frames)};
+      end else if (locked_ok && ctl.fs_peak_offset == true_offset && !noise) begin
+        late++;
+        misses = {
+          misses,
+          $sformatf(
+              " seed=%0d:late_lock_after_%0d_frames_%0d_busy_cycles",
+              seed * 1000 + run,
+              lock_frames,
+              lock_busy_cycles
+          )
+        };
       end else if (locked_ok) begin
         false_locks++;
         misses = {
@@ -707,7 +740,7 @@ module tb_abq_fsync;
               true_offset
           )
         };
-      end else begin
+      end else if (!noise) begin
         misses = {
           misses,
           $sformatf(
@@ -720,11 +753,126 @@ module tb_abq_fsync;
       end
     end
     mode = cfg_all ? "all_offsets" : "pilot_aligned";
-    $display("FIGURE fsync_%0s found=%0d/%0d false=%0d", mode, found, runs, false_locks);
-    $display("FIGURE misses:%s", misses.len() == 0 ? " none" : misses);
-    if (!$test$plusargs("report_only") && (found * 100 < 98 * runs || false_locks != 0)) begin
-      fail("figure below 98 of 100 or a false lock");
+    if (noise) begin
+      $display("FIGURE fsync_%0s_noise runs=%0d false=%0d busy_max=%0d", mode, runs, false_locks,
+               busy_max);
+      if (false_locks != 0) fail("lock on noise");
+    end else begin
+      $display("FIGURE fsync_%0s found=%0d/%0d false=%0d late=%0d busy_max=%0d", mode, found, runs,
+               false_locks, late, busy_max);
+      $display("FIGURE misses:%s", misses.len() == 0 ? " none" : misses);
+      if (!$test$plusargs("report_only") && (found * 100 < 98 * runs || false_locks != 0)) begin
+        fail("figure below 98 of 100 or a false lock");
+      end
     end
+  endtask
+
+  // Two records a cycle on new words of one bank outrun the update pipes,
+  // which manage half a word a cycle there. Every word gets one hit, so the
+  // hits missing from the banks must match the drop pulses one for one.
+  localparam int unsigned OVERFLOW_WORDS = 200;
+
+  hword_t peek_word[BANKS];
+  int unsigned peek_row;
+
+  for (genvar bank = 0; bank < BANKS; bank++) begin : g_peek
+    assign peek_word[bank] = u_dut.u_hist.g_bank[bank].u_ram.g_macro.g_256x256.u_macro.u_model.mem[
+        peek_row];
+  end
+
+  task automatic test_overflow();
+    int unsigned sent_slots[$];
+    int unsigned kept;
+    int unsigned stray;
+    configure(255, 1024, 1'b0);
+    true_offset = 0;
+    restart();
+    wait_busy_done();
+    lost_count = 0;
+    for (int unsigned word = 0; word < OVERFLOW_WORDS; word += 2) begin
+      logic [LANES-1:0][SLOT_W-1:0] slots;
+      record_t [LANES-1:0] words;
+      for (int lane = 0; lane < LANES; lane++) begin
+        int unsigned slot;
+        slot = 256 * (word + lane) + rnd32() % 16;
+        sent_slots.push_back(slot);
+        slots[lane] = SLOT_W'(slot);
+        words[lane] = make_record(slot, 0);
+      end
+      @(posedge clk);
+      rec.valid <= 2'b11;
+      rec.frame_start <= 1'b0;
+      rec.word <= words;
+      rec.mapped_slot <= slots;
+    end
+    drive_idle(1);
+    repeat (cfg_accumulate) send_frame_start();
+    drive_idle(SETTLE);
+    while (!u_dut.u_hist.idle) drive_idle(1);
+    // Owed pulses leave one a cycle
+    drive_idle(OVERFLOW_WORDS);
+    kept = 0;
+    stray = 0;
+    for (int unsigned slot = 0; slot < len; slot++) begin
+      int unsigned count;
+      peek_row = (slot >> BIN_SEL_W) >> BANK_SEL_W;
+      #1ps;
+      count = peek_word[(slot>>BIN_SEL_W)%BANKS][slot%BINS];
+      if (count > 1 || (count == 1 && !(slot inside {sent_slots}))) stray++;
+      kept += count;
+    end
+    $display("overflow: %0d hits sent, %0d kept, %0d drop pulses", OVERFLOW_WORDS, kept,
+             lost_count);
+    if (lost_count == 0) fail("the queue never overflowed");
+    if (kept + lost_count != OVERFLOW_WORDS) begin
+      fail($sformatf("%0d hits kept and %0d pulses for %0d hits", kept, lost_count, OVERFLOW_WORDS));
+    end
+    if (stray != 0) fail($sformatf("%0d bins hold counts that were never sent", stray));
+    lost_count = 0;
+  endtask
+
+  // Correlator surface: the scores of one scan, with the histogram and
+  // marker behind them, for the check script to recompute
+  task automatic test_surface(input int unsigned len_m1, input int unsigned length);
+    score_t scores[$];
+    int unsigned offsets[$];
+    string dir;
+    int fd;
+    if (!$value$plusargs("dir=%s", dir)) begin
+      fail("no +dir for the surface files");
+      return;
+    end
+    configure(len_m1, length, cfg_all);
+    true_offset = cfg_all ? rnd32() % len : 256 * (rnd32() % (len / 256));
+    restart();
+    wait_busy_done();
+    model_clear();
+    for (int unsigned frame = 0; frame < cfg_accumulate; frame++) begin
+      send_records(1'b1, 1'b0, frame % 2 == 0);
+      send_frame_start();
+    end
+    while (!u_dut.u_corr.busy) drive_idle(1);
+    while (u_dut.u_corr.busy) begin
+      @(posedge clk);
+      rec.valid <= '0;
+      rec.frame_start <= 1'b0;
+      if (u_dut.u_corr.result_valid) begin
+        scores.push_back(u_dut.u_corr.result_score);
+        offsets.push_back(u_dut.u_corr.result_offset);
+      end
+    end
+    fd = $fopen({dir, "/surface.txt"}, "w");
+    if (fd == 0) begin
+      fail($sformatf("cannot write %s/surface.txt", dir));
+      return;
+    end
+    $fdisplay(fd, "len %0d marker_len %0d all %0d", len, cfg_marker_len, cfg_all);
+    for (int unsigned j = 0; j < cfg_marker_len; j++) $fwrite(fd, "%0d", marker[j]);
+    $fdisplay(fd, "");
+    foreach (hist[bin]) $fdisplay(fd, "h %0d", hist[bin]);
+    foreach (scores[i]) $fdisplay(fd, "s %0d %0d", offsets[i], scores[i]);
+    $fclose(fd);
+    $display("surface: %0d scores written", scores.size());
   endtask
 
   int unsigned runs;
@@ -799,12 +947,24 @@ module tb_abq_fsync;
       "relock": test_relock();
       "reset": test_reset();
       "figure": begin
-        // Accumulate so that the decision, scan included, falls within 64 frames
+        // Accumulate so that the decision, busy time included, falls within
+        // 64 frames. Over 65,536 offsets the best false shift comes much
+        // closer to the true peak than over 256, so the ratio is lower.
+        bit noise;
+        noise = $test$plusargs("noise");
         cfg_accumulate = cfg_all ? FIGURE_FRAMES - SCAN_FRAMES_ALL : FIGURE_FRAMES - SCAN_FRAMES_PILOT;
-        cfg_frames = 255;
+        cfg_frames = noise ? cfg_accumulate : 255;
         cfg_min_peak = 12;
-        cfg_ratio = 8'h20;
-        test_figure(runs);
+        cfg_ratio = cfg_all ? 8'h12 : 8'h20;
+        test_figure(runs, noise);
+      end
+      "overflow": test_overflow();
+      "surface": begin
+        int unsigned len_m1;
+        int unsigned length;
+        if (!$value$plusargs("len_m1=%d", len_m1)) len_m1 = 15;
+        if (!$value$plusargs("marker_len=%d", length)) length = 1024;
+        test_surface(len_m1, length);
       end
       default: fail($sformatf("unknown test %s", test_name));
     endcase
