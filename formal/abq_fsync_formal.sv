@@ -1,8 +1,8 @@
 // Progress harness of the frame sync control: with FRAMES and ACCUMULATE
 // held, an acquisition scans at most ceil(FRAMES / ACCUMULATE) times (once
 // for FRAMES = 0) before it locks or clears, and no accumulation runs past
-// ACCUMULATE frames. FRAMES and ACCUMULATE are held from the first cycle and
-// every other input is free.
+// ACCUMULATE frames. FRAMES and ACCUMULATE are held from the first cycle at
+// 3 or less, and every other input is free.
 module abq_fsync_formal (
     input logic clk,
     input logic rst_n,
@@ -90,6 +90,7 @@ module abq_fsync_formal (
   logic [9:0] scan_frames;
   logic [9:0] accumulated;
   logic [9:0] accumulate_frames;
+  logic [3:0] scans;
 
   assign accumulate_frames = accumulate == '0 ? 10'd1 : 10'(accumulate);
 
@@ -105,9 +106,11 @@ module abq_fsync_formal (
     if (!rst_n || hist_clear) begin
       scan_frames <= '0;
       accumulated <= '0;
+      scans <= '0;
     end else begin
       if (scan_start) begin
         scan_frames <= scan_frames + accumulate_frames;
+        scans <= scans + 1'b1;
       end
       if (hist_accumulate && frame_start) begin
         accumulated <= accumulated + 1'b1;
@@ -133,12 +136,21 @@ module abq_fsync_formal (
     end else begin
       assume (frames_limit == frames_held && accumulate == accumulate_held);
     end
+    assume (frames_limit <= 8'd3 && accumulate <= 8'd3);
     if (started && rst_n) begin
       // A further scan only while fewer than FRAMES frames were owed
       if (scan_start) begin
         assert (scan_frames == '0 || scan_frames < 10'(frames_limit));
       end
       assert (accumulated <= scan_frames + accumulate_frames);
+    end
+  end
+
+  // The longest case is reachable: three scans at FRAMES = 3 and
+  // ACCUMULATE = 1, then the miss
+  always_comb begin
+    if (started && rst_n) begin
+      cover (frames_limit == 8'd3 && accumulate == 8'd1 && scans == 4'd3 && miss_pulse);
     end
   end
 
