@@ -16,6 +16,8 @@ from stimulus import SLOT_PS, TICKS_PER_CYCLE, TICKS_PER_PS
 CLEAR_CYCLES = 258
 # Cycles from a frame start leaving the slot map to a decision taken on it
 DECISION_SLACK = 8
+# Cycles a scan may take beyond the sum over its groups
+SCAN_FINISH = 30
 # Slots after a boundary kept free of records where a +1 slip is decided
 DECISION_SLOTS = 100
 IRQ_FRAME_LOCK = 11
@@ -98,8 +100,7 @@ def settings(segment, marker):
             "bad": max(1, field("FS_TRACK", fs_track, "BAD")),
             "enable": enables[0],
             "weights": np.array([1 if marker[j] else -1 for j in range(marker_len)],
-                                dtype=np.int64),
-            "scan_cycles": (length // 256) * (-(-marker_len // 16))}
+                                dtype=np.int64)}
 
 
 def scan(hist, cfg):
@@ -114,7 +115,15 @@ def scan(hist, cfg):
     others = [s for i, s in enumerate(scores) if i != best]
     second = max(0, max(others)) if others else 0
     passed = peak >= cfg["min_peak"] and 16 * peak >= cfg["ratio"] * second
-    return {"offset": 256 * best, "peak": peak, "second": second, "passed": bool(passed)}
+    # Time: one group of 16 offsets per 256, each reading the counted words it needs
+    counted = hist.reshape(-1, 16).sum(axis=1) > 0
+    words = -(-cfg["marker_len"] // 16)
+    cycles = 0
+    for group in range(length // 256):
+        needed = (16 * group + np.arange(words)) % counted.size
+        cycles += max(2, int(counted[needed].sum()))
+    return {"offset": 256 * best, "peak": peak, "second": second, "passed": bool(passed),
+            "cycles": cycles}
 
 
 class Walk:
@@ -217,8 +226,9 @@ class Walk:
                 if frames >= cfg["accumulate"]:
                     result = scan(np.minimum(hist, 0xFFFF), cfg)
                     cycle = item["cycle"]
-                    done_lo = cycle + cfg["scan_cycles"]
-                    done_hi = cycle + runs.LATENCY + cfg["scan_cycles"] + DECISION_SLACK
+                    done_lo = cycle + result["cycles"]
+                    done_hi = cycle + runs.LATENCY + result["cycles"] + SCAN_FINISH + \
+                        DECISION_SLACK
                     result.update({"frame": int(item["words"][0] & ((1 << 48) - 1)),
                                    "cycle": cycle, "records": int(hist.sum()), "kind": kind})
                     self.scans.append(result)
@@ -244,8 +254,9 @@ class Walk:
             index += 1
 
     def lock(self, position, offset, lo, hi, kind):
-        # The slot map may still be up to a record latency behind the arm
-        first = self.slot_at(lo - runs.LATENCY)
+        # The slot map may still be up to a record latency behind the arm, but it has passed
+        # the frame start that began the scan
+        first = max(self.slot_at(lo - runs.LATENCY), self.items[position]["slot"] + 1)
         last = self.slot_at(hi + 4)
         length = self.cfg["length"]
 
@@ -483,9 +494,11 @@ def check(out_dir):
     print("frame sync as the model follows it:")
     for entry in summary["scans"]:
         if entry["kind"] in ("lock", "relock"):
-            print("  %s scan at frame %d: %d records, peak %d at offset %d, second %d, %s" %
-                  (entry["kind"], entry["frame"], entry["records"], entry["peak"],
-                   entry["offset"], entry["second"], "pass" if entry["passed"] else "fail"))
+            print("  %s scan at frame %d: %d records, peak %d at offset %d, second %d, %s, "
+                  "%d to %d cycles" % (entry["kind"], entry["frame"], entry["records"],
+                                       entry["peak"], entry["offset"], entry["second"],
+                                       "pass" if entry["passed"] else "fail", entry["cycles"],
+                                       entry["cycles"] + SCAN_FINISH))
         elif entry["kind"] == "lost":
             print("  lock lost at frame %d (last window sum %d)" % (entry["frame"],
                                                                   entry["zero"]))
