@@ -1,6 +1,6 @@
 // Checker of the servo: every epoch carries an exact reciprocal, open-loop
 // epochs advance by exactly 256 periods, and the DCO strobe is a single
-// cycle per epoch
+// cycle per epoch, one cycle after it
 module abq_servo_chk (
     input logic clk,
     input logic rst_n,
@@ -41,10 +41,13 @@ module abq_servo_chk (
   assert property (@(posedge clk) disable iff (!rst_n) dco_strobe |=> !dco_strobe)
   else $error("servo: DCO strobe longer than one cycle");
 
-  assert property (@(posedge clk) disable iff (!rst_n) dco_strobe == publish)
-  else $error("servo: DCO strobe not with an epoch");
+  // The DCO port is registered, one cycle behind the epoch
+  assert property (@(posedge clk) disable iff (!rst_n) dco_strobe == $past(publish))
+  else $error("servo: DCO strobe not one cycle after an epoch");
 
-  assert property (@(posedge clk) disable iff (!rst_n) publish |-> dco_word == bundle.dco_word)
+  assert property (@(posedge clk) disable iff (!rst_n) dco_strobe |-> dco_word == $past(
+      bundle.dco_word
+  ))
   else $error("servo: DCO word differs from the epoch's");
 
   assert property (@(posedge clk) disable iff (!rst_n) ctl_restart |=> restart && !publish)

@@ -1,6 +1,7 @@
 // Checker of the closed servo loop: F and phi stay inside their limits and
-// move only in the direction of their increment, the pilot queue never
-// overruns, and lock implies a locked or holdover state
+// move only in the direction of their increment, the saturating step is
+// exact while not clamped, the pilot queue never overruns, and lock
+// implies a locked or holdover state
 module abq_servo_loop_chk #(
     parameter int unsigned PHASE_LIMIT = 32'h0000_8000
 ) (
@@ -17,6 +18,10 @@ module abq_servo_loop_chk #(
     input logic signed           [63:0] phi,
     input logic signed           [70:0] kp_product,
     input logic signed           [70:0] ki_product,
+    input logic signed           [65:0] phi_step,
+    input logic signed           [63:0] phi_next,
+    input logic signed           [65:0] freq_step,
+    input logic                  [63:0] freq_next,
     input logic                  [ 3:0] queue_count,
     input logic                  [ 1:0] push_count,
     input logic                         pop,
@@ -30,8 +35,49 @@ module abq_servo_loop_chk #(
   localparam logic signed [63:0] PHI_HIGH = 64'(PHASE_LIMIT) <<< 32;
   localparam int unsigned QUEUE_DEPTH = 8;
 
+  localparam int unsigned WIDE_W = 67;
+
   logic running;
   assign running = state != SERVO_IDLE;
+
+  // Saturating steps where they are applied, as the proof of abq_servo_sat
+  // states them for any step: from a value inside ordered limits the next
+  // value is inside them, moves only in the direction of the step and
+  // equals value + step while that fits
+  logic signed [WIDE_W-1:0] phi_wide;
+  logic signed [WIDE_W-1:0] phi_next_wide;
+  logic signed [WIDE_W-1:0] phi_sum;
+  logic signed [WIDE_W-1:0] freq_wide;
+  logic signed [WIDE_W-1:0] freq_next_wide;
+  logic signed [WIDE_W-1:0] freq_low_wide;
+  logic signed [WIDE_W-1:0] freq_high_wide;
+  logic signed [WIDE_W-1:0] freq_sum;
+  logic phi_inside;
+  logic freq_inside;
+
+  assign phi_wide = WIDE_W'(phi);
+  assign phi_next_wide = WIDE_W'(phi_next);
+  assign phi_sum = phi_wide + WIDE_W'(phi_step);
+  assign phi_inside = phi <= PHI_HIGH && phi >= -PHI_HIGH;
+  assign freq_wide = $signed({3'b000, freq});
+  assign freq_next_wide = $signed({3'b000, freq_next});
+  assign freq_low_wide = $signed({3'b000, freq_low});
+  assign freq_high_wide = $signed({3'b000, freq_high});
+  assign freq_sum = freq_wide + WIDE_W'(freq_step);
+  assign freq_inside = freq_low <= freq_high && freq >= freq_low && freq <= freq_high;
+
+  assert property (@(posedge clk) disable iff (!rst_n)
+      update && !restart_loop && phi_inside |-> phi_next <= PHI_HIGH && phi_next >= -PHI_HIGH
+      && (phi_step < 0 || phi_next_wide >= phi_wide) && (phi_step >= 0 || phi_next_wide <= phi_wide)
+      && (phi_sum > WIDE_W'(PHI_HIGH) || phi_sum < -WIDE_W'(PHI_HIGH) || phi_next_wide == phi_sum))
+  else $error("servo loop: phi step %h from %h gives %h", phi_step, phi, phi_next);
+
+  assert property (@(posedge clk) disable iff (!rst_n)
+      update && !restart_loop && freq_inside |-> freq_next >= freq_low && freq_next <= freq_high
+      && (freq_step < 0 || freq_next_wide >= freq_wide)
+      && (freq_step >= 0 || freq_next_wide <= freq_wide)
+      && (freq_sum > freq_high_wide || freq_sum < freq_low_wide || freq_next_wide == freq_sum))
+  else $error("servo loop: F step %h from %h gives %h", freq_step, freq, freq_next);
 
   // Accumulators saturate rather than wrap
   assert property (@(posedge clk) disable iff (!rst_n) running |-> freq >= freq_low && freq <= freq_high)
@@ -105,6 +151,10 @@ bind abq_servo_loop abq_servo_loop_chk #(
     .phi          (phi),
     .kp_product   (kp_product_late),
     .ki_product   (ki_product_late),
+    .phi_step     (phi_step),
+    .phi_next     (phi_next),
+    .freq_step    (freq_step),
+    .freq_next    (freq_next),
     .queue_count  (queue_count),
     .push_count   (push_count),
     .pop          (pop),

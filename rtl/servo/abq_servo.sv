@@ -208,9 +208,18 @@ module abq_servo #(
   assign epoch.restart = closed_mode ? loop_epoch.restart : open_epoch.restart;
   assign epoch.bundle = closed_mode ? loop_epoch.bundle : open_epoch.bundle;
   assign state = closed_mode ? loop_state : open_state;
-  assign dco_word = closed_mode ? loop_dco_word : open_dco_word;
-  assign dco_strobe = closed_mode ? loop_dco_strobe : open_dco_strobe;
   assign epoch_count = closed_mode ? loop_count : open_count;
+
+  // DCO port, registered so the mode select stays off the output path
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      dco_word   <= '0;
+      dco_strobe <= 1'b0;
+    end else begin
+      dco_word   <= closed_mode ? loop_dco_word : open_dco_word;
+      dco_strobe <= closed_mode ? loop_dco_strobe : open_dco_strobe;
+    end
+  end
 
   // Status; lock, frequency and phase read 0 in open loop
   assign ctl.state = state;

@@ -2,10 +2,10 @@
 // with the current epoch one per cycle. Once the watermark has passed the
 // epoch plus half a pilot period, the nearest event inside the acceptance
 // window decides the pilot, or the pilot is missing, and the lock states
-// move. The PI update then runs through a six-stage pipeline (products,
-// saturating F and phi, N += 256 F, E = N + phi), so the next bundle goes
-// out about ten cycles after the crossing, long before the stream reaches
-// that epoch.
+// move. The PI update then runs through a seven-stage pipeline (products,
+// saturating F and phi, N += 256 F, E = N + phi over two stages), so the
+// next bundle goes out about eleven cycles after the crossing, long before
+// the stream reaches that epoch.
 module abq_servo_loop #(
     parameter int unsigned FREQ_SPAN   = 32'h0004_0000,
     parameter int unsigned PHASE_LIMIT = 32'h0000_8000
@@ -61,8 +61,10 @@ module abq_servo_loop #(
   localparam int unsigned HALF_W = 17;
   localparam int unsigned QUEUE_DEPTH = 8;
   localparam int unsigned QUEUE_PTR_W = 3;
+  // A change of N reaches behind exactly five cycles later (two for E, then
+  // ref_time, ref_begin and behind), so the catch-up waits that long
   localparam int unsigned SETTLE_CYCLES = 5;
-  localparam int unsigned PIPE_STAGES = 6;
+  localparam int unsigned PIPE_STAGES = 7;
   localparam int unsigned KP_SHIFT = 16;
   localparam int unsigned KI_SHIFT = 10;
   localparam int unsigned STEP_SHIFT = F_FRAC_W - 8 - FRAC_W;
@@ -72,6 +74,8 @@ module abq_servo_loop #(
   localparam int unsigned PPB_SCALE = 61035;
   localparam int unsigned PPB_SHIFT = 65;
   localparam int unsigned DIFF_W = 36;
+  localparam int unsigned E_PART_W = 31;
+  localparam int unsigned E_TOP_W = FIXED_W - 2 * E_PART_W;
   localparam logic signed [ACC_W+1:0] PHI_HIGH = (ACC_W + 2)'(PHASE_LIMIT) <<< FRAC_W;
   localparam logic signed [ACC_W+1:0] PHI_LOW = -PHI_HIGH;
   localparam logic signed [ACC_W:0] DIFF_HIGH = {
@@ -99,6 +103,12 @@ module abq_servo_loop #(
   /* verilator lint_off UNUSEDSIGNAL */
   logic [FIXED_W-1:0] e_full;
   /* verilator lint_on UNUSEDSIGNAL */
+  logic [E_PART_W-1:0] e_low;
+  logic [E_PART_W-1:0] e_mid;
+  logic [E_TOP_W-1:0] e_top;
+  logic e_low_carry;
+  logic e_mid_carry;
+  logic e_top_carry;
   logic signed [31:0] offset_used;
   time_t ref_time;
   time_t ref_begin;
@@ -191,6 +201,7 @@ module abq_servo_loop #(
   logic signed [DIFF_W+RECIP_W+17:0] ppb_product;
 
   assign stop = restart || !enable;
+  assign e_top_carry = e_mid_carry || e_low_carry && e_mid == '1;
   assign loop_period = freq[ACC_W-1-:PERIOD_W];
 
   // Pilot events, the watermark and the first-pilot start
@@ -508,7 +519,14 @@ module abq_servo_loop #(
         n_acc <= n_acc + FIXED_W'(freq >> STEP_SHIFT);
       end
     end
-    e_full <= n_acc + FIXED_W'(phi);
+
+    // E = N + phi in three parts, the carries added in the next stage
+    {e_low_carry, e_low} <= {1'b0, n_acc[E_PART_W-1:0]} + {1'b0, phi[E_PART_W-1:0]};
+    {e_mid_carry, e_mid} <= {1'b0, n_acc[E_PART_W+:E_PART_W]}
+        + {1'b0, phi[E_PART_W+:E_PART_W]};
+    e_top <= n_acc[FIXED_W-1-:E_TOP_W] + E_TOP_W'(phi >>> (2 * E_PART_W));
+    e_full <= {e_top + E_TOP_W'(e_top_carry), e_mid + E_PART_W'(e_low_carry), e_low};
+
     half <= freq[HALF_LSB+:HALF_W];
     ref_time <= e_full[FRAC_W+:TIME_W] - TIME_W'(offset_used[31:16]);
     ref_begin <= ref_time - TIME_W'(half);

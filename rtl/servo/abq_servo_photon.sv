@@ -44,9 +44,29 @@ module abq_servo_photon #(
   logic signed [BATCH_PRODUCT_W-1:0] step;
   logic signed [BATCH_PRODUCT_W-1:0] offset_next;
 
+  // Batch size and its end thresholds, registered so that no add sits in
+  // front of the compares. A new PHOTON_COUNT applies one cycle later.
+  logic [15:0] batch_size;
+  logic signed [COUNT_W:0] size_less_one;
+  logic signed [COUNT_W:0] size_less_two;
+  logic signed [COUNT_W:0] count_signed;
+  logic reach_zero;
+  logic reach_one;
+  logic reach_two;
+
+  always_ff @(posedge clk) begin
+    batch_size <= photon_count;
+    size_less_one <= $signed({2'b00, photon_count}) - 1;
+    size_less_two <= $signed({2'b00, photon_count}) - 2;
+  end
+
+  assign count_signed = $signed({1'b0, count});
+  assign reach_zero = count >= COUNT_W'(batch_size);
+  assign reach_one = count_signed >= size_less_one;
+  assign reach_two = count_signed >= size_less_two;
+
   // Batch of residuals; lane 1 waits when only one residual is left
-  assign take_second = resid.valid[1] && !(resid.valid[0]
-      && count + COUNT_W'(1) >= COUNT_W'(photon_count));
+  assign take_second = resid.valid[1] && !(resid.valid[0] && reach_one);
   assign taken = 2'(resid.valid[0]) + 2'(take_second);
 
   always_comb begin
@@ -59,7 +79,8 @@ module abq_servo_photon #(
     end
   end
 
-  assign batch_end = enable && photon_count != '0 && count + COUNT_W'(taken) >= COUNT_W'(photon_count);
+  assign batch_end = enable && batch_size != '0
+      && (taken == 2'd0 ? reach_zero : taken == 2'd1 ? reach_one : reach_two);
 
   always_ff @(posedge clk) begin
     if (!rst_n || clear) begin
@@ -68,7 +89,7 @@ module abq_servo_photon #(
       batch_valid <= 1'b0;
     end else begin
       batch_valid <= batch_end;
-      if (photon_count == '0) begin
+      if (batch_size == '0) begin
         count <= '0;
         sum   <= '0;
       end else if (!enable) begin
