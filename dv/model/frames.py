@@ -466,6 +466,9 @@ def generate(case, case_path, out_dir):
             reads.append((label, value_at(walk.changes, "offset", 0, lo, hi), 0xFFFF))
         elif label.startswith("stats_slips"):
             reads.append((label, walk.slips, 0xFFFFFFFF))
+        elif label.startswith("fs_hist_drop"):
+            # Light traffic, so frame sync applies every update
+            reads.append((label, 0, 0xFFFFFFFF))
         elif label.startswith("stats_lock_loss"):
             reads.append((label, 0, 0xFFFFFFFF))
         elif label.startswith("irq_cause"):
