@@ -5,10 +5,11 @@ create_clock -name clk -period $clk_period [get_ports clk]
 
 # Port budgets
 # A path between two units is split at the port: the sending unit has the
-# first half of the period and the receiving unit the second. For hold, both
-# sides take the other to change its data right at the edge.
+# first half of the period and the receiving unit the second. The minimum
+# delays are those of the block's own constraints (inputs 5% of the period,
+# outputs 0), so hold across a unit border is not covered by either side.
 set in_max [expr {0.50 * $clk_period}]
-set in_min [expr {0.00 * $clk_period}]
+set in_min [expr {0.05 * $clk_period}]
 set out_max [expr {0.50 * $clk_period}]
 set out_min [expr {0.00 * $clk_period}]
 
