@@ -29,7 +29,6 @@ ORFS_VARS = $(FLOW_VARS) WORK_HOME=$(abspath $(BUILD)/flow)
 SYNTH_NETLIST = $(abspath $(BUILD)/flow)/abq_top.synth.v
 synth_command = $(MAKE) -f tools/flow.mk $(ORFS_VARS) SYNTH_OUT=$(SYNTH_NETLIST) team-synth && \
   $(MAKE) -f tools/flow.mk $(ORFS_VARS) SYNTH_NETLIST_FILES=$(SYNTH_NETLIST) team-synth-report
-pnr_command = $(MAKE) -f tools/flow.mk $(ORFS_VARS) SYNTH_NETLIST_FILES=$(SYNTH_NETLIST) $(1)
 
 # Layout unit by unit: each unit is synthesized and laid out as its own top
 # in $(BUILD)/units, from the same config and the generic unit constraints.
