@@ -1,8 +1,8 @@
 // Progress harness of the frame sync control: with FRAMES and ACCUMULATE
 // held, an acquisition scans at most ceil(FRAMES / ACCUMULATE) times (once
 // for FRAMES = 0) before it locks or clears, and no accumulation runs past
-// ACCUMULATE frames. FRAMES and ACCUMULATE are held from the first cycle at
-// 3 or less, and every other input is free.
+// ACCUMULATE frames. FRAMES and ACCUMULATE are held from the first cycle and
+// every other input is free.
 module abq_fsync_formal (
     input logic clk,
     input logic rst_n,
@@ -90,7 +90,7 @@ module abq_fsync_formal (
   logic [9:0] scan_frames;
   logic [9:0] accumulated;
   logic [9:0] accumulate_frames;
-  logic [3:0] scans;
+  logic [8:0] scans;
 
   assign accumulate_frames = accumulate == '0 ? 10'd1 : 10'(accumulate);
 
@@ -136,7 +136,6 @@ module abq_fsync_formal (
     end else begin
       assume (frames_limit == frames_held && accumulate == accumulate_held);
     end
-    assume (frames_limit <= 8'd3 && accumulate <= 8'd3);
     if (started && rst_n) begin
       // A further scan only while fewer than FRAMES frames were owed
       if (scan_start) begin
@@ -146,11 +145,62 @@ module abq_fsync_formal (
     end
   end
 
+  // Invariants that make the bound inductive. The control's states are
+  // compared by their codes, in the order of its state_e.
+  localparam logic [3:0] CTRL_LAST = 4'd9;
+  localparam logic [3:0] CTRL_CLEAR = 4'd1;
+  localparam logic [3:0] CTRL_ACCUMULATE = 4'd2;
+  localparam logic [3:0] CTRL_DRAIN = 4'd3;
+  localparam logic [3:0] CTRL_SCAN = 4'd4;
+  localparam logic [3:0] CTRL_SCALE = 4'd5;
+  localparam logic [3:0] CTRL_TEST = 4'd6;
+
+  logic [3:0] ctrl_state;
+  logic [9:0] ctrl_accumulated;
+  logic [9:0] ctrl_frames_seen;
+  logic [9:0] owed_seen;
+
+  assign ctrl_state = 4'(u_ctrl.state);
+  assign ctrl_accumulated = 10'(u_ctrl.accumulated);
+  assign ctrl_frames_seen = 10'(u_ctrl.frames_seen);
+  assign owed_seen = accumulated > 10'd255 ? 10'd255 : accumulated;
+
+  always_comb begin
+    if (!first) begin
+      assert (ctrl_state <= CTRL_LAST);
+      assert ((scans == '0) == (scan_frames == '0));
+      assert (10'(scans) <= scan_frames);
+      assert (!u_ctrl.hist_clear || ctrl_state == CTRL_CLEAR);
+      if (ctrl_state == CTRL_CLEAR && !u_ctrl.hist_clear) begin
+        assert (scans == '0 && accumulated == '0 && ctrl_accumulated == '0
+                && ctrl_frames_seen == '0);
+      end
+      if (ctrl_state == CTRL_ACCUMULATE) begin
+        assert (ctrl_accumulated < accumulate_frames);
+        assert (accumulated == scan_frames + ctrl_accumulated);
+        assert (ctrl_frames_seen >= owed_seen);
+        assert (scans == '0 || scan_frames < 10'(frames_limit));
+      end
+      if (ctrl_state == CTRL_DRAIN) begin
+        assert (ctrl_accumulated == accumulate_frames);
+        assert (accumulated == scan_frames + accumulate_frames);
+        assert (ctrl_frames_seen >= owed_seen);
+        assert (scans == '0 || scan_frames < 10'(frames_limit));
+      end
+      if (ctrl_state == CTRL_SCAN || ctrl_state == CTRL_SCALE || ctrl_state == CTRL_TEST) begin
+        assert (ctrl_accumulated == accumulate_frames);
+        assert (accumulated == scan_frames);
+        assert (ctrl_frames_seen >= owed_seen);
+        assert (scans != '0);
+      end
+    end
+  end
+
   // The longest case is reachable: three scans at FRAMES = 3 and
   // ACCUMULATE = 1, then the miss
   always_comb begin
     if (started && rst_n) begin
-      cover (frames_limit == 8'd3 && accumulate == 8'd1 && scans == 4'd3 && miss_pulse);
+      cover (frames_limit == 8'd3 && accumulate == 8'd1 && scans == 9'd3 && miss_pulse);
     end
   end
 

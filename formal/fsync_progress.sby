@@ -2,23 +2,21 @@
 # clears) after at most ceil(FRAMES / ACCUMULATE) scans, each after exactly
 # ACCUMULATE frames, whatever the histogram, correlator and slot map do.
 #
-# The proof is bounded, at FRAMES and ACCUMULATE of 3 or less. Every state
-# of the control waits only on free inputs, so a trace that breaks the
-# bound has a shorter one that leaves each state at once and has frame
-# starts only while accumulating (a frame start elsewhere only brings the
-# miss nearer). That trace scans every ACCUMULATE + 4 cycles after a reset
-# cycle, one idle cycle and two clear cycles. Its first excess scan comes
-# by cycle 20 (FRAMES = 3, ACCUMULATE = 1, the fourth scan), so depth 24
-# covers the bound at this size. The cover task reaches that case, three
-# scans and the miss, within the same depth.
+# prove is k-induction of depth 4 at full size (FRAMES and ACCUMULATE up to
+# 255), so the result is unbounded. The harness states the invariants that
+# tie its own frame counts to the control's state, frame counts and clear,
+# and every one of them is proved along with the bound.
+# cover is a bounded search of 24 cycles that reaches the longest case at
+# FRAMES = 3 and ACCUMULATE = 1: three scans and then the miss, at step 19.
 [tasks]
-bmc
+prove
 cover
 
 [options]
-bmc: mode bmc
+prove: mode prove
+prove: depth 4
 cover: mode cover
-depth 24
+cover: depth 24
 
 [engines]
 smtbmc yices
