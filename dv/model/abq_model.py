@@ -145,6 +145,10 @@ def generate(case_path, out_dir):
     words = expected.words()
     with open(os.path.join(out_dir, "expected.txt"), "w") as handle:
         handle.writelines("%016x\n" % w for w in words)
+    rows = getattr(expected, "loop_rows", None)
+    if rows is not None:
+        with open(os.path.join(out_dir, "expected_loop.txt"), "w") as handle:
+            handle.writelines(rows)
 
     meta = [("case", os.path.splitext(os.path.basename(case_path))[0]),
             ("seed", case["seed"]), ("words", len(words)),
@@ -157,7 +161,13 @@ def generate(case_path, out_dir):
             meta.append(("optional", position))
         position += len(item["words"])
     for key in sorted(expected.meta):
-        meta.append((key, expected.meta[key]))
+        value = expected.meta[key]
+        for entry in value if isinstance(value, list) else [value]:
+            meta.append((key, entry))
+    for key in sorted(expected.meta):
+        if key.startswith("span_taps_"):
+            meta.append(("reg_expect", "span_taps%s %08x 000000ff" % (key[10:],
+                                                                     expected.meta[key])))
     for key, value in sorted(values.items()):
         meta.append((key, value))
     if len(hits):
@@ -190,7 +200,7 @@ def generate(case_path, out_dir):
         for key, value in meta:
             handle.write("%s %s\n" % (key, value))
 
-    records = sum(1 for i in expected.items if i["kind"] == "det")
+    records = sum(1 for i in expected.items if i["kind"] == "det") + len(rows or [])
     frames = sum(1 for i in expected.items if i["kind"] == "frame")
     print("%s: %d hits, %d expected records, %d frame starts, %d words, end at cycle %d" %
           (os.path.basename(case_path), len(hits), records, frames, len(words),

@@ -3,6 +3,8 @@
 import os
 import re
 
+from loopcheck import check_loop
+
 CODE_FRAME = 0xF
 CODE_DROP = 0xE
 CLOCK_HZ = 384e6
@@ -311,6 +313,10 @@ def check(out_dir):
     seen = [e[1] for e in entries[start:] if e[0] == "word"]
     regs = {e[1]: e[2] for e in entries if e[0] == "reg"}
     events = [e[1] for e in entries if e[0] == "event"]
+
+    if "closed_loop" in meta:
+        run_gaps = int(meta.get("run_gaps", ["0"])[0])
+        return check_loop(out_dir, meta, seen, regs, events, invariants(seen, run_gaps))
 
     comparison = Comparison(items, seen)
     expected_words = [w for item in items for w in item["words"]]

@@ -324,6 +324,8 @@ class Expected:
 
 
 def build(case, delays, hits, script):
+    from closedloop import build_loop, calibration_run
+
     segment = Segment(script)
     run = segment.timeline("RUN", lambda w: w & 1)
     counts = CountMap(segment)
@@ -345,6 +347,9 @@ def build(case, delays, hits, script):
               for _ in range(NUM_INPUTS)]
     active = 0
     versions = [[(None, None, tables[i][0].copy())] for i in range(NUM_INPUTS)]
+    spreads = [np.zeros(TAPS, dtype=np.int64) for _ in range(NUM_INPUTS)]
+    version_spreads = [[spreads[i].copy()] for i in range(NUM_INPUTS)]
+    builds = []
     pointer = {"input": 0, "bank": 0, "addr": 0}
     for event in segment.events:
         if event.kind == "table_read":
@@ -367,10 +372,23 @@ def build(case, delays, hits, script):
             if not refused:
                 tables[pointer["input"]][pointer["bank"]][pointer["addr"]] = event.value & 0x1FFF
                 pointer["addr"] = 0 if pointer["addr"] == 191 else pointer["addr"] + 1
+        elif event.name == "CAL_CTRL" and not event.error and event.value & 1:
+            cal_run = calibration_run(hits, delays, event, segment, segment.start + FILL_MIN)
+            for index, result in cal_run["inputs"].items():
+                if result is None:
+                    continue
+                tables[index][1 - active] = result["table"]
+                spreads[index] = result["spread"]
+                builds.append(result["built"])
+            expected.meta.update(cal_run["meta"])
         elif event.name == "CAL_CTRL" and not event.error and (event.value >> 1) & 1:
+            if builds and max(builds) >= event.lo:
+                raise CaseError("SWAP at cycle %d may meet a table build" % event.lo)
             active ^= 1
             for index in range(NUM_INPUTS):
                 versions[index].append((event.lo, event.hi, tables[index][active].copy()))
+                version_spreads[index].append(spreads[index].copy()
+                                              if active else np.zeros(TAPS, dtype=np.int64))
 
     # Timestamps and the dead-time mask, one input at a time
     dead_time = segment.timeline("DEAD_TIME", lambda w: max(w & 0xFF, 2))
@@ -410,9 +428,11 @@ def build(case, delays, hits, script):
                 raise CaseError("input %d hit at cycle %d during a swap" % (index, port[inside][0]))
             version_index[port > hi] = number
         entries = np.zeros(port.size, dtype=np.int64)
+        spread = np.zeros(port.size, dtype=np.int64)
         for number, (_, _, table) in enumerate(versions[index]):
             pick = version_index == number
             entries[pick] = table[address[pick]]
+            spread[pick] = version_spreads[index][number][address[pick]]
 
         skew_line = segment.timeline("SKEW%d" % index, lambda w: sign_extend(w, 14))
         skew_line = Timeline(skew_line.name, int(skew_line.values[0]),
@@ -432,6 +452,7 @@ def build(case, delays, hits, script):
         keep = np.zeros(port.size, dtype=bool)
         gaps = np.zeros(port.size, dtype=np.int64)
         last_time = None
+        last_spread = 0
         last_epoch = -1
         for position in range(port.size):
             now = int(times[position])
@@ -440,26 +461,38 @@ def build(case, delays, hits, script):
                 gaps[position] = 65535
             else:
                 difference = (now - last_time) & TIME_MASK
+                margin = int(spread[position]) + last_spread
+                if margin and abs(difference - int(limits[position]) * FINE) <= margin:
+                    raise CaseError("input %d hit at cycle %d is too close to the dead time "
+                                    "for the model's table" % (index, port[position]))
                 if difference >= int(limits[position]) * FINE:
                     keep[position] = True
                     gaps[position] = min(65535, difference >> 12)
             if keep[position]:
                 last_time = now
+                last_spread = int(spread[position])
                 last_epoch = enable_epoch[position]
         dead_time_drops[index] = port.size - keep.sum()
         accepted.append((times[keep], np.full(keep.sum(), index, dtype=np.int64), gaps[keep],
-                         port[keep], codes[keep]))
+                         port[keep], codes[keep], spread[keep], selected[keep]))
 
     if accepted:
-        times, inputs_out, gaps, ports, codes = [np.concatenate([a[k] for a in accepted])
-                                                 for k in range(5)]
+        times, inputs_out, gaps, ports, codes, spread, source = [
+            np.concatenate([a[k] for a in accepted]) for k in range(7)]
     else:
-        times = inputs_out = gaps = ports = codes = np.zeros(0, dtype=np.int64)
+        times = inputs_out = gaps = ports = codes = spread = source = np.zeros(0, dtype=np.int64)
 
     # Merge order: time, then input
     order = np.lexsort((inputs_out, times))
-    times, inputs_out, gaps, ports, codes = (times[order], inputs_out[order], gaps[order],
-                                             ports[order], codes[order])
+    times, inputs_out, gaps, ports, codes, spread, source = (
+        times[order], inputs_out[order], gaps[order], ports[order], codes[order], spread[order],
+        source[order])
+
+    if case.get("closed_loop"):
+        events = {"time": times, "input": inputs_out, "gap": gaps, "port": ports, "code": codes,
+                  "spread": spread, "hit": source}
+        return build_loop(case, delays, hits, segment, counts, events, dead_time_drops,
+                          expected)
 
     # Epochs from the first pilot event
     pilots = np.nonzero(inputs_out == PILOT_INPUT)[0]
@@ -673,17 +706,21 @@ def removal_windows(script):
     add(range(NUM_INPUTS), FILL_MIN, FILL_MAX)
     values = dict(RESET_VALUES)
     tables_written = False
+    calibrated = False
     for event in script.events:
         if event.kind == "reset":
             add(range(NUM_INPUTS), event.lo + event.cycles + FILL_MIN,
                 event.hi + event.cycles + FILL_MAX)
             values = dict(RESET_VALUES)
             tables_written = False
+            calibrated = False
             continue
         if event.kind != "write" or event.error:
             continue
         if event.name == "TBL_DATA":
             tables_written = True
+        if event.name == "CAL_CTRL" and event.value & 1:
+            calibrated = True
         old = values.get(event.name, 0)
         new = event.value
         values[event.name] = new
@@ -698,7 +735,7 @@ def removal_windows(script):
         elif event.name == "DEAD_TIME" and old != new:
             add(range(NUM_INPUTS), event.lo - FRONT_END_SLACK - margin,
                 event.hi + FRONT_END_SLACK + margin)
-        elif event.name == "CAL_CTRL" and (new >> 1) & 1 and tables_written:
-            add(data_inputs, event.lo - FRONT_END_SLACK - margin,
-                event.hi + FRONT_END_SLACK + margin)
+        elif event.name == "CAL_CTRL" and (new >> 1) & 1 and (tables_written or calibrated):
+            add(range(NUM_INPUTS) if calibrated else data_inputs,
+                event.lo - FRONT_END_SLACK - margin, event.hi + FRONT_END_SLACK + margin)
     return windows

@@ -128,6 +128,20 @@ class Script:
         self.lines.append("poll %04x %08x %08x %d" % (address, _number(mask), _number(value),
                                                        int(timeout)))
 
+    def step_poll_until(self, name, mask, value, cycle, label):
+        """Poll until the field matches, which must happen by the given cycle, then wait for
+        that cycle, so the steps after it start from a known cycle again."""
+        address = self.regmap.lookup(name)
+        self.access()
+        cycle = int(cycle)
+        self.lo = max(self.lo, cycle)
+        self.hi = max(self.hi, cycle + (ACCESS_MAX if self.host_enabled else ACCESS_MAX_ALONE))
+        self.lines.append("poll_until %04x %08x %08x %d %s" % (address, _number(mask),
+                                                                _number(value), cycle, label))
+
+    def step_mark(self, label):
+        self.lines.append("mark %s" % label)
+
     # Time
     def step_wait(self, cycles):
         self.lo += int(cycles)

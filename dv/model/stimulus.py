@@ -89,7 +89,33 @@ def pilot_times(rng, pilot):
     keep = nominal < stop
     for first, last in pilot.get("dropouts", []):
         keep &= ~((nominal >= first * TICKS_PER_CYCLE) & (nominal < last * TICKS_PER_CYCLE))
+    missing = pilot.get("missing_fraction", 0.0)
+    if missing > 0:
+        keep &= rng.random(count) >= missing
     return np.round(times[keep]).astype(np.int64)
+
+
+def pilot_grid(pilot):
+    """Undisturbed pilot edges: the time of slot 0 of pilot period 0 and the pilot period,
+    both in ticks, so pilot period k starts at origin + k x period."""
+    origin = pilot["start_cycle"] * TICKS_PER_CYCLE + pilot.get("phase_ps", 0.0) * TICKS_PER_PS
+    period = SLOTS_PER_PILOT * SLOT_PS * (1 + pilot.get("offset_ppm", 0.0) * 1e-6) * TICKS_PER_PS
+    return origin, period
+
+
+def slotted(rng, times, source, pilot):
+    """Photons sent in the transmitter's slots: each detection moves to the nearest slot of the
+    pilot's grid, at the given phase, with the detector's jitter, behind the dead time again."""
+    origin, period = pilot_grid(pilot)
+    slot = period / SLOTS_PER_PILOT
+    offset = origin + source["slot_phase"] * slot
+    moved = offset + np.round((times - offset) / slot) * slot
+    jitter = source.get("jitter_ps", 0.0)
+    if jitter > 0:
+        moved = moved + rng.normal(0.0, jitter * TICKS_PER_PS, moved.size)
+    moved = np.sort(np.round(moved).astype(np.int64))
+    dead_ticks = int(round(source.get("dead_ns", 20.0) * 1000 * TICKS_PER_PS))
+    return apply_dead_time(moved, dead_ticks)
 
 
 def port_cycles(times, first_tap):
@@ -184,12 +210,14 @@ def generate_hits(rng, case, delays, removal):
     taps_cfg = case.get("taps", {})
     bubble_probability = taps_cfg.get("bubble_prob", 0.0)
     parts = []
+    pilot = case.get("pilot")
     for source in case.get("sources", []):
         for index in source["inputs"]:
             times = detector_times(rng, source, source["start_cycle"] * TICKS_PER_CYCLE,
                                    source["stop_cycle"] * TICKS_PER_CYCLE)
+            if "slot_phase" in source:
+                times = slotted(rng, times, source, pilot)
             parts.append((index, times))
-    pilot = case.get("pilot")
     if pilot and pilot.get("enable", True):
         parts.append((PILOT_INPUT, pilot_times(rng, pilot)))
     placed = {}

@@ -43,6 +43,13 @@ module abq_tb_script
       "wr", "wr_err": return count == 2 && numbers(words, 1, 2, 1);
       "rd": return count == 3 && numbers(words, 1, 3, 1);
       "rd_log": return count == 2 && numbers(words, 1, 1, 1);
+      "poll_until": begin
+        if (count != 5 || !numbers(words, 1, 3, 1) || !numbers(words, 4, 4, 0)) return 0;
+        void'(abq_tb_pkg::parse_number(words[4], 0, value));
+        if (value > cycle_bound) cycle_bound = value;
+        return 1;
+      end
+      "mark": return count == 1;
       "poll": begin
         if (count != 4 || !numbers(words, 1, 3, 1) || !numbers(words, 4, 4, 0)) return 0;
         void'(abq_tb_pkg::parse_number(words[4], 0, value));
@@ -219,6 +226,32 @@ module abq_tb_script
           repeat (4) @(posedge clk);
         end
       end
+      // Poll until the field matches, by the given cycle at the latest, then wait for it
+      "poll_until": begin
+        mask = 32'(number(words[2], 1));
+        expect_value = 32'(number(words[3], 1));
+        value = number(words[4], 0);
+        forever begin
+          u_apb.read(APB_ADDR_W'(number(words[1], 1)), data, error);
+          if (error !== 1'b0) begin
+            abq_tb_pkg::fail($sformatf("%s: poll 0x%s got PSLVERR", where, words[1]));
+            break;
+          end
+          if ((data & mask) == expect_value) begin
+            abq_tb_pkg::seen($sformatf("event polled %s %0d", words[5], abq_tb_pkg::cycle));
+            break;
+          end
+          if (abq_tb_pkg::cycle >= value) begin
+            abq_tb_pkg::fail($sformatf(
+                             "%s: poll 0x%s still reads 0x%08h at cycle %0d", where, words[1], data,
+                             value));
+            break;
+          end
+          repeat (4) @(posedge clk);
+        end
+        wait_until(value, line_number);
+      end
+      "mark": abq_tb_pkg::seen($sformatf("event mark %s %0d", words[1], abq_tb_pkg::cycle));
       "wait_cycle": wait_until(number(words[1], 0), line_number);
       "wait": repeat (number(words[1], 0)) @(posedge clk);
       "wait_irq": begin

@@ -1,0 +1,327 @@
+"""Check of a closed-loop run: exact stream fields, and slot and phase on the transmitter's grid."""
+
+import math
+import os
+
+import numpy as np
+
+CODE_FRAME = 0xF
+CODE_DROP = 0xE
+CLOCK_MHZ = 384.0
+STATE_OPEN_LOOP = 1
+STATE_LOCKED = 4
+STATE_HOLDOVER = 5
+
+# Pilot periods around a missing pilot in which records may carry the unlocked flag: the
+# decision comes half a period late and two good pilots resume LOCKED
+MISS_BEFORE = 1
+MISS_AFTER = 5
+# Records that may still use an epoch published before the lock was seen
+LOCK_SETTLE_CYCLES = 400
+
+
+def read_rows(out_dir):
+    rows = []
+    path = os.path.join(out_dir, "expected_loop.txt")
+    with open(path) as handle:
+        for number, line in enumerate(handle, 1):
+            parts = line.split()
+            if not parts:
+                continue
+            if parts[0] != "det" or len(parts) != 9:
+                raise ValueError("%s:%d: cannot read %r" % (path, number, line.rstrip()))
+            rows.append({"input": int(parts[1]), "time": int(parts[2]), "spread": int(parts[3]),
+                         "ideal": float(parts[4]), "true": float(parts[5]),
+                         "afterpulse": int(parts[6]), "port": int(parts[7]),
+                         "code": int(parts[8])})
+    return rows
+
+
+def fields(word):
+    return {"input": word >> 60, "gate": (word >> 59) & 1, "marker": (word >> 58) & 1,
+            "afterpulse": (word >> 57) & 1, "unlocked": (word >> 56) & 1,
+            "phase": (word >> 44) & 0xFFF, "slot": (word >> 28) & 0xFFFF,
+            "frame": word & 0xFFFFFFF}
+
+
+def pair_records(rows, records):
+    """Pairs (row, seen index) in stream order; records on two inputs whose times the model
+    knows only to within their spread may come in either order."""
+    pairs = []
+    index = 0
+    while index < min(len(rows), len(records)):
+        row = rows[index]
+        seen_input = records[index][1] >> 60
+        if seen_input == row["input"]:
+            pairs.append((row, records[index]))
+            index += 1
+            continue
+        if index + 1 < min(len(rows), len(records)):
+            other = rows[index + 1]
+            close = abs(other["time"] - row["time"]) <= row["spread"] + other["spread"] + 1
+            if (close and seen_input == other["input"] and
+                    records[index + 1][1] >> 60 == row["input"]):
+                pairs.append((other, records[index]))
+                pairs.append((row, records[index + 1]))
+                index += 2
+                continue
+        return pairs, index
+    if len(rows) != len(records):
+        return pairs, index
+    return pairs, None
+
+
+def gate_flag(phase, start, end):
+    if start == end:
+        return 1
+    if start < end:
+        return int(start <= phase < end)
+    return int(phase >= start or phase < end)
+
+
+def check_loop(out_dir, meta, seen, regs, events, invariant_problems):
+    failures = []
+    figures = []
+    try:
+        rows = read_rows(out_dir)
+    except (OSError, ValueError) as error:
+        print("CHECK FAILED: %s" % error)
+        return False
+    for index, problem in invariant_problems[:10]:
+        failures.append("invariant: seen word %d: %s" % (index, problem))
+
+    slot_ps = float(meta["slot_ps"][0])
+    length = int(meta["frame_length"][0])
+    marker_len = int(meta["marker_len"][0])
+    gate_start, gate_end = (int(v) for v in meta["gate"][0].split())
+    peak_bound = float(meta["track_peak_ps"][0])
+    rms_bound = float(meta["track_rms_ps"][0])
+    lock_window = int(meta["lock_window"][0])
+    gaps = [tuple(int(v) for v in text.split()) for text in meta.get("pilot_gaps", [])]
+    u_ps = 1e6 / CLOCK_MHZ / 4096
+
+    # Stream structure and drop markers
+    markers = [i for i, w in enumerate(seen) if w >> 60 == CODE_DROP]
+    if markers:
+        failures.append("%d drop markers where none may occur (first at seen word %d)" %
+                        (len(markers), markers[0]))
+    records = [(i, w) for i, w in enumerate(seen) if w >> 60 <= 7]
+    pairs, mismatch = pair_records(rows, records)
+    if mismatch is not None:
+        if mismatch < min(len(rows), len(records)):
+            row = rows[mismatch]
+            failures.append("record %d (seen word %d) is from input %d, the model has input %d "
+                            "(cycle %d)" % (mismatch, records[mismatch][0],
+                                            records[mismatch][1] >> 60, row["input"],
+                                            row["port"]))
+        failures.append("%d detection records seen, the model expects %d" %
+                        (len(records), len(rows)))
+
+    # Lock point from the bench's marks
+    marks = {}
+    for text in events:
+        parts = text.split()
+        if parts[0] in ("mark", "polled") and len(parts) == 3:
+            marks.setdefault(parts[1], int(parts[2]))
+    lock_cycle = marks.get("lock")
+    if "acq_start" in marks and lock_cycle is not None:
+        lock_us = (lock_cycle - marks["acq_start"]) / CLOCK_MHZ
+        figures.append("lock_time_us %.1f" % lock_us)
+        limit = float(meta.get("lock_limit_us", ["1500"])[0])
+        if lock_us > limit:
+            failures.append("pilot lock took %.1f us, the limit is %.0f us" % (lock_us, limit))
+    elif "acq_start" in marks:
+        failures.append("the bench never saw PILOT_LOCK")
+    if "cal_done" in meta:
+        low, high = (int(v) for v in meta["cal_done"][0].split())
+        seen_done = marks.get("cal_done")
+        if seen_done is None:
+            failures.append("the bench never saw CAL_STAT DONE")
+        else:
+            figures.append("cal_done_cycle %d (model %d..%d)" % (seen_done, low, high))
+            # The poll reads every few cycles, so it sees DONE a little late
+            if not low <= seen_done <= high + 64:
+                failures.append("CAL_STAT DONE seen at cycle %d, the model has %d..%d" %
+                                (seen_done, low, high))
+
+    # Record by record
+    first_pilot_port = None
+    if "first_uncovered_before" in meta:
+        first_pilot_port = int(meta["first_uncovered_before"][0])
+    alignment = None
+    errors = []
+    true_errors = []
+    other_slot = 0
+    true_other_slot = 0
+    before_epoch = 0
+    locked_checked = 0
+    trace = []
+    flag_failures = []
+    for row, (seen_index, word) in pairs:
+        seen_fields = fields(word)
+        where = "seen word %d (input %d, cycle %d)" % (seen_index, row["input"], row["port"])
+        if seen_fields["afterpulse"] != row["afterpulse"]:
+            flag_failures.append("%s: afterpulse flag %d, the model has %d" %
+                                 (where, seen_fields["afterpulse"], row["afterpulse"]))
+        if seen_fields["gate"] != gate_flag(seen_fields["phase"], gate_start, gate_end):
+            flag_failures.append("%s: in-gate flag %d with phase %d" %
+                                 (where, seen_fields["gate"], seen_fields["phase"]))
+        if seen_fields["marker"] != int(seen_fields["slot"] < marker_len):
+            flag_failures.append("%s: in-marker flag %d with slot %d" %
+                                 (where, seen_fields["marker"], seen_fields["slot"]))
+        if first_pilot_port is not None and row["time"] + row["spread"] < first_pilot_port:
+            before_epoch += 1
+            wanted = {"unlocked": 1, "phase": 0, "slot": length - 1, "frame": 0}
+            for key, value in wanted.items():
+                if seen_fields[key] != value:
+                    flag_failures.append("%s: before the first pilot %s is %d, expected %d" %
+                                         (where, key, seen_fields[key], value))
+            continue
+        if lock_cycle is None or row["port"] < lock_cycle + LOCK_SETTLE_CYCLES:
+            continue
+
+        # Position on the grid, aligned once to whole pilot periods
+        mapped = seen_fields["frame"] * length + seen_fields["slot"]
+        position = mapped + seen_fields["phase"] / 4096.0
+        if alignment is None:
+            alignment = 256 * round((position - row["ideal"]) / 256.0)
+            figures.append("grid_alignment_slots %d" % alignment)
+        error_ps = (position - row["ideal"] - alignment) * slot_ps
+        bound = peak_bound + row["spread"] * u_ps + slot_ps / 4096
+        errors.append(error_ps)
+        trace.append("%d %d %.2f %d\n" % (row["port"], math.floor(row["ideal"] / 256.0), error_ps,
+                                          seen_fields["unlocked"]))
+        true_errors.append((position - row["true"] - alignment) * slot_ps)
+        if math.floor(row["ideal"] + alignment) != mapped:
+            other_slot += 1
+        if math.floor(row["true"] + alignment) != mapped:
+            true_other_slot += 1
+        if abs(error_ps) > bound:
+            flag_failures.append("%s: slot %d phase %d frame %d is %.1f ps from the grid "
+                                 "position of its timestamp (bound %.1f ps)" %
+                                 (where, seen_fields["slot"], seen_fields["phase"],
+                                  seen_fields["frame"], error_ps, bound))
+
+        # Unlocked flag: only near missing pilots, and always inside a long dropout
+        locked_checked += 1
+        period = math.floor(row["ideal"] / 256.0)
+        may = any(first - MISS_BEFORE <= period <= last + MISS_AFTER for first, last in gaps)
+        must = any(first + MISS_AFTER + 1 <= period <= last for first, last in gaps)
+        if seen_fields["unlocked"] and not may:
+            flag_failures.append("%s: unlocked flag in pilot period %d, no pilot missing near it"
+                                 % (where, period))
+        if must and not seen_fields["unlocked"]:
+            flag_failures.append("%s: no unlocked flag in pilot period %d, inside a dropout" %
+                                 (where, period))
+    # Error of every record after lock, for plots: port cycle, pilot period, ps, unlocked
+    with open(os.path.join(out_dir, "phase_errors.txt"), "w") as handle:
+        handle.writelines(trace)
+    failures.extend(flag_failures[:20])
+    if len(flag_failures) > 20:
+        failures.append("%d more record failures" % (len(flag_failures) - 20))
+
+    if lock_cycle is not None and not errors:
+        failures.append("no record after lock to check against the grid")
+    if errors:
+        values = np.array(errors)
+        rms = float(np.sqrt(np.mean(values ** 2)))
+        peak = float(np.max(np.abs(values)))
+        figures.append("records_after_lock %d" % len(errors))
+        figures.append("phase_error_rms_ps %.2f" % rms)
+        figures.append("phase_error_peak_ps %.2f" % peak)
+        figures.append("phase_error_mean_ps %.2f" % float(values.mean()))
+        figures.append("records_in_neighbour_slot %d (all within the bound of a slot edge)" %
+                       other_slot)
+        true_values = np.array(true_errors)
+        figures.append("true_edge_error_rms_ps %.2f" % float(np.sqrt(np.mean(true_values ** 2))))
+        figures.append("true_edge_error_peak_ps %.2f" % float(np.max(np.abs(true_values))))
+        figures.append("records_off_true_edge_slot %d" % true_other_slot)
+        if rms > rms_bound:
+            failures.append("phase error %.2f ps RMS after lock, the bound is %.1f ps" %
+                            (rms, rms_bound))
+    if before_epoch:
+        figures.append("records_before_first_pilot %d" % before_epoch)
+
+    # Frame starts after lock: state, flag, steering word and phase error
+    dco_expect, dco_tolerance = (float(v) for v in meta["dco_expect"][0].split())
+    starts = 0
+    for index in range(len(seen) - 1):
+        first, second = seen[index], seen[index + 1]
+        if not (first >> 60 == CODE_FRAME and not (first >> 59) & 1 and
+                second >> 60 == CODE_FRAME and (second >> 59) & 1):
+            continue
+        state = (second >> 56) & 7
+        unlocked = (first >> 56) & 1
+        if (first >> 58) & 1:
+            failures.append("seen word %d: realign flag without a new offset" % index)
+        if unlocked != int(state not in (STATE_OPEN_LOOP, STATE_LOCKED)):
+            failures.append("seen word %d: unlocked flag %d with servo state %d" %
+                            (index, unlocked, state))
+        later = [row for row, (position, _) in pairs if position > index]
+        if lock_cycle is None or not later or later[0]["port"] < lock_cycle + LOCK_SETTLE_CYCLES:
+            continue
+        starts += 1
+        if state not in (STATE_LOCKED, STATE_HOLDOVER):
+            failures.append("seen word %d: servo state %d after lock" % (index + 1, state))
+        dco = (second >> 32) & 0xFFFFFF
+        dco -= (1 << 24) if dco >> 23 else 0
+        if abs(dco - dco_expect) > dco_tolerance:
+            failures.append("seen word %d: DCO word %d, the pilot offset gives %.1f" %
+                            (index + 1, dco, dco_expect))
+        error = second & 0xFFFFFFFF
+        error -= (1 << 32) if error >> 31 else 0
+        if state == STATE_LOCKED and abs(error) > lock_window:
+            failures.append("seen word %d: phase error %d u outside LOCK_WIN while locked" %
+                            (index + 1, error))
+    figures.append("frame_starts_after_lock %d" % starts)
+
+    # Steering word at the plant and the frequency read back
+    strobes = [e.split() for e in events if e.split()[0] == "dco" and len(e.split()) >= 3]
+    if lock_cycle is not None:
+        after = [int(f[2]) for f in strobes if int(f[1]) >= lock_cycle]
+        if after:
+            figures.append("dco_word_last %d (pilot offset gives %.1f)" % (after[-1], dco_expect))
+            if abs(after[-1] - dco_expect) > dco_tolerance:
+                failures.append("DCO word %d at the end, the pilot offset gives %.1f" %
+                                (after[-1], dco_expect))
+    if "lock_freq" in regs:
+        value = regs["lock_freq"]
+        value -= (1 << 32) if value >> 31 else 0
+        wanted, tolerance = (float(v) for v in meta["freq_ppb_expect"][0].split())
+        figures.append("freq_ppb %d (pilot offset gives %.0f)" % (value, wanted))
+        if abs(value - wanted) > tolerance:
+            failures.append("LOCK_FREQ reads %d ppb, the pilot offset gives %.0f" %
+                            (value, wanted))
+    if "acq_freq" in regs:
+        value = regs["acq_freq"]
+        value -= (1 << 32) if value >> 31 else 0
+        wanted, tolerance = (float(v) for v in meta["acq_freq_expect"][0].split())
+        if abs(value - wanted) > tolerance:
+            failures.append("ACQ_FREQ reads %d ppb, the pilot offset gives %.0f" %
+                            (value, wanted))
+    for name in ("acq_stat", "acq_freq", "lock_stat", "lock_loss", "pilot_miss", "pilot_outlier"):
+        if name in regs:
+            value = regs[name]
+            value -= (1 << 32) if name == "acq_freq" and value >> 31 else 0
+            figures.append("register %s %s" % (name, value if name == "acq_freq" else
+                                               "0x%08x" % value))
+    for rule in meta.get("reg_expect", []):
+        name, value, mask = rule.split()
+        if name not in regs:
+            failures.append("register %s was not logged" % name)
+        elif regs[name] & int(mask, 16) != int(value, 16) & int(mask, 16):
+            failures.append("register %s reads %08x, expected %s under mask %s" %
+                            (name, regs[name], value, mask))
+
+    print("summary: expected %d records, seen %d records, %d frame starts, %d drop markers" %
+          (len(rows), len(records), sum(1 for w in seen if w >> 60 == CODE_FRAME) // 2,
+           len(markers)))
+    for figure in figures:
+        print("figure " + figure)
+    for failure in failures:
+        print("FAIL: " + failure)
+    if failures:
+        print("CHECK FAILED")
+        return False
+    print("CHECK PASSED")
+    return True
