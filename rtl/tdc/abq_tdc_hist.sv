@@ -48,6 +48,9 @@ module abq_tdc_hist #(
     HIST_BUILT
   } hist_state_e;
 
+  // building and built are flop copies of state == HIST_BUILD and
+  // state == HIST_BUILT, so that the swap and restart logic behind them
+  // starts at a register.
   hist_state_e state;
   logic restart;
   logic [HITS_LOG2_W-1:0] limit_log2;
@@ -96,6 +99,8 @@ module abq_tdc_hist #(
       reading <= 1'b0;
       hits <= '0;
       span <= '0;
+      building <= 1'b0;
+      built <= 1'b0;
     end else begin
       if (start) begin
         next_log2 <= hits_log2;
@@ -118,11 +123,13 @@ module abq_tdc_hist #(
             span <= span_work;
             sweep_addr <= '0;
             restart <= 1'b0;
+            building <= 1'b0;
             if (restart || start) begin
               state <= HIST_CLEAR;
               limit_log2 <= start ? hits_log2 : next_log2;
             end else begin
               state <= HIST_BUILT;
+              built <= 1'b1;
             end
           end
         end
@@ -151,8 +158,9 @@ module abq_tdc_hist #(
           end else if (stop) begin
             state <= HIST_IDLE;
           end else if (reached && !write_pending) begin
-            state   <= HIST_BUILD;
-            reading <= 1'b1;
+            state    <= HIST_BUILD;
+            reading  <= 1'b1;
+            building <= 1'b1;
           end else if (take) begin
             hits <= hits + 1'b1;
           end
@@ -163,8 +171,10 @@ module abq_tdc_hist #(
             state <= HIST_CLEAR;
             sweep_addr <= '0;
             limit_log2 <= hits_log2;
+            built <= 1'b0;
           end else if (stop) begin
             state <= HIST_IDLE;
+            built <= 1'b0;
           end
         end
       endcase
@@ -277,7 +287,5 @@ module abq_tdc_hist #(
   assign build_addr = shift_addr;
   assign build_data = (shifted > ENTRY_MAX) ? TABLE_W'(TABLE_MAX) : TABLE_W'(shifted);
 
-  assign building = (state == HIST_BUILD);
-  assign built = (state == HIST_BUILT);
 
 endmodule
