@@ -13,6 +13,7 @@
 ../../rtl/tdc/abq_tdc_fe.sv
 ../../rtl/tdc/abq_tdc_table_init.sv
 ../../rtl/tdc/abq_tdc_table_window.sv
+../../rtl/tdc/abq_tdc_table.sv
 ../../rtl/tdc/abq_tdc_lookup.sv
 ../../rtl/tdc/abq_tdc_hist.sv
 ../../rtl/tdc/abq_tdc_build_ctl.sv

@@ -10,6 +10,7 @@ module abq_tdc_cal_chk #(
     input logic [abq_pkg::NUM_INPUTS-1:0] event_valid,
     input abq_pkg::raw_event_t [abq_pkg::NUM_INPUTS-1:0] event_hit,
     input logic [abq_pkg::NUM_INPUTS-1:0] active_bank,
+    input logic [abq_pkg::NUM_INPUTS-1:0] entry_bank,
     input logic fill_write,
     input logic tables_ready,
     input logic [abq_pkg::NUM_INPUTS-1:0] bank0_write,
@@ -146,6 +147,10 @@ module abq_tdc_cal_chk #(
                      && (table_raddr[i] == ((event_hit[i].code == '0) ? '0 :
                          TABLE_ADDR_W'(event_hit[i].code - 1'b1))));
 
+    a_entry_of_read_bank :
+    assert property (@(posedge clk) disable iff (!rst_n) event_valid[i]
+                     |=> entry_bank[i] == $past(active_bank[i]));
+
     a_lookup_one_bank :
     assert property (@(posedge clk) disable iff (!rst_n)
                      !(lookup_bank0_read[i] && lookup_bank1_read[i]));
@@ -254,6 +259,7 @@ bind abq_tdc_cal abq_tdc_cal_chk #(
     .event_valid      (event_valid),
     .event_hit        (event_hit),
     .active_bank      (active_bank),
+    .entry_bank       (entry_bank),
     .fill_write       (fill_write),
     .tables_ready     (tables_ready),
     .bank0_write      (bank0_write),

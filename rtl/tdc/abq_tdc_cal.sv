@@ -58,6 +58,12 @@ module abq_tdc_cal (
   logic [NUM_INPUTS-1:0][TABLE_ADDR_W-1:0] build_addr;
   logic [NUM_INPUTS-1:0][TABLE_W-1:0] build_data;
 
+  logic [NUM_INPUTS-1:0] entry_bank;
+  logic [NUM_INPUTS-1:0][TABLE_W-1:0] entry;
+  logic [NUM_INPUTS-1:0][TABLE_ADDR_W-1:0] lookup_addr;
+
+  // Bank ports, read by the bound checker only
+  /* verilator lint_off UNUSEDSIGNAL */
   logic [NUM_INPUTS-1:0] bank0_write;
   logic [NUM_INPUTS-1:0] bank1_write;
   logic [NUM_INPUTS-1:0] bank0_read;
@@ -65,9 +71,8 @@ module abq_tdc_cal (
   logic [NUM_INPUTS-1:0] lookup_bank0_read;
   logic [NUM_INPUTS-1:0] lookup_bank1_read;
   logic [NUM_INPUTS-1:0][TABLE_ADDR_W-1:0] table_waddr;
-  logic [NUM_INPUTS-1:0][TABLE_W-1:0] table_wdata;
-  logic [NUM_INPUTS-1:0][TABLE_ADDR_W-1:0] lookup_addr;
   logic [NUM_INPUTS-1:0][TABLE_ADDR_W-1:0] table_raddr;
+  /* verilator lint_on UNUSEDSIGNAL */
   logic [NUM_INPUTS-1:0][TABLE_W-1:0] bank0_rdata;
   logic [NUM_INPUTS-1:0][TABLE_W-1:0] bank1_rdata;
 
@@ -102,15 +107,6 @@ module abq_tdc_cal (
       .tables_ready(tables_ready)
   );
 
-  // Active banks
-  always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      active_bank <= '0;
-    end else if (swap_now) begin
-      active_bank <= ~active_bank;
-    end
-  end
-
   // Register window
   assign window_request = ctl.table_request;
 
@@ -140,58 +136,39 @@ module abq_tdc_cal (
       .bank1_rdata  (bank1_rdata)
   );
 
-  // Table ports. The fill and the window never overlap, because the window
-  // waits for tables_ready, and the build and the window never write one
-  // bank together, because the window refuses the bank being built.
-  for (genvar i = 0; i < NUM_INPUTS; i++) begin : g_table_write
-    always_comb begin
-      if (fill_write) begin
-        table_waddr[i] = fill_addr;
-        table_wdata[i] = fill_data;
-      end else if (build_write[i]) begin
-        table_waddr[i] = build_addr[i];
-        table_wdata[i] = build_data[i];
-      end else begin
-        table_waddr[i] = window_addr;
-        table_wdata[i] = window_wdata;
-      end
-    end
-  end
-
-  assign bank0_write = {NUM_INPUTS{fill_write}} | (build_write & active_bank) | window_bank0_write;
-  assign bank1_write = {NUM_INPUTS{fill_write}} | (build_write & ~active_bank) | window_bank1_write;
-  assign lookup_bank0_read = event_valid & ~active_bank;
-  assign lookup_bank1_read = event_valid & active_bank;
-  assign bank0_read = lookup_bank0_read | window_bank0_read;
-  assign bank1_read = lookup_bank1_read | window_bank1_read;
-
+  // Table banks
   for (genvar i = 0; i < NUM_INPUTS; i++) begin : g_table
-    assign table_raddr[i] = event_valid[i] ? lookup_addr[i] : window_addr;
-
-    abq_ram_1r1w #(
-        .DEPTH(TABLE_DEPTH),
-        .WIDTH(TABLE_W)
-    ) u_bank0 (
-        .clk  (clk),
-        .we   (bank0_write[i]),
-        .waddr(table_waddr[i]),
-        .wdata(table_wdata[i]),
-        .re   (bank0_read[i]),
-        .raddr(table_raddr[i]),
-        .rdata(bank0_rdata[i])
-    );
-
-    abq_ram_1r1w #(
-        .DEPTH(TABLE_DEPTH),
-        .WIDTH(TABLE_W)
-    ) u_bank1 (
-        .clk  (clk),
-        .we   (bank1_write[i]),
-        .waddr(table_waddr[i]),
-        .wdata(table_wdata[i]),
-        .re   (bank1_read[i]),
-        .raddr(table_raddr[i]),
-        .rdata(bank1_rdata[i])
+    abq_tdc_table u_table (
+        .clk               (clk),
+        .rst_n             (rst_n),
+        .swap              (swap_now),
+        .active_bank       (active_bank[i]),
+        .fill_write        (fill_write),
+        .fill_addr         (fill_addr),
+        .fill_data         (fill_data),
+        .build_write       (build_write[i]),
+        .build_addr        (build_addr[i]),
+        .build_data        (build_data[i]),
+        .window_bank0_write(window_bank0_write[i]),
+        .window_bank1_write(window_bank1_write[i]),
+        .window_bank0_read (window_bank0_read[i]),
+        .window_bank1_read (window_bank1_read[i]),
+        .window_addr       (window_addr),
+        .window_wdata      (window_wdata),
+        .event_valid       (event_valid[i]),
+        .event_addr        (lookup_addr[i]),
+        .entry_bank        (entry_bank[i]),
+        .entry             (entry[i]),
+        .bank0_write       (bank0_write[i]),
+        .bank1_write       (bank1_write[i]),
+        .bank0_read        (bank0_read[i]),
+        .bank1_read        (bank1_read[i]),
+        .lookup_bank0_read (lookup_bank0_read[i]),
+        .lookup_bank1_read (lookup_bank1_read[i]),
+        .write_addr        (table_waddr[i]),
+        .read_addr         (table_raddr[i]),
+        .bank0_rdata       (bank0_rdata[i]),
+        .bank1_rdata       (bank1_rdata[i])
     );
   end
 
@@ -216,10 +193,9 @@ module abq_tdc_cal (
         .rst_n         (rst_n),
         .event_valid   (event_valid[i]),
         .event_hit     (event_hit[i]),
-        .active_bank   (active_bank[i]),
         .read_addr     (lookup_addr[i]),
-        .bank0_rdata   (bank0_rdata[i]),
-        .bank1_rdata   (bank1_rdata[i]),
+        .entry_bank    (entry_bank[i]),
+        .entry         (entry[i]),
         .skew          (ctl.skew[i]),
         .dead_time     (ctl.dead_time),
         .enable_at_take(enable_delay[ENABLE_DELAY-1][i]),

@@ -1,17 +1,16 @@
 // Table lookup and dead-time mask of one input.
-// We read the active bank at the hit's code, subtract the entry from the
-// capture edge and add the input's skew, which borrows from the coarse count
-// when the edge fell past the period end. The dead-time mask then works on
-// the full-resolution time, five stages after raw.valid.
+// The table reads its active bank at the hit's code, and we subtract the
+// entry from the capture edge and add the input's skew, which borrows from
+// the coarse count when the edge fell past the period end. The dead-time mask
+// then works on the full-resolution time, five stages after raw.valid.
 module abq_tdc_lookup (
     input logic clk,
     input logic rst_n,
     input logic event_valid,
     input abq_pkg::raw_event_t event_hit,
-    input logic active_bank,
     output logic [abq_pkg::TABLE_ADDR_W-1:0] read_addr,
-    input logic [abq_pkg::TABLE_W-1:0] bank0_rdata,
-    input logic [abq_pkg::TABLE_W-1:0] bank1_rdata,
+    input logic entry_bank,
+    input logic [abq_pkg::TABLE_W-1:0] entry,
     input logic signed [abq_pkg::SKEW_W-1:0] skew,
     input logic [abq_pkg::DEAD_TIME_W-1:0] dead_time,
     input logic enable_at_take,
@@ -25,19 +24,23 @@ module abq_tdc_lookup (
   localparam int unsigned OFFSET_W = SKEW_W + 1;
   localparam logic [GAP_W-1:0] GAP_MAX = '1;
 
+  localparam int unsigned SPLIT_W = 12;
+
   typedef logic signed [OFFSET_W-1:0] offset_t;
+  typedef logic signed [SPLIT_W+1:0] coarse_low_t;
 
   logic read_valid;
-  logic read_bank;
   logic [CODE_W-1:0] read_code;
   coarse_t read_coarse;
-  logic [TABLE_W-1:0] entry;
 
   logic offset_valid;
   logic offset_bank;
   logic [CODE_W-1:0] offset_code;
   coarse_t offset_coarse;
   offset_t offset;
+
+  coarse_low_t coarse_low_step;
+  logic [COARSE_W-SPLIT_W-1:0] coarse_high_step;
 
   logic stamp_valid;
   logic stamp_bank;
@@ -64,28 +67,42 @@ module abq_tdc_lookup (
   // Stage 0: table address
   assign read_addr = (event_hit.code == '0) ? '0 : TABLE_ADDR_W'(event_hit.code - 1'b1);
 
-  // Stage 1: entry of the bank that was read
+  // Stage 1: entry of the bank that was read, from the table
   always_ff @(posedge clk) begin
-    read_bank   <= active_bank;
     read_code   <= event_hit.code;
     read_coarse <= event_hit.coarse;
   end
 
-  assign entry = read_bank ? bank1_rdata : bank0_rdata;
-
   // Stage 2: skew minus entry
   always_ff @(posedge clk) begin
-    offset_bank <= read_bank;
+    offset_bank <= entry_bank;
     offset_code <= read_code;
     offset_coarse <= read_coarse;
     offset <= OFFSET_W'(skew) - offset_t'({1'b0, entry});
   end
 
   // Stage 3: full-resolution time
+  //
+  // The offset moves the coarse count by -3 to +1 periods. We add that step
+  // to the low coarse bits only and let their carry or borrow pick the upper
+  // bits ready incremented or decremented, to keep the 48-bit carry out of
+  // the stage.
+  always_comb begin
+    coarse_low_step = coarse_low_t'({2'b00, offset_coarse[SPLIT_W-1:0]})
+        + coarse_low_t'($signed(offset[OFFSET_W-1:FINE_W]));
+    if (coarse_low_step[SPLIT_W+1]) begin
+      coarse_high_step = offset_coarse[COARSE_W-1:SPLIT_W] - 1'b1;
+    end else if (coarse_low_step[SPLIT_W]) begin
+      coarse_high_step = offset_coarse[COARSE_W-1:SPLIT_W] + 1'b1;
+    end else begin
+      coarse_high_step = offset_coarse[COARSE_W-1:SPLIT_W];
+    end
+  end
+
   always_ff @(posedge clk) begin
     stamp_bank <= offset_bank;
     stamp_code <= offset_code;
-    stamp_time <= {offset_coarse, FINE_W'(0)} + TIME_W'(offset);
+    stamp_time <= {coarse_high_step, coarse_low_step[SPLIT_W-1:0], offset[FINE_W-1:0]};
   end
 
   // Stage 4: distance to the last accepted event

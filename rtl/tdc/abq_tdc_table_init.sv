@@ -1,5 +1,7 @@
 // Linear table fill after reset
-module abq_tdc_table_init (
+module abq_tdc_table_init #(
+    parameter int unsigned DEPTH = abq_pkg::TABLE_DEPTH
+) (
     input logic clk,
     input logic rst_n,
     output logic fill_write,
@@ -15,7 +17,7 @@ module abq_tdc_table_init (
   localparam int unsigned FILL_SLOPE = 2731;
   localparam int unsigned FILL_SHIFT = 8;
   localparam int unsigned FILL_ACC_W = FILL_SHIFT + TABLE_W;
-  localparam logic [TABLE_ADDR_W-1:0] LAST_ADDR = TABLE_ADDR_W'(TABLE_DEPTH - 1);
+  localparam logic [TABLE_ADDR_W-1:0] LAST_ADDR = TABLE_ADDR_W'(DEPTH - 1);
 
   typedef enum logic {
     FILL_SWEEP,
