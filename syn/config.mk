@@ -41,5 +41,9 @@ export CORE_UTILIZATION = 40
 export CORE_ASPECT_RATIO = 1
 export PLACE_DENSITY = 0.55
 
+# Units have wide interface ports and small cores, so pins may take every
+# track of the edge, not every second one
+export PLACE_PINS_ARGS = -min_distance 1 -min_distance_in_tracks
+
 # Slack at both corners and unrouted nets, for the layout check
 export POST_FINAL_REPORT_TCL = $(ABQ_ROOT)/syn/final_checks.tcl
