@@ -692,6 +692,7 @@ module tb_abq_fsync;
 
   task automatic test_figure(input int unsigned runs, input bit noise);
     int found, false_locks, late;
+    int unsigned peak_max;
     longint unsigned busy_max;
     string misses;
     string mode;
@@ -699,6 +700,7 @@ module tb_abq_fsync;
     false_locks = 0;
     late = 0;
     busy_max = 0;
+    peak_max = 0;
     misses = "";
     for (int unsigned run = 0; run < runs; run++) begin
       bit locked_ok;
@@ -715,6 +717,7 @@ module tb_abq_fsync;
       frames_used = lock_frames + int'((lock_busy_cycles + FRAME_CYCLES - 1) / FRAME_CYCLES);
       if (locked_ok && lock_busy_cycles > busy_max) busy_max = lock_busy_cycles;
       if (!locked_ok && busy_cycles > busy_max) busy_max = busy_cycles;
+      if (ctl.fs_peak_count > peak_max) peak_max = ctl.fs_peak_count;
       if (locked_ok && ctl.fs_peak_offset == true_offset && !noise
           && frames_used <= FIGURE_FRAMES) begin
         found++;
@@ -754,8 +757,8 @@ module tb_abq_fsync;
     end
     mode = cfg_all ? "all_offsets" : "pilot_aligned";
     if (noise) begin
-      $display("FIGURE fsync_%0s_noise runs=%0d false=%0d busy_max=%0d", mode, runs, false_locks,
-               busy_max);
+      $display("FIGURE fsync_%0s_noise runs=%0d false=%0d peak_max=%0d busy_max=%0d", mode, runs,
+               false_locks, peak_max, busy_max);
       if (false_locks != 0) fail("lock on noise");
     end else begin
       $display("FIGURE fsync_%0s found=%0d/%0d false=%0d late=%0d busy_max=%0d", mode, found, runs,
