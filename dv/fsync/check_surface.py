@@ -44,11 +44,12 @@ def main():
 
     # The hardware is cyclic in the histogram, so wrap it by the marker
     # length (several times over when the marker is longer than a frame)
-    weights = np.where(marker == 1, 1, -1)
-    wrapped = np.resize(hist, length + marker_len - 1) if marker_len else hist
-    reference = signal.correlate(wrapped, weights, mode="valid", method="direct")
     if marker_len == 0:
         reference = np.zeros(length, dtype=np.int64)
+    else:
+        weights = np.where(marker == 1, 1, -1)
+        wrapped = np.resize(hist, length + marker_len - 1)
+        reference = signal.correlate(wrapped, weights, mode="valid", method="direct")
 
     step = 1 if settings["all"] else 256
     expected = list(range(0, length, step))
