@@ -11,7 +11,8 @@ import datapath
 import runs
 from checker import check as check_stream, read_meta
 from registers import field
-from stimulus import SLOT_PS, TICKS_PER_CYCLE, TICKS_PER_PS
+from stimulus import (PILOT_INPUT, SLOT_PS, TICKS_PER_CYCLE, TICKS_PER_PS, TICKS_PER_U,
+                      code_of)
 
 CLEAR_CYCLES = 258
 # Cycles from a frame start leaving the slot map to a decision taken on it
@@ -44,6 +45,9 @@ class Capture:
         self.epochs = None
         self.planned = []
         self.numbering = None
+        # A RESTART in open loop: the epochs of the pilot after it count on from shift, a
+        # multiple of LEN past every slot of the old epochs
+        self.restart = None
 
     def install(self):
         capture = self
@@ -54,13 +58,89 @@ class Capture:
             def __init__(self, *args):
                 super().__init__(*args)
                 capture.epochs = self
+                restart = capture.restart
+                if restart is not None:
+                    self.after = base_epochs(restart["pilot_time"], self.period)
+                    last = int(base_epochs.map(self, np.array([restart["time"]]))[0][0])
+                    length = restart["length"]
+                    restart["hold"] = last + 1
+                    restart["shift"] = length * (-(-(last + 2 * length) // length))
+
+            def map(self, times):
+                slots, phases, covered = super().map(times)
+                restart = capture.restart
+                if restart is None:
+                    return slots, phases, covered
+                times = np.asarray(times, dtype=np.int64)
+                later = times >= restart["pilot_time"]
+                if later.any():
+                    new_slots, new_phases, new_covered = self.after.map(times[later])
+                    slots[later] = new_slots + restart["shift"]
+                    phases[later] = new_phases
+                    covered[later] = new_covered
+                gap = (times >= restart["time"]) & ~later
+                slots[gap] = restart["hold"]
+                phases[gap] = 0
+                covered[gap] = False
+                return slots, phases, covered
+
+            def slot_time(self, slots):
+                restart = capture.restart
+                slots = np.asarray(slots, dtype=np.int64)
+                if restart is None:
+                    return super().slot_time(slots)
+                later = slots >= restart["shift"]
+                result = super().slot_time(np.where(later, 0, slots))
+                if later.any():
+                    result[later] = self.after.slot_time(slots[later] - restart["shift"])
+                return result
 
         class Numbering(base_numbering):
             def __init__(self, length, offset):
                 super().__init__(length, offset)
+                restart = capture.restart
                 for arm in capture.planned:
+                    if restart is not None and arm["slot"] >= restart["shift"] and \
+                            not restart.get("applied"):
+                        self.resume(restart)
                     self.arm(arm["slot"], arm["offset"])
+                if restart is not None and not restart.get("applied"):
+                    self.resume(restart)
+                if restart is not None:
+                    restart.pop("applied")
                 capture.numbering = self
+
+            def frame_and_slot(self, slots):
+                frames, in_frame = super().frame_and_slot(slots)
+                restart = capture.restart
+                if restart is None:
+                    return frames, in_frame
+                slots = np.asarray(slots, dtype=np.int64)
+                # Uncovered events keep the frame and slot in frame of the last record. Those
+                # of the new epochs before the first m = d stay in that frame, and their slot
+                # in frame is held until (m - d) mod LEN catches up, so it never decreases.
+                gap = (slots >= restart["hold"]) & (slots < restart["first"])
+                last = restart.get("last_record")
+                if gap.any() and last is not None:
+                    last_frame, last_slot = super().frame_and_slot(np.array([last]))
+                    frames[gap] = last_frame[0]
+                    offset = restart["first"] - restart["shift"]
+                    counted = (slots - restart["shift"] - offset) % self.length
+                    counted = np.where(slots >= restart["shift"], counted, 0)
+                    in_frame[gap] = np.maximum(last_slot[0], counted[gap])
+                return frames, in_frame
+
+            def resume(self, restart):
+                """Old numbering held from the RESTART; the frame number goes on by one at the
+                first m = d after the new epoch 0."""
+                regime = self.regimes[-1]
+                regime["hold"] = restart["hold"]
+                held = self._regime_frame(regime, np.array([restart["hold"] - 1]))[0]
+                first = restart["shift"] + regime["offset"]
+                restart["first"] = first
+                self.regimes.append({"start": first - 1, "offset": regime["offset"],
+                                     "frame0": int(held), "hold": None, "realign": False})
+                restart["applied"] = True
 
         self.saved = (base_epochs, base_numbering)
         datapath.Epochs = Epochs
@@ -68,6 +148,35 @@ class Capture:
 
     def remove(self):
         datapath.Epochs, datapath.Numbering = self.saved
+
+
+def restart_plan(restarts, script, delays, hits, cfg):
+    """Where the open-loop RESTART splits the epochs: the data inputs are quiet around the
+    write, and the first pilot after it gives the new epoch 0."""
+    if len(restarts) != 1:
+        raise datapath.CaseError("the frame-sync model takes one RESTART")
+    event = restarts[0]
+    segment = datapath.Segment(script)
+    counts = datapath.CountMap(segment)
+    first_quiet, last_quiet = event.lo - runs.LATENCY - 10, event.hi + 30
+    data = (hits.input_id < PILOT_INPUT) & (hits.cycle >= first_quiet) & \
+        (hits.cycle <= last_quiet)
+    if data.any():
+        raise NeedQuiet(first_quiet, last_quiet)
+    pilots = np.nonzero((hits.input_id == PILOT_INPUT) & (hits.cycle > event.hi))[0]
+    earlier = (hits.input_id == PILOT_INPUT) & (hits.cycle >= event.lo - 64) & \
+        (hits.cycle <= event.hi)
+    if not pilots.size or earlier.any():
+        raise datapath.CaseError("the RESTART needs a pilot gap around it and a pilot after it")
+    index = int(pilots[0])
+    code = int(code_of(delays[PILOT_INPUT], hits.elapsed[index:index + 1],
+                       hits.flip_a[index:index + 1], hits.flip_b[index:index + 1])[0])
+    entry = datapath.ideal_table(delays[PILOT_INPUT])[max(code, 1) - 1]
+    skew = -int(round(delays[PILOT_INPUT][0] / TICKS_PER_U))
+    pilot_time = int(counts.count([int(hits.cycle[index])])[0]) * datapath.FINE - entry + skew
+    split_time = int(counts.count([event.lo - runs.LATENCY])[0]) * datapath.FINE
+    return {"time": split_time, "pilot_time": pilot_time, "pilot_cycle": int(hits.cycle[index]),
+            "lo": event.lo, "hi": event.hi, "length": cfg["length"]}
 
 
 def marker_bits(seed, length):
@@ -426,8 +535,29 @@ def generate(case, case_path, out_dir):
 
         def build(build_case, build_delays, hits, build_script):
             capture.planned = []
+            restarts = [e for e in build_script.events if e.kind == "write" and
+                        e.name == "SERVO_CTRL" and (e.value >> 1) & 1]
+            if restarts:
+                capture.restart = restart_plan(restarts, build_script, build_delays, hits, cfg)
+            # The core does not take RESTART, so it never sees the write
+            events = build_script.events
+            build_script.events = [e for e in events if e not in restarts]
+            try:
+                return settle(build_case, build_delays, hits, build_script)
+            finally:
+                build_script.events = events
+
+        def settle(build_case, build_delays, hits, build_script):
             for _ in range(12):
                 expected = datapath.build(build_case, build_delays, hits, build_script)
+                restart = capture.restart
+                if restart is not None:
+                    times = [item["time"] for item in expected.items
+                             if item["kind"] == "det" and item["time"] < restart["time"]]
+                    last = int(capture.epochs.map(np.array([max(times)]))[0][0])
+                    if restart.get("last_record") != last:
+                        restart["last_record"] = last
+                        continue
                 walk = Walk(expected.items, capture.epochs, expected.counts, cfg,
                             capture.planned)
                 walk.run()
