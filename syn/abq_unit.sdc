@@ -20,3 +20,9 @@ set_input_delay -clock clk -max $in_max $data_inputs
 set_input_delay -clock clk -min $in_min $data_inputs
 set_output_delay -clock clk -max $out_max $data_outputs
 set_output_delay -clock clk -min $out_min $data_outputs
+
+# The reset comes from the block's port, with that port's budget
+set reset_max [expr {0.20 * $clk_period}]
+set reset_min [expr {0.05 * $clk_period}]
+set_input_delay -clock clk -max $reset_max [get_ports rst_n]
+set_input_delay -clock clk -min $reset_min [get_ports rst_n]
