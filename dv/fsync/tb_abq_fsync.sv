@@ -366,6 +366,7 @@ module tb_abq_fsync;
   // Acquisition from a fresh clear: returns 1 on lock, 0 on a miss
   int unsigned lock_frames;
   longint unsigned lock_busy_cycles;
+  decision_t last_decision;
 
   task automatic acquire(output bit locked_ok, input bit check_model);
     decision_t decision;
@@ -383,6 +384,7 @@ module tb_abq_fsync;
       locks_before = lock_count;
       misses_before = miss_count;
       decision = model_decide();
+      last_decision = decision;
       if (verbose) begin
         $display("scan: peak %0d at %0d, second %0d, pass %0d", decision.peak, decision.offset,
                  decision.second, decision.pass);
@@ -693,6 +695,7 @@ module tb_abq_fsync;
   task automatic test_figure(input int unsigned runs, input bit noise);
     int found, false_locks, late;
     int unsigned peak_max;
+    int unsigned second_permille_max;
     longint unsigned busy_max;
     string misses;
     string mode;
@@ -701,6 +704,7 @@ module tb_abq_fsync;
     late = 0;
     busy_max = 0;
     peak_max = 0;
+    second_permille_max = 0;
     misses = "";
     for (int unsigned run = 0; run < runs; run++) begin
       bit locked_ok;
@@ -718,6 +722,10 @@ module tb_abq_fsync;
       if (locked_ok && lock_busy_cycles > busy_max) busy_max = lock_busy_cycles;
       if (!locked_ok && busy_cycles > busy_max) busy_max = busy_cycles;
       if (ctl.fs_peak_count > peak_max) peak_max = ctl.fs_peak_count;
+      if (last_decision.peak > 0
+          && 1000 * last_decision.second / last_decision.peak > second_permille_max) begin
+        second_permille_max = int'(1000 * last_decision.second / last_decision.peak);
+      end
       if (locked_ok && ctl.fs_peak_offset == true_offset && !noise
           && frames_used <= FIGURE_FRAMES) begin
         found++;
@@ -761,8 +769,9 @@ module tb_abq_fsync;
                false_locks, peak_max, busy_max);
       if (false_locks != 0) fail("lock on noise");
     end else begin
-      $display("FIGURE fsync_%0s found=%0d/%0d false=%0d late=%0d busy_max=%0d", mode, found, runs,
-               false_locks, late, busy_max);
+      $display(
+          "FIGURE fsync_%0s found=%0d/%0d false=%0d late=%0d busy_max=%0d second_permille_max=%0d",
+          mode, found, runs, false_locks, late, busy_max, second_permille_max);
       $display("FIGURE misses:%s", misses.len() == 0 ? " none" : misses);
       if (!$test$plusargs("report_only") && (found * 100 < 98 * runs || false_locks != 0)) begin
         fail("figure below 98 of 100 or a false lock");
