@@ -43,6 +43,8 @@ module abq_stats_hist #(
   localparam int unsigned INDEX_W = $clog2(DEPTH);
   localparam int unsigned LEVEL_W = $clog2(DEPTH + 1);
   localparam int unsigned STEP_W = 3;
+  localparam int unsigned LOW_W = 3;
+  localparam int unsigned UPPER_W = COUNT_W - LOW_W;
   localparam logic [COUNT_W:0] COUNT_MAX = {1'b0, {COUNT_W{1'b1}}};
 
   typedef struct packed {
@@ -75,7 +77,10 @@ module abq_stats_hist #(
   logic [BANKS-1:0][BINS-1:0] bin_valid;
   logic stored_valid;
   logic [COUNT_W-1:0] stored;
-  logic [2:0][COUNT_W:0] sum;
+  logic [UPPER_W-1:0] upper;
+  logic [UPPER_W-1:0] upper_next;
+  logic upper_full;
+  logic [2:0][LOW_W:0] low_sum;
   logic [2:0][COUNT_W-1:0] saturated;
   logic [COUNT_W-1:0] updated;
 
@@ -202,13 +207,28 @@ module abq_stats_hist #(
   // Saturating sums of the written entry alone and with a folded head of one
   // or two counts. All three are formed from the RAM data and the fold only
   // selects among them, because the head compare would otherwise sit in
-  // front of the carry chain.
+  // front of the carry chain. A step of at most four only carries out of the
+  // low bits, and the upper bits take that carry through a prefix of ANDs
+  // rather than a ripple chain.
   assign base_step = write_entry.twice ? STEP_W'(2) : STEP_W'(1);
+  assign upper = stored[COUNT_W-1:LOW_W];
+
+  for (genvar i = 0; i < UPPER_W; i++) begin : g_upper
+    if (i == 0) begin : g_first
+      assign upper_next[i] = !upper[i];
+    end else begin : g_rest
+      assign upper_next[i] = upper[i] ^ (&upper[i-1:0]);
+    end
+  end
+
+  assign upper_full = &upper;
 
   always_comb begin
     for (int k = 0; k < 3; k++) begin
-      sum[k] = {1'b0, stored} + (COUNT_W + 1)'(base_step) + (COUNT_W + 1)'(k);
-      saturated[k] = sum[k][COUNT_W] ? COUNT_MAX[COUNT_W-1:0] : sum[k][COUNT_W-1:0];
+      low_sum[k] = {1'b0, stored[LOW_W-1:0]} + (LOW_W + 1)'(base_step) + (LOW_W + 1)'(k);
+      if (!low_sum[k][LOW_W]) saturated[k] = {upper, low_sum[k][LOW_W-1:0]};
+      else if (upper_full) saturated[k] = COUNT_MAX[COUNT_W-1:0];
+      else saturated[k] = {upper_next, low_sum[k][LOW_W-1:0]};
     end
   end
 
