@@ -389,6 +389,7 @@ module tb_abq_csr;
       add_reg("COUNT_LO", 16'h02C, KIND_RO, '0, '0);
       add_reg("COUNT_HI", 16'h030, KIND_RO, '0, '0);
       add_reg("CNT_CTRL", 16'h034, KIND_WO, 32'h0, 32'h0);
+      add_reg("CH_STAT", 16'h038, KIND_RO, 32'h1FF, '0);
       for (int i = 0; i < 9; i++) begin
         add_reg($sformatf("SKEW%0d", i), 16'h040 + 16'(4 * i), KIND_SKEW, 32'h0, 32'h3FFF);
         add_reg($sformatf("OVF_COUNT%0d", i), 16'h080 + 16'(4 * i), KIND_RO, '0, '0);
@@ -516,6 +517,7 @@ module tb_abq_csr;
           image[12:8] = dma.bursts_outstanding;
         end
         16'h02C: image = tdc.count[31:0];
+        16'h038: image = {23'd0, ~(tdc.input_busy | merge.pending)};
         16'h030: image = count_high_model;
         16'h104: begin
           image[0] = tdc.cal_done;
@@ -782,6 +784,8 @@ module tb_abq_csr;
       logic [31:0] merged;
       case (regs[index].kind)
         KIND_GUARDED: return mirror[16'h008][0] || !dma.idle;
+        KIND_SKEW: return tdc.input_busy[(regs[index].addr - 16'h040) / 4]
+            || merge.pending[(regs[index].addr - 16'h040) / 4];
         KIND_ARM: begin
           merged = (mirror[regs[index].addr] & ~strobe_mask(strobe)) |
               (wdata & strobe_mask(strobe));
@@ -1581,6 +1585,34 @@ module tb_abq_csr;
       read_expect(16'h010, 32'h0, "SNAPSHOT cause cleared");
     endtask
 
+    // CH_STAT and the skew write it guards. The status is sampled a cycle
+    // before the setup phase, so each change is given two cycles to settle.
+    task test_skew_guard();
+      int input_id;
+      logic [31:0] skew_before;
+      $display("test skew_guard");
+      apply_reset(2);
+      read_expect(16'h038, 32'h1FF, "CH_STAT after reset");
+      repeat (12) begin
+        input_id = $urandom_range(0, NUM_INPUTS - 1);
+        skew_before = stored_image(find_reg(16'h040 + 16'(4 * input_id)));
+        if ($urandom_range(0, 1) == 0) tdc.input_busy[input_id] = 1'b1;
+        else merge.pending[input_id] = 1'b1;
+        if ($urandom_range(0, 1) == 0) tdc.input_busy[$urandom_range(0, NUM_INPUTS - 1)] = 1'b1;
+        idle(2);
+        read_expect(16'h038, status_image(16'h038), "CH_STAT with busy inputs");
+        write_expect(16'h040 + 16'(4 * input_id), $urandom, 4'hF, 1'b1);
+        read_expect(16'h040 + 16'(4 * input_id), skew_before, "SKEW after a refused write");
+        expect_equal("skew at the unit after a refused write", 32'(tdc.skew[input_id]),
+                     skew_before[13:0]);
+        tdc.input_busy = '0;
+        merge.pending = '0;
+        idle(2);
+        read_expect(16'h038, 32'h1FF, "CH_STAT with every input idle");
+        write_stored(find_reg(16'h040 + 16'(4 * input_id)), $urandom, 4'($urandom));
+      end
+    endtask
+
     // Histogram drop counters and their cause
     task fs_drop_pulses(int count);
       repeat (count) begin
@@ -1762,6 +1794,8 @@ module tb_abq_csr;
       commit_dead_time = '0;
       fs_drop_source = 1'b0;
       commit_fs_drop = 1'b0;
+      tdc.input_busy = '0;
+      merge.pending = '0;
       tdc.count = '0;
       tdc.table_ack = 1'b0;
       tdc.table_error = 1'b0;
@@ -1817,6 +1851,7 @@ module tb_abq_csr;
       if (selected("reset_mid")) test_reset_mid();
       if (selected("stats")) test_stats();
       if (selected("hist_drop")) test_hist_drop();
+      if (selected("skew_guard")) test_skew_guard();
       if (selected("random")) test_random();
 
       idle(4);
