@@ -145,9 +145,9 @@ def check_loop(out_dir, meta, seen, regs, events, invariant_problems):
                                 (seen_done, low, high))
 
     # Record by record
-    first_pilot_port = None
+    first_pilot_time = None
     if "first_uncovered_before" in meta:
-        first_pilot_port = int(meta["first_uncovered_before"][0])
+        first_pilot_time = int(meta["first_uncovered_before"][0])
     alignment = None
     errors = []
     true_errors = []
@@ -169,7 +169,7 @@ def check_loop(out_dir, meta, seen, regs, events, invariant_problems):
         if seen_fields["marker"] != int(seen_fields["slot"] < marker_len):
             flag_failures.append("%s: in-marker flag %d with slot %d" %
                                  (where, seen_fields["marker"], seen_fields["slot"]))
-        if first_pilot_port is not None and row["time"] + row["spread"] < first_pilot_port:
+        if first_pilot_time is not None and row["time"] + row["spread"] < first_pilot_time:
             before_epoch += 1
             wanted = {"unlocked": 1, "phase": 0, "slot": length - 1, "frame": 0}
             for key, value in wanted.items():
