@@ -11,6 +11,7 @@
 ../../rtl/servo/abq_recip.sv
 ../../rtl/servo/abq_epoch_gen.sv
 ../../rtl/servo/abq_servo_sat.sv
+../../rtl/servo/abq_servo_mul.sv
 ../../rtl/servo/abq_servo_gain.sv
 ../../rtl/servo/abq_servo_photon.sv
 ../../rtl/servo/abq_servo_loop.sv
@@ -26,3 +27,4 @@
 ../../rtl/chk/abq_slot_map_chk.sv
 servo_expect_pkg.sv
 tb_abq_servo.sv
+../cover/abq_servo_cover.sv

@@ -143,7 +143,7 @@ bind abq_servo_loop abq_servo_loop_chk #(
     .rst_n        (rst_n),
     .state        (state),
     .locked       (locked),
-    .update       (stage[2]),
+    .update       (stage[UPDATE_STAGE]),
     .restart_loop (stop || take_first || take_handoff),
     .freq         (freq),
     .freq_low     (freq_low),

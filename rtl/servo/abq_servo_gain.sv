@@ -20,6 +20,7 @@ module abq_servo_gain (
 
   localparam int unsigned BW_W = 16;
   localparam int unsigned ACC_W = 64;
+  localparam int unsigned HALF_W = ACC_W / 2;
   localparam int unsigned HOLD_W = 32;
   localparam logic [BW_W-1:0] PULL_IN_BW = 16'd8000;
   // Kp = 2 zeta wn Tp (Q0.32) and Ki = (wn Tp)^2 / 256 (Q0.48), zeta 0.7071,
@@ -58,6 +59,9 @@ module abq_servo_gain (
   logic [ACC_W-1:0] multiplicand;
   logic [ACC_W-1:0] multiplier;
   logic [ACC_W-1:0] product;
+  logic [HALF_W-1:0] product_low;
+  logic [HALF_W-1:0] product_high;
+  logic product_carry;
   logic [31:0] kp_new;
 
   // Gear schedule
@@ -108,7 +112,10 @@ module abq_servo_gain (
   end
 
   // Shift-add multiplier, one multiplier bit per cycle. A change while a
-  // calculation runs is held and started when the engine is free.
+  // calculation runs is held and started when the engine is free. The
+  // carry out of the low half reaches the high half one step later.
+  assign product = {product_high + HALF_W'(product_carry), product_low};
+
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       calc <= CALC_IDLE;
@@ -127,7 +134,9 @@ module abq_servo_gain (
             calc <= CALC_KP;
             multiplicand <= KP_SCALE;
             multiplier <= ACC_W'(calc_bw);
-            product <= '0;
+            product_low <= '0;
+            product_high <= '0;
+            product_carry <= 1'b0;
           end
         end
         CALC_KP: begin
@@ -136,7 +145,9 @@ module abq_servo_gain (
             calc <= CALC_SQUARE;
             multiplicand <= ACC_W'(calc_bw);
             multiplier <= ACC_W'(calc_bw);
-            product <= '0;
+            product_low <= '0;
+            product_high <= '0;
+            product_carry <= 1'b0;
           end
         end
         CALC_SQUARE: begin
@@ -144,7 +155,9 @@ module abq_servo_gain (
             calc <= CALC_KI;
             multiplicand <= KI_SCALE;
             multiplier <= product;
-            product <= '0;
+            product_low <= '0;
+            product_high <= '0;
+            product_carry <= 1'b0;
           end
         end
         CALC_KI: begin
@@ -160,7 +173,11 @@ module abq_servo_gain (
       endcase
       if ((calc == CALC_KP || calc == CALC_SQUARE || calc == CALC_KI) && multiplier != '0) begin
         if (multiplier[0]) begin
-          product <= product + multiplicand;
+          {product_carry, product_low} <= {1'b0, product_low} + {1'b0, multiplicand[HALF_W-1:0]};
+          product_high <= product_high + multiplicand[ACC_W-1:HALF_W] + HALF_W'(product_carry);
+        end else begin
+          product_carry <= 1'b0;
+          product_high  <= product_high + HALF_W'(product_carry);
         end
         multiplicand <= multiplicand << 1;
         multiplier   <= multiplier >> 1;

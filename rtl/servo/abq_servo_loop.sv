@@ -2,10 +2,10 @@
 // with the current epoch one per cycle. Once the watermark has passed the
 // epoch plus half a pilot period, the nearest event inside the acceptance
 // window decides the pilot, or the pilot is missing, and the lock states
-// move. The PI update then runs through a seven-stage pipeline (products,
-// saturating F and phi, N += 256 F, E = N + phi over two stages), so the
-// next bundle goes out about eleven cycles after the crossing, long before
-// the stream reaches that epoch.
+// move. The PI update then runs through a ten-stage pipeline (products
+// over five stages, saturating F and phi, N += 256 F, E = N + phi over two
+// stages), so the next bundle goes out about fourteen cycles after the
+// crossing, still some six cycles of stream time before that epoch.
 module abq_servo_loop #(
     parameter int unsigned FREQ_SPAN   = 32'h0004_0000,
     parameter int unsigned PHASE_LIMIT = 32'h0000_8000
@@ -64,7 +64,9 @@ module abq_servo_loop #(
   // A change of N reaches behind exactly five cycles later (two for E, then
   // ref_time, ref_begin and behind), so the catch-up waits that long
   localparam int unsigned SETTLE_CYCLES = 5;
-  localparam int unsigned PIPE_STAGES = 7;
+  localparam int unsigned PRODUCT_STAGES = 5;
+  localparam int unsigned UPDATE_STAGE = PRODUCT_STAGES;
+  localparam int unsigned PIPE_STAGES = UPDATE_STAGE + 5;
   localparam int unsigned KP_SHIFT = 16;
   localparam int unsigned KI_SHIFT = 10;
   localparam int unsigned STEP_SHIFT = F_FRAC_W - 8 - FRAC_W;
@@ -74,7 +76,7 @@ module abq_servo_loop #(
   localparam int unsigned PPB_SCALE = 61035;
   localparam int unsigned PPB_SHIFT = 65;
   localparam int unsigned DIFF_W = 36;
-  localparam int unsigned E_PART_W = 31;
+  localparam int unsigned E_PART_W = ACC_W / 2;
   localparam int unsigned E_TOP_W = FIXED_W - 2 * E_PART_W;
   localparam logic signed [ACC_W+1:0] PHI_HIGH = (ACC_W + 2)'(PHASE_LIMIT) <<< FRAC_W;
   localparam logic signed [ACC_W+1:0] PHI_LOW = -PHI_HIGH;
@@ -178,8 +180,6 @@ module abq_servo_loop #(
   logic signed [ERR_W-1:0] error_apply;
   logic signed [ERR_W-1:0] error_last;
   logic error_measured;
-  logic signed [ERR_W+32:0] kp_product;
-  logic signed [ERR_W+32:0] ki_product;
   logic signed [ERR_W+32:0] kp_product_late;
   logic signed [ERR_W+32:0] ki_product_late;
   logic signed [ACC_W+1:0] phi_step;
@@ -199,6 +199,7 @@ module abq_servo_loop #(
   logic signed [DIFF_W-1:0] freq_diff_sat;
   logic signed [DIFF_W+RECIP_W:0] ppb_partial;
   logic signed [DIFF_W+RECIP_W+17:0] ppb_product;
+  logic [ACC_W-DIFF_W-15:0] diff_high;
 
   assign stop = restart || !enable;
   assign e_top_carry = e_mid_carry || e_low_carry && e_mid == '1;
@@ -472,11 +473,30 @@ module abq_servo_loop #(
       error_apply <= apply ? error_now : '0;
       error_measured <= apply;
     end
-    kp_product <= error_apply * $signed({1'b0, kp});
-    ki_product <= error_apply * $signed({1'b0, ki});
-    kp_product_late <= kp_product;
-    ki_product_late <= ki_product;
   end
+
+  // Kp x e and Ki x e, five stages each
+  abq_servo_mul #(
+      .A_W   (ERR_W),
+      .B_W   (32),
+      .SPREAD(1'b1)
+  ) u_kp_mul (
+      .clk    (clk),
+      .a      (error_apply),
+      .b      (kp),
+      .product(kp_product_late)
+  );
+
+  abq_servo_mul #(
+      .A_W   (ERR_W),
+      .B_W   (32),
+      .SPREAD(1'b1)
+  ) u_ki_mul (
+      .clk    (clk),
+      .a      (error_apply),
+      .b      (ki),
+      .product(ki_product_late)
+  );
 
   assign phi_step  = (ACC_W + 2)'(kp_product_late >>> KP_SHIFT);
   assign freq_step = (ACC_W + 2)'(ki_product_late >>> KI_SHIFT);
@@ -511,24 +531,25 @@ module abq_servo_loop #(
       freq_high <= {take_first ? pair_period : handoff.period, 32'd0} + {FREQ_SPAN, 32'd0};
       n_acc <= take_first ? {pilot_time, 32'd0} : {handoff.epoch, handoff.epoch_frac, 10'd0};
     end else begin
-      if (stage[2]) begin
+      if (stage[UPDATE_STAGE]) begin
         phi  <= phi_next;
         freq <= freq_next;
       end
-      if (stage[3] || loop_phase == PHASE_CATCH && settle == '0 && behind) begin
+      if (stage[UPDATE_STAGE+1] || loop_phase == PHASE_CATCH && settle == '0 && behind) begin
         n_acc <= n_acc + FIXED_W'(freq >> STEP_SHIFT);
       end
     end
 
-    // E = N + phi in three parts, the carries added in the next stage
+    // E = N + phi in three parts, the carries added in the next stage. The
+    // top part only takes the sign of phi.
     {e_low_carry, e_low} <= {1'b0, n_acc[E_PART_W-1:0]} + {1'b0, phi[E_PART_W-1:0]};
     {e_mid_carry, e_mid} <= {1'b0, n_acc[E_PART_W+:E_PART_W]}
         + {1'b0, phi[E_PART_W+:E_PART_W]};
-    e_top <= n_acc[FIXED_W-1-:E_TOP_W] + E_TOP_W'(phi >>> (2 * E_PART_W));
+    e_top <= n_acc[FIXED_W-1-:E_TOP_W] + {E_TOP_W{phi[ACC_W-1]}};
     e_full <= {e_top + E_TOP_W'(e_top_carry), e_mid + E_PART_W'(e_low_carry), e_low};
 
     half <= freq[HALF_LSB+:HALF_W];
-    ref_time <= e_full[FRAC_W+:TIME_W] - TIME_W'(offset_used[31:16]);
+    ref_time <= e_full[FRAC_W+:TIME_W] - TIME_W'($signed(offset_used[31:16]));
     ref_begin <= ref_time - TIME_W'(half);
     ref_end <= ref_time + TIME_W'(half);
   end
@@ -628,19 +649,57 @@ module abq_servo_loop #(
     end else if (stage[0] && error_measured) begin
       error_last <= error_apply;
     end
-    fs_product <= error_last * $signed(17'(FS_SCALE));
-    freq_diff  <= $signed({1'b0, slot_period, 32'd0}) - $signed({1'b0, freq});
-    if (freq_diff >>> 16 > DIFF_HIGH) begin
-      freq_diff_sat <= DIFF_W'(DIFF_HIGH);
-    end else if (freq_diff >>> 16 < DIFF_LOW) begin
-      freq_diff_sat <= DIFF_W'(DIFF_LOW);
-    end else begin
+    // The low word of SLOT_PERIOD << 32 is zero, so it only borrows
+    freq_diff <= {
+      {1'b0, slot_period} - {1'b0, freq[ACC_W-1:32]} - (PERIOD_W + 1)'(freq[31:0] != '0),
+      -freq[31:0]
+    };
+    if (diff_high == '0 || diff_high == '1) begin
       freq_diff_sat <= DIFF_W'(freq_diff >>> 16);
+    end else begin
+      freq_diff_sat <= freq_diff[ACC_W] ? DIFF_W'(DIFF_LOW) : DIFF_W'(DIFF_HIGH);
     end
-    ppb_partial <= freq_diff_sat * $signed({1'b0, pair_recip});
-    ppb_product <= ppb_partial * $signed(17'(PPB_SCALE));
     phase_fs <= 32'(fs_product >>> FS_SHIFT);
     freq_ppb <= 32'(ppb_product >>> PPB_SHIFT);
   end
+
+  assign diff_high = freq_diff[ACC_W:DIFF_W+15];
+
+  abq_servo_mul #(
+      .A_W     (ERR_W),
+      .B_W     (16),
+      .A_PIECES(3),
+      .B_PIECES(2),
+      .SPREAD  (1'b1)
+  ) u_fs_mul (
+      .clk    (clk),
+      .a      (error_last),
+      .b      (16'(FS_SCALE)),
+      .product(fs_product)
+  );
+
+  abq_servo_mul #(
+      .A_W   (DIFF_W),
+      .B_W   (RECIP_W),
+      .SPREAD(1'b1)
+  ) u_ppb_mul (
+      .clk    (clk),
+      .a      (freq_diff_sat),
+      .b      (pair_recip),
+      .product(ppb_partial)
+  );
+
+  abq_servo_mul #(
+      .A_W     (DIFF_W + RECIP_W + 1),
+      .B_W     (16),
+      .A_PIECES(3),
+      .B_PIECES(2),
+      .SPREAD  (1'b1)
+  ) u_ppb_scale_mul (
+      .clk    (clk),
+      .a      (ppb_partial),
+      .b      (16'(PPB_SCALE)),
+      .product(ppb_product)
+  );
 
 endmodule

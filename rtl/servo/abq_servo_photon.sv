@@ -25,6 +25,8 @@ module abq_servo_photon #(
   localparam int unsigned COUNT_W = 17;
   localparam int unsigned BATCH_PRODUCT_W = SUM_W + PERIOD_W + 1;
   localparam int unsigned OFFSET_FRAC_W = 16;
+  localparam int unsigned STEP_W = 30;
+  localparam int unsigned MUL_CYCLES = 2 + (BATCH_PRODUCT_W + 23) / 24;
   // Residual units are 1/4096 slot, the period is 10.22: the product has
   // 34 fraction bits of a fine unit and the offset keeps 16
   localparam int unsigned PRODUCT_SHIFT = PHASE_W + PERIOD_FRAC_W - OFFSET_FRAC_W;
@@ -40,9 +42,12 @@ module abq_servo_photon #(
   logic batch_end;
   logic batch_valid;
   logic signed [BATCH_PRODUCT_W-1:0] product;
-  logic product_valid;
+  logic [MUL_CYCLES-1:0] product_valid;
+  logic step_valid;
   logic signed [BATCH_PRODUCT_W-1:0] step;
-  logic signed [BATCH_PRODUCT_W-1:0] offset_next;
+  logic step_fits;
+  logic signed [STEP_W-1:0] step_clamped;
+  logic signed [STEP_W:0] offset_next;
 
   // Batch size and its end thresholds, registered so that no add sits in
   // front of the compares. A new PHOTON_COUNT applies one cycle later.
@@ -107,27 +112,44 @@ module abq_servo_photon #(
     end
   end
 
-  // Conversion to fine units, registered
+  // Conversion to fine units, then the shift
+  abq_servo_mul #(
+      .A_W   (SUM_W),
+      .B_W   (PERIOD_W),
+      .SPREAD(1'b1)
+  ) u_mul (
+      .clk    (clk),
+      .a      (batch_sum),
+      .b      (period),
+      .product(product)
+  );
+
   always_ff @(posedge clk) begin
     if (!rst_n || clear) begin
-      product_valid <= 1'b0;
+      product_valid <= '0;
+      step_valid <= 1'b0;
     end else begin
-      product_valid <= batch_valid;
+      product_valid <= {product_valid[MUL_CYCLES-2:0], batch_valid};
+      step_valid <= product_valid[MUL_CYCLES-1];
     end
-    product <= BATCH_PRODUCT_W'(batch_sum) * $signed({1'b0, period});
+    step <= product >>> (PRODUCT_SHIFT + 32'(photon_shift));
   end
 
-  // Bounded offset
-  assign step = product >>> (PRODUCT_SHIFT + 32'(photon_shift));
-  assign offset_next = BATCH_PRODUCT_W'(offset) + step;
+  // Bounded offset. A step past the clamp saturates the offset whatever
+  // the offset was, so only the clamped step is added.
+  assign step_fits = step[BATCH_PRODUCT_W-1:STEP_W-1] == '0
+      || step[BATCH_PRODUCT_W-1:STEP_W-1] == '1;
+  assign step_clamped = step_fits ? STEP_W'(step)
+      : {step[BATCH_PRODUCT_W-1], {(STEP_W - 1) {!step[BATCH_PRODUCT_W-1]}}};
+  assign offset_next = (STEP_W + 1)'(offset) + (STEP_W + 1)'(step_clamped);
 
   always_ff @(posedge clk) begin
     if (!rst_n || clear) begin
       offset <= '0;
-    end else if (product_valid) begin
-      if (offset_next > BATCH_PRODUCT_W'(LIMIT_HIGH)) begin
+    end else if (step_valid) begin
+      if (offset_next > (STEP_W + 1)'(LIMIT_HIGH)) begin
         offset <= LIMIT_HIGH;
-      end else if (offset_next < BATCH_PRODUCT_W'(LIMIT_LOW)) begin
+      end else if (offset_next < (STEP_W + 1)'(LIMIT_LOW)) begin
         offset <= LIMIT_LOW;
       end else begin
         offset <= 32'(offset_next);
