@@ -2,6 +2,8 @@
 # wrap: from any ordered pair of limits and any sequence of steps the value
 # stays inside them, moves only in the direction of the step and is exact
 # while not clamped. k-induction at depth 4; the property holds at step 1.
+# The same properties run in simulation as concurrent assertions of the
+# servo loop checker, at every applied step.
 [tasks]
 freq
 phase
