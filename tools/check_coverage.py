@@ -2,6 +2,7 @@
 """Hold merged Verilator coverage to its targets and list every cover bin not hit."""
 
 import argparse
+import os
 import re
 import subprocess
 import sys
@@ -9,6 +10,39 @@ from pathlib import Path
 
 SUMMARY = re.compile(r"^\s*(\w+)\s*:\s*([\d.]+)%\s*\(\s*(\d+)\s*/\s*(\d+)\s*\)")
 POINT = re.compile(r"^C '(.*)' (\d+)$")
+
+
+def fields_of(key):
+    return [part.split("\x02", 1) for part in key.split("\x01") if "\x02" in part]
+
+
+def fold(merged, folded):
+    """Count each source point once, whichever bench reached it.
+
+    Every bench names the RTL by its own relative path and records its own
+    hierarchy, so the same line would otherwise count once per bench. The file
+    name is normalised and the hierarchy of line and branch points dropped (they
+    are per module already); covergroup points keep theirs, the bin name."""
+    counts = {}
+    for line in merged.read_text(errors="replace").splitlines():
+        found = POINT.match(line)
+        if not found:
+            continue
+        fields = fields_of(found.group(1))
+        kind = dict(fields).get("t")
+        parts = []
+        for name, value in fields:
+            if name == "f":
+                value = os.path.normpath(value)
+            elif name == "h" and kind != "covergroup":
+                continue
+            parts.append(f"\x01{name}\x02{value}")
+        key = "".join(parts)
+        counts[key] = counts.get(key, 0) + int(found.group(2))
+    with open(folded, "w") as out:
+        out.write("# SystemC::Coverage-3\n")
+        for key, count in counts.items():
+            out.write(f"C '{key}' {count}\n")
 
 
 def summary(merged):
@@ -33,7 +67,7 @@ def missed_bins(merged):
         found = POINT.match(line)
         if not found:
             continue
-        fields = dict(part.split("\x02", 1) for part in found.group(1).split("\x01") if "\x02" in part)
+        fields = dict(fields_of(found.group(1)))
         if fields.get("t") != "covergroup":
             continue
         total += 1
@@ -52,7 +86,9 @@ def main():
     if not args.merged.is_file():
         print(f"no merged coverage at {args.merged}")
         return 1
-    text, kinds = summary(args.merged)
+    folded = args.merged.with_name("folded.dat")
+    fold(args.merged, folded)
+    text, kinds = summary(folded)
     print(text.strip())
     failed = False
     for kind, target in (("line", args.line), ("branch", args.branch)):
@@ -65,7 +101,7 @@ def main():
         verdict = "met" if percent >= target else "MISSED"
         print(f"{kind}: {percent:.1f}% ({hit}/{total}) against {target:.0f}%: {verdict}")
         failed |= percent < target
-    missed, total = missed_bins(args.merged)
+    missed, total = missed_bins(folded)
     if total == 0:
         print("cover points: none found in the merged data")
         failed = True
