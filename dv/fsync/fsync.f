@@ -13,3 +13,4 @@
 ../../rtl/fsync/abq_frame_sync.sv
 ../../rtl/chk/abq_frame_sync_chk.sv
 tb_abq_fsync.sv
+../cover/abq_fsync_cover.sv
