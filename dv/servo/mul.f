@@ -1,0 +1,2 @@
+../../rtl/servo/abq_servo_mul.sv
+tb_abq_servo_mul.sv
