@@ -574,6 +574,7 @@ module tb_abq_fsync;
   task automatic test_acquire(input int unsigned len_m1, input bit all, input int unsigned length);
     configure(len_m1, length, all);
     true_offset = all ? rnd32() % len : 256 * (rnd32() % (len / 256));
+    if ($value$plusargs("offset=%d", true_offset)) true_offset %= len;
     restart();
     expect_lock(true_offset);
     track_frames(3 * cfg_window + 2);
@@ -603,6 +604,27 @@ module tb_abq_fsync;
            ));
     end
     if (!ctl.fs_locked) fail("lock lost after the slip");
+  endtask
+
+  // Slips across the frame boundary: from 0 down to LEN - 1, then back up
+  task automatic test_slip_wrap();
+    configure(15, 1024, 1'b0);
+    true_offset = 0;
+    restart();
+    expect_lock(0);
+    track_frames(cfg_window + 2);
+    true_offset = len - 1;
+    track_frames(3 * cfg_window + 2);
+    if (slip_count != 1 || offset_in_effect != len - 1) begin
+      fail($sformatf("%0d slips, offset %0d after the slip down", slip_count, offset_in_effect));
+    end
+    true_offset = 0;
+    track_frames(3 * cfg_window + 2);
+    check_judges();
+    if (slip_count != 2 || offset_in_effect != 0) begin
+      fail($sformatf("%0d slips, offset %0d after the slip up", slip_count, offset_in_effect));
+    end
+    if (!ctl.fs_locked) fail("lock lost after the slips");
   endtask
 
   task automatic test_lost();
@@ -898,6 +920,7 @@ module tb_abq_fsync;
     rng_seed(seed);
     random_marker();
     if ($test$plusargs("blocks")) block_marker();
+    if ($test$plusargs("zero_marker")) marker = '0;
     cfg_accumulate = 8;
     cfg_frames = 24;
     cfg_min_peak = 8;
@@ -911,6 +934,8 @@ module tb_abq_fsync;
     dark_prob = 0.0005;
     junk_prob = 0.002;
     void'($value$plusargs("ratio=%h", cfg_ratio));
+    void'($value$plusargs("accumulate=%d", cfg_accumulate));
+    void'($value$plusargs("frames=%d", cfg_frames));
     if ($value$plusargs("signal_permille=%d", permille)) signal_prob = permille / 1000.0;
     if ($value$plusargs("dark_permille=%d", permille)) dark_prob = permille / 1000.0;
     offset_in_effect = 0;
@@ -954,6 +979,7 @@ module tb_abq_fsync;
       end
       "slip_plus": test_slip(1);
       "slip_minus": test_slip(-1);
+      "slip_wrap": test_slip_wrap();
       "lost": test_lost();
       "noise": test_noise();
       "relock": test_relock();
