@@ -13,6 +13,7 @@
 ../../rtl/acq/abq_acq_corr.sv
 ../../rtl/acq/abq_acq_scan.sv
 ../../rtl/acq/abq_acq_select.sv
+../../rtl/acq/abq_acq_add.sv
 ../../rtl/acq/abq_acq_solve.sv
 ../../rtl/acq/abq_acq_control.sv
 ../../rtl/acq/abq_pilot_acq.sv

@@ -227,19 +227,40 @@ module abq_acq_solve (
                                                 : result_period - period_q;
   assign freq_ppb = period_change_negative ? -frequency_size : frequency_size;
 
-  // Anchor of the final pass: the coarse winner's pilot position
+  // Anchor of the final pass: the coarse winner's pilot position. The add
+  // runs all the time and is read at the load, nine set-up cycles later.
+  logic [SPAN_W-1:0] coarse_phase;
+
   always_ff @(posedge clk) begin
     if (state == ACQ_PLACE && mul_done && !fine) begin
-      anchor <= best_epoch + FIXED_W'(mul_product[POS_W+:SPAN_W]);
+      coarse_phase <= mul_product[POS_W+:SPAN_W];
       coarse_mid <= best_mid;
     end
   end
 
+  abq_acq_add #(
+      .WIDTH(FIXED_W)
+  ) u_anchor_add (
+      .clk     (clk),
+      .a       (best_epoch),
+      .b       (FIXED_W'(coarse_phase)),
+      .carry_in(1'b0),
+      .sum     (anchor)
+  );
+
   // Result epoch: the final winner's pilot position at the middle of its
   // dwell. It is some hundred pilot periods old, which the servo steps over
-  // with the new period.
-  assign result_epoch = position_negative ? best_epoch - FIXED_W'(phase)
-                                          : best_epoch + FIXED_W'(phase);
+  // with the new period. The phase is final from the place step on, many
+  // cycles before the hand-off reads the sum.
+  abq_acq_add #(
+      .WIDTH(FIXED_W)
+  ) u_result_add (
+      .clk     (clk),
+      .a       (best_epoch),
+      .b       (position_negative ? ~FIXED_W'(phase) : FIXED_W'(phase)),
+      .carry_in(position_negative),
+      .sum     (result_epoch)
+  );
 
   // Operation status
   always_comb begin
