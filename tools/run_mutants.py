@@ -1,10 +1,15 @@
 #!/usr/bin/env python3
-"""Apply each mutant of dv/mutants/mutants.tsv to a copy and run its test."""
+"""Apply each mutant of dv/mutants/mutants.tsv to a copy and run its test.
+
+A survivor passes only if waivers.txt lists it and Yosys proves the mutated
+module equivalent to the original."""
 
 import argparse
 import concurrent.futures
 import os
+import re
 import shutil
+import subprocess
 import sys
 from pathlib import Path
 
@@ -46,7 +51,48 @@ def read_waivers(path):
     return waivers
 
 
-def run_mutant(root, row, out_dir, timeout, threads):
+def listed_files(tree):
+    """The shipped build's files, as rtl/abq.f names them."""
+    files = []
+    for raw in (tree / "rtl" / "abq.f").read_text().splitlines():
+        text = raw.split("//", 1)[0].split("#", 1)[0].strip()
+        if text and not text.startswith(("-", "+")):
+            files.append(str(tree / "rtl" / text))
+    return files
+
+
+def prove_equivalent(root, copy, row, out_dir, timeout):
+    """Prove the mutated module equal to the original, register by register.
+
+    Yosys pairs the registers of both netlists and proves every pair's next
+    state and every output equal by induction. Returns (proved, detail).
+    """
+    found = re.search(r"^module\s+(\w+)", (copy / row["file"]).read_text(), re.MULTILINE)
+    if not found:
+        return False, "no module in the mutated file"
+    module = found.group(1)
+    read = "read_slang --allow-toplevel-iface-ports --ignore-assertions -Wno-error=range-oob"
+    lines = []
+    for name, tree in (("gold", root), ("gate", copy)):
+        lines += [f"{read} --top {module} " + " ".join(listed_files(tree)),
+                  f"prep -top {module}", f"rename {module} {name}", f"design -stash {name}"]
+    lines += ["design -copy-from gold -as gold gold", "design -copy-from gate -as gate gate",
+              "equiv_make gold gate equiv", "hierarchy -top equiv", "async2sync",
+              "equiv_simple -seq 2", "equiv_induct", "equiv_status -assert"]
+    script = out_dir / "equiv.ys"
+    script.write_text("\n".join(lines) + "\n")
+    try:
+        result = subprocess.run(["yosys", "-q", "-l", str(out_dir / "equiv.log"), str(script)],
+                                cwd=out_dir, stdout=subprocess.DEVNULL, stderr=subprocess.DEVNULL,
+                                timeout=timeout)
+    except subprocess.TimeoutExpired:
+        return False, "equivalence proof timed out"
+    if result.returncode != 0:
+        return False, f"equivalence not proved (see {out_dir / 'equiv.log'})"
+    return True, "proved equivalent"
+
+
+def run_mutant(root, row, out_dir, timeout, threads, waived=False):
     """Returns (result, detail); result is KILLED, SURVIVED, STALE, BUILD, TIMEOUT or ERROR."""
     shutil.rmtree(out_dir, ignore_errors=True)
     copy = out_dir / "tree"
@@ -71,6 +117,9 @@ def run_mutant(root, row, out_dir, timeout, threads):
     if outcome.status == "fail":
         return "KILLED", outcome.detail
     if outcome.status == "pass":
+        if waived:
+            proved, detail = prove_equivalent(root, copy, row, out_dir, timeout)
+            return ("EQUIVALENT" if proved else "SURVIVED"), detail
         return "SURVIVED", ""
     return outcome.status.upper(), outcome.detail
 
@@ -112,15 +161,15 @@ def main():
 
     with concurrent.futures.ThreadPoolExecutor(max_workers=jobs) as pool:
         futures = {pool.submit(run_mutant, root, row, out_root / row["id"], args.timeout,
-                               threads): row for row in selected}
+                               threads, row["id"] in waivers): row for row in selected}
         for future in concurrent.futures.as_completed(futures):
             row = futures[future]
             try:
                 result, detail = future.result()
             except Exception as problem:  # a runner fault is never a kill
                 result, detail = "ERROR", repr(problem)
-            if result == "SURVIVED" and row["id"] in waivers:
-                result, detail = "WAIVED", waivers[row["id"]]
+            if result == "EQUIVALENT":
+                result, detail = "WAIVED", f"{detail}: {waivers[row['id']]}"
             if result not in ("KILLED", "WAIVED"):
                 failed = True
             counts[result] = counts.get(result, 0) + 1
