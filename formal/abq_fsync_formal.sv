@@ -1,19 +1,22 @@
-// Progress harness of the frame sync control: with FRAMES and ACCUMULATE
-// held, an acquisition scans at most ceil(FRAMES / ACCUMULATE) times (once
-// for FRAMES = 0) before it locks or clears, and no accumulation runs past
-// ACCUMULATE frames. FRAMES and ACCUMULATE are held from the first cycle and
-// every other input is free.
+// Progress harness of the frame sync control: with the settings held, an
+// acquisition scans at most ceil(FRAMES / ACCUMULATE) times (once for
+// FRAMES = 0) before it locks or clears, no accumulation runs past
+// ACCUMULATE frames, and a scan is never cut short by frame starts. FRAMES,
+// ACCUMULATE, the mode, LEN and MARKER_LEN are held from the first cycle and
+// every other input is free, so a scan may span any number of frames.
 module abq_fsync_formal (
     input logic clk,
     input logic rst_n,
 
     input logic                                               enable,
+    input logic                                               all_offsets,
     input logic                  [                       7:0] frames_limit,
     input logic                  [                       7:0] accumulate,
     input logic                  [                      15:0] min_peak,
     input logic                  [                       7:0] ratio,
     input logic                  [                       7:0] bad_limit,
     input logic                  [abq_pkg::PILOT_INDEX_W-1:0] len_pilots_m1,
+    input logic                  [ abq_pkg::MARKER_LEN_W-1:0] marker_len,
     input logic                                               frame_start,
     input logic                                               hist_clear_busy,
     input logic                                               hist_idle,
@@ -31,6 +34,8 @@ module abq_fsync_formal (
   import abq_pkg::*;
   import abq_fsync_pkg::*;
 
+  logic              mode_all;
+  logic [       7:0] accumulate_taken;
   logic              hist_accumulate;
   logic              hist_clear;
   logic              scan_start;
@@ -47,42 +52,46 @@ module abq_fsync_formal (
   logic              slip_pulse;
 
   abq_fsync_ctrl u_ctrl (
-      .clk            (clk),
-      .rst_n          (rst_n),
-      .enable         (enable),
-      .frames_limit   (frames_limit),
-      .accumulate     (accumulate),
-      .min_peak       (min_peak),
-      .ratio          (ratio),
-      .bad_limit      (bad_limit),
-      .len_pilots_m1  (len_pilots_m1),
-      .frame_start    (frame_start),
-      .hist_accumulate(hist_accumulate),
-      .hist_clear     (hist_clear),
-      .hist_clear_busy(hist_clear_busy),
-      .hist_idle      (hist_idle),
-      .scan_start     (scan_start),
-      .scan_stop      (scan_stop),
-      .result_valid   (result_valid),
-      .result_score   (result_score),
-      .result_offset  (result_offset),
-      .scan_done      (scan_done),
-      .track_enable   (track_enable),
-      .window_done    (window_done),
-      .window_bad     (window_bad),
-      .window_slip    (window_slip),
-      .window_minus   (window_minus),
-      .arm            (arm),
-      .arm_offset     (arm_offset),
-      .applied        (applied),
-      .offset_active  (offset_active),
-      .locked         (locked),
-      .busy           (busy),
-      .peak_offset    (peak_offset),
-      .peak_count     (peak_count),
-      .lock_pulse     (lock_pulse),
-      .miss_pulse     (miss_pulse),
-      .slip_pulse     (slip_pulse)
+      .clk             (clk),
+      .rst_n           (rst_n),
+      .enable          (enable),
+      .all_offsets     (all_offsets),
+      .frames_limit    (frames_limit),
+      .accumulate      (accumulate),
+      .min_peak        (min_peak),
+      .ratio           (ratio),
+      .bad_limit       (bad_limit),
+      .len_pilots_m1   (len_pilots_m1),
+      .marker_len      (marker_len),
+      .frame_start     (frame_start),
+      .mode_all        (mode_all),
+      .accumulate_taken(accumulate_taken),
+      .hist_accumulate (hist_accumulate),
+      .hist_clear      (hist_clear),
+      .hist_clear_busy (hist_clear_busy),
+      .hist_idle       (hist_idle),
+      .scan_start      (scan_start),
+      .scan_stop       (scan_stop),
+      .result_valid    (result_valid),
+      .result_score    (result_score),
+      .result_offset   (result_offset),
+      .scan_done       (scan_done),
+      .track_enable    (track_enable),
+      .window_done     (window_done),
+      .window_bad      (window_bad),
+      .window_slip     (window_slip),
+      .window_minus    (window_minus),
+      .arm             (arm),
+      .arm_offset      (arm_offset),
+      .applied         (applied),
+      .offset_active   (offset_active),
+      .locked          (locked),
+      .busy            (busy),
+      .peak_offset     (peak_offset),
+      .peak_count      (peak_count),
+      .lock_pulse      (lock_pulse),
+      .miss_pulse      (miss_pulse),
+      .slip_pulse      (slip_pulse)
   );
 
   // Frames owed to the scans so far, and frames accumulated, since the clear
@@ -119,15 +128,21 @@ module abq_fsync_formal (
   end
 
   // The proof starts in reset
-  logic first = 1'b1;
+  logic                     first = 1'b1;
 
-  logic [7:0] frames_held;
-  logic [7:0] accumulate_held;
+  logic [              7:0] frames_held;
+  logic [              7:0] accumulate_held;
+  logic                     all_offsets_held;
+  logic [PILOT_INDEX_W-1:0] len_held;
+  logic [ MARKER_LEN_W-1:0] marker_len_held;
 
   always_ff @(posedge clk) begin
     first <= 1'b0;
     frames_held <= frames_limit;
     accumulate_held <= accumulate;
+    all_offsets_held <= all_offsets;
+    len_held <= len_pilots_m1;
+    marker_len_held <= marker_len;
   end
 
   always_comb begin
@@ -135,6 +150,8 @@ module abq_fsync_formal (
       assume (!rst_n);
     end else begin
       assume (frames_limit == frames_held && accumulate == accumulate_held);
+      assume (all_offsets == all_offsets_held && len_pilots_m1 == len_held
+              && marker_len == marker_len_held);
     end
     if (started && rst_n) begin
       // A further scan only while fewer than FRAMES frames were owed
@@ -168,6 +185,10 @@ module abq_fsync_formal (
   always_comb begin
     if (!first) begin
       assert (ctrl_state <= CTRL_LAST);
+      if (ctrl_state != '0) begin
+        assert (accumulate_taken == accumulate && mode_all == all_offsets
+                && u_ctrl.len_taken == len_pilots_m1 && u_ctrl.marker_len_taken == marker_len);
+      end
       assert ((scans == '0) == (scan_frames == '0));
       assert (10'(scans) <= scan_frames);
       assert (!u_ctrl.hist_clear || ctrl_state == CTRL_CLEAR);
@@ -196,11 +217,34 @@ module abq_fsync_formal (
     end
   end
 
+  // A running scan ends before any decision, whatever frame starts come
+  logic       scan_running;
+  logic [7:0] frames_at_scan;
+
+  always_ff @(posedge clk) begin
+    scan_running <= !first && rst_n && enable && ctrl_state == CTRL_SCAN && !scan_done;
+    if (scan_start) begin
+      frames_at_scan <= u_ctrl.frames_seen;
+    end
+  end
+
+  always_comb begin
+    if (!first && scan_running) begin
+      assert (ctrl_state == CTRL_SCAN && !hist_clear && !miss_pulse && !lock_pulse);
+    end
+    if (started && rst_n && miss_pulse) begin
+      assert (u_ctrl.frames_seen >= frames_limit);
+    end
+  end
+
   // The longest case is reachable: three scans at FRAMES = 3 and
-  // ACCUMULATE = 1, then the miss
+  // ACCUMULATE = 1, then the miss. So are a pass and a miss of a scan during
+  // which the FRAMES-th frame start came.
   always_comb begin
     if (started && rst_n) begin
       cover (frames_limit == 8'd3 && accumulate == 8'd1 && scans == 9'd3 && miss_pulse);
+      cover (lock_pulse && frames_at_scan < frames_limit && u_ctrl.frames_seen >= frames_limit);
+      cover (miss_pulse && frames_at_scan < frames_limit);
     end
   end
 

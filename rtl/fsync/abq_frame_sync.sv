@@ -53,7 +53,23 @@ module abq_frame_sync
   assign marker_slots = marker_len > MARKER_LEN_W'(MARKER_MAX) ? MARKER_LEN_W'(MARKER_MAX)
                       : marker_len;
 
+  // ENABLE set from 0, when the owed loss pulses of the last search are dropped
+  logic enable_last;
+  logic enable_rise;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      enable_last <= 1'b0;
+    end else begin
+      enable_last <= ctl.fs_enable;
+    end
+  end
+
+  assign enable_rise = ctl.fs_enable && !enable_last;
+
   // Units
+  logic                       mode_all;
+  logic   [              7:0] accumulate_taken;
   logic                       hist_accumulate;
   logic                       hist_clear;
   logic                       hist_clear_busy;
@@ -93,6 +109,7 @@ module abq_frame_sync
       .occupied_row_addr(occupied_row_addr),
       .occupied_row     (occupied_row),
       .idle             (hist_idle),
+      .restart          (enable_rise),
       .drop_pulse       (ctl.fs_hist_drop_pulse)
   );
 
@@ -101,7 +118,7 @@ module abq_frame_sync
       .rst_n            (rst_n),
       .start            (scan_start),
       .stop             (scan_stop),
-      .all_offsets      (ctl.fs_all_offsets),
+      .all_offsets      (mode_all),
       .len_pilots_m1    (len_pilots_m1),
       .marker_len       (marker_slots),
       .marker           (ctl.marker),
@@ -127,7 +144,7 @@ module abq_frame_sync
       .marker_len  (marker_slots),
       .marker      (ctl.marker),
       .window      (ctl.fs_track_window),
-      .accumulate  (ctl.fs_accumulate),
+      .accumulate  (accumulate_taken),
       .min_peak    (ctl.fs_min_peak),
       .window_done (window_done),
       .window_bad  (window_bad),
@@ -136,42 +153,46 @@ module abq_frame_sync
   );
 
   abq_fsync_ctrl u_ctrl (
-      .clk            (clk),
-      .rst_n          (rst_n),
-      .enable         (ctl.fs_enable),
-      .frames_limit   (ctl.fs_frames),
-      .accumulate     (ctl.fs_accumulate),
-      .min_peak       (ctl.fs_min_peak),
-      .ratio          (ctl.fs_ratio),
-      .bad_limit      (ctl.fs_track_bad),
-      .len_pilots_m1  (len_pilots_m1),
-      .frame_start    (frame_start),
-      .hist_accumulate(hist_accumulate),
-      .hist_clear     (hist_clear),
-      .hist_clear_busy(hist_clear_busy),
-      .hist_idle      (hist_idle),
-      .scan_start     (scan_start),
-      .scan_stop      (scan_stop),
-      .result_valid   (result_valid),
-      .result_score   (result_score),
-      .result_offset  (result_offset),
-      .scan_done      (scan_done),
-      .track_enable   (track_enable),
-      .window_done    (window_done),
-      .window_bad     (window_bad),
-      .window_slip    (window_slip),
-      .window_minus   (window_minus),
-      .arm            (offset.arm),
-      .arm_offset     (offset.offset),
-      .applied        (offset.applied),
-      .offset_active  (offset.offset_active),
-      .locked         (ctl.fs_locked),
-      .busy           (ctl.fs_busy),
-      .peak_offset    (ctl.fs_peak_offset),
-      .peak_count     (ctl.fs_peak_count),
-      .lock_pulse     (ctl.fs_lock_pulse),
-      .miss_pulse     (ctl.fs_miss_pulse),
-      .slip_pulse     (ctl.fs_slip_pulse)
+      .clk             (clk),
+      .rst_n           (rst_n),
+      .enable          (ctl.fs_enable),
+      .all_offsets     (ctl.fs_all_offsets),
+      .frames_limit    (ctl.fs_frames),
+      .accumulate      (ctl.fs_accumulate),
+      .min_peak        (ctl.fs_min_peak),
+      .ratio           (ctl.fs_ratio),
+      .bad_limit       (ctl.fs_track_bad),
+      .len_pilots_m1   (len_pilots_m1),
+      .marker_len      (marker_slots),
+      .frame_start     (frame_start),
+      .mode_all        (mode_all),
+      .accumulate_taken(accumulate_taken),
+      .hist_accumulate (hist_accumulate),
+      .hist_clear      (hist_clear),
+      .hist_clear_busy (hist_clear_busy),
+      .hist_idle       (hist_idle),
+      .scan_start      (scan_start),
+      .scan_stop       (scan_stop),
+      .result_valid    (result_valid),
+      .result_score    (result_score),
+      .result_offset   (result_offset),
+      .scan_done       (scan_done),
+      .track_enable    (track_enable),
+      .window_done     (window_done),
+      .window_bad      (window_bad),
+      .window_slip     (window_slip),
+      .window_minus    (window_minus),
+      .arm             (offset.arm),
+      .arm_offset      (offset.offset),
+      .applied         (offset.applied),
+      .offset_active   (offset.offset_active),
+      .locked          (ctl.fs_locked),
+      .busy            (ctl.fs_busy),
+      .peak_offset     (ctl.fs_peak_offset),
+      .peak_count      (ctl.fs_peak_count),
+      .lock_pulse      (ctl.fs_lock_pulse),
+      .miss_pulse      (ctl.fs_miss_pulse),
+      .slip_pulse      (ctl.fs_slip_pulse)
   );
 
 endmodule

@@ -2,10 +2,12 @@
 // the histogram, lets it count ACCUMULATE frames, freezes it and has the
 // correlator scan it while we keep the four best scores. The peak must reach
 // MIN_PEAK and RATIO times the best score outside one offset of it. A pass
-// arms the offset and moves to tracking. A failure counts on, and once
-// FRAMES frames have passed since the clear it reports a miss and starts
-// over. Tracking acts on the window results: a slip arms the neighbouring
-// offset, and BAD bad windows in a row send us back to acquisition.
+// arms the offset and moves to tracking. A failure counts on, and a failed
+// scan that ends once FRAMES frames have passed since the clear reports a
+// miss and starts over. Tracking acts on the window results: a slip arms the
+// neighbouring offset, and BAD bad windows in a row send us back to
+// acquisition. Mode, ACCUMULATE, LEN and MARKER_LEN are taken at the clear,
+// and a change of any of them starts over.
 module abq_fsync_ctrl
   import abq_pkg::*;
   import abq_fsync_pkg::*;
@@ -14,13 +16,19 @@ module abq_fsync_ctrl
     input logic rst_n,
 
     input logic                     enable,
+    input logic                     all_offsets,
     input logic [              7:0] frames_limit,
     input logic [              7:0] accumulate,
     input logic [             15:0] min_peak,
     input logic [              7:0] ratio,
     input logic [              7:0] bad_limit,
     input logic [PILOT_INDEX_W-1:0] len_pilots_m1,
+    input logic [ MARKER_LEN_W-1:0] marker_len,
     input logic                     frame_start,
+
+    // Settings taken at the clear
+    output logic       mode_all,
+    output logic [7:0] accumulate_taken,
 
     // Histogram
     output logic hist_accumulate,
@@ -75,17 +83,42 @@ module abq_fsync_ctrl
   localparam int unsigned TOP = 4;
   localparam int unsigned LEAD_W = SCORE_W + 8;
 
-  state_e state;
-  logic [7:0] accumulate_frames;
-  logic [7:0] bad_windows;
-  logic [7:0] accumulated;
-  logic [7:0] frames_seen;
-  logic [7:0] bad_count;
-  logic [SLOT_W-1:0] last_offset;
+  state_e                     state;
+  logic   [              7:0] accumulate_frames;
+  logic   [              7:0] bad_windows;
+  logic   [              7:0] accumulated;
+  logic   [              7:0] frames_seen;
+  logic   [              7:0] bad_count;
+  logic                       bad_last;
+  logic   [       SLOT_W-1:0] last_offset;
 
-  assign accumulate_frames = accumulate == '0 ? 8'd1 : accumulate;
+  // Settings of this acquisition
+  logic   [PILOT_INDEX_W-1:0] len_taken;
+  logic   [ MARKER_LEN_W-1:0] marker_len_taken;
+  logic                       config_changed;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      mode_all <= 1'b0;
+      accumulate_taken <= '0;
+      len_taken <= '0;
+      marker_len_taken <= '0;
+    end else if (state == ST_IDLE) begin
+      mode_all <= all_offsets;
+      accumulate_taken <= accumulate;
+      len_taken <= len_pilots_m1;
+      marker_len_taken <= marker_len;
+    end
+  end
+
+  assign config_changed = enable && state != ST_IDLE
+      && (all_offsets != mode_all || accumulate != accumulate_taken
+          || len_pilots_m1 != len_taken || marker_len != marker_len_taken);
+
+  assign accumulate_frames = accumulate_taken == '0 ? 8'd1 : accumulate_taken;
   assign bad_windows = bad_limit == '0 ? 8'd1 : bad_limit;
-  assign last_offset = {len_pilots_m1, 8'hFF};
+  assign bad_last = bad_count >= bad_windows - 1'b1;
+  assign last_offset = {len_taken, 8'hFF};
 
   // Four best scores, best first; equal scores keep the lower offset first
   logic   [TOP-1:0]             top_valid;
@@ -165,7 +198,7 @@ module abq_fsync_ctrl
   assign decide_fail = state == ST_TEST && !test_pass;
 
   always_ff @(posedge clk) begin
-    if (!rst_n || !enable) begin
+    if (!rst_n || !enable || config_changed) begin
       state <= ST_IDLE;
     end else begin
       case (state)
@@ -189,7 +222,7 @@ module abq_fsync_ctrl
         ST_TRACK: begin
           if (window_done && window_slip) begin
             state <= ST_APPLY;
-          end else if (window_done && window_bad && bad_count == bad_windows - 1'b1) begin
+          end else if (window_done && window_bad && bad_last) begin
             state <= ST_CLEAR;
           end
         end
@@ -200,13 +233,12 @@ module abq_fsync_ctrl
 
   // Clear requests: on entry to the clear state
   always_ff @(posedge clk) begin
-    if (!rst_n || !enable) begin
+    if (!rst_n || !enable || config_changed) begin
       hist_clear <= 1'b0;
     end else begin
       hist_clear <= state == ST_IDLE
           || (decide_fail && frames_out)
-          || (state == ST_TRACK && window_done && !window_slip && window_bad
-              && bad_count == bad_windows - 1'b1);
+          || (state == ST_TRACK && window_done && !window_slip && window_bad && bad_last);
     end
   end
 
@@ -261,7 +293,7 @@ module abq_fsync_ctrl
       lock_pulse <= 1'b0;
       miss_pulse <= 1'b0;
       slip_pulse <= 1'b0;
-      if (!enable) begin
+      if (!enable || config_changed) begin
         locked <= 1'b0;
       end else if (state == ST_TEST) begin
         peak_offset <= top_offset[0];
@@ -280,7 +312,7 @@ module abq_fsync_ctrl
           arm <= 1'b1;
           arm_offset <= slip_offset;
           slip_pulse <= 1'b1;
-        end else if (window_bad && bad_count == bad_windows - 1'b1) begin
+        end else if (window_bad && bad_last) begin
           locked <= 1'b0;
         end
       end
@@ -289,7 +321,7 @@ module abq_fsync_ctrl
 
   assign hist_accumulate = state == ST_ACCUMULATE;
   assign scan_start = state == ST_DRAIN && hist_idle;
-  assign scan_stop = !enable;
+  assign scan_stop = !enable || config_changed;
   assign track_enable = state == ST_TRACK;
   assign busy = state == ST_CLEAR || state == ST_DRAIN || state == ST_SCAN
              || state == ST_SCALE || state == ST_TEST;

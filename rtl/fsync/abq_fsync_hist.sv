@@ -33,6 +33,7 @@ module abq_fsync_hist
     output logic [         BINS-1:0] occupied_row,
 
     output logic idle,
+    input  logic restart,
     output logic drop_pulse
 );
 
@@ -153,19 +154,25 @@ module abq_fsync_hist
   // them for longer than the queue can absorb, for instance two a cycle that
   // all fall in one bank. Up to two can be lost in a cycle, so we owe the
   // pulses in a counter that pays one a cycle.
+  //
+  // The register restarts its count in the cycle before we see ENABLE set,
+  // so the pulse of that cycle is held back and the rest are dropped. They
+  // belong to the search that was stopped.
   logic [            1:0] drops_now;
   logic [  DROP_OWED_W:0] drops_total;
   logic [DROP_OWED_W-1:0] drops_owed;
+  logic                   drop_owed_pulse;
 
   assign drops_now   = push_count - push_taken;
   assign drops_total = (DROP_OWED_W + 1)'(drops_owed) + (DROP_OWED_W + 1)'(drops_now);
+  assign drop_pulse  = drop_owed_pulse && !restart;
 
   always_ff @(posedge clk) begin
-    if (!rst_n) begin
+    if (!rst_n || restart) begin
       drops_owed <= '0;
-      drop_pulse <= 1'b0;
+      drop_owed_pulse <= 1'b0;
     end else begin
-      drop_pulse <= drops_total != '0;
+      drop_owed_pulse <= drops_total != '0;
       if (drops_total > (DROP_OWED_W + 1)'({DROP_OWED_W{1'b1}})) begin
         drops_owed <= '1;
       end else if (drops_total != '0) begin

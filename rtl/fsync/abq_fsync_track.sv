@@ -3,7 +3,8 @@
 // and the weights at the slots next to it to the sums of offsets -1 and +1.
 // At the end of each window of frames the three sums are judged against the
 // minimum peak scaled to the window: a neighbour that beats offset 0 by that
-// much asks for a slip, and an offset 0 below it makes a bad window.
+// much, and by at least four counts, asks for a slip, and an offset 0 below
+// it makes a bad window.
 module abq_fsync_track
   import abq_pkg::*;
   import abq_fsync_pkg::*;
@@ -27,6 +28,9 @@ module abq_fsync_track
     output logic window_slip,
     output logic window_minus
 );
+
+  // One dark count can lead by two, so a slip needs two such counts at least
+  localparam int unsigned LEAD_MIN = 4;
 
   typedef logic signed [1:0] weight_t;
   typedef logic signed [TRACK_W-1:0] sum_t;
@@ -84,7 +88,7 @@ module abq_fsync_track
   logic       window_end;
 
   assign window_frames = window == '0 ? 8'd1 : window;
-  assign window_end = weight_frame && frames == window_frames - 1'b1;
+  assign window_end = weight_frame && frames >= window_frames - 1'b1;
 
   always_ff @(posedge clk) begin
     if (!rst_n || !enable) begin
@@ -120,6 +124,8 @@ module abq_fsync_track
   logic          plus_wins;
   logic          minus_ahead;
   logic          plus_ahead;
+  logic          minus_clear;
+  logic          plus_clear;
   logic    [7:0] accumulate_frames;
 
   assign accumulate_frames = accumulate == '0 ? 8'd1 : accumulate;
@@ -150,10 +156,12 @@ module abq_fsync_track
     threshold <= scaled_t'({1'b0, min_peak} * {1'b0, window_frames});
     minus_ahead <= judge_minus > judge_zero;
     plus_ahead <= judge_plus > judge_zero;
+    minus_clear <= judge_minus - judge_zero >= sum_t'(LEAD_MIN);
+    plus_clear <= judge_plus - judge_zero >= sum_t'(LEAD_MIN);
   end
 
-  assign minus_wins = minus_ahead && scaled_minus_lead >= threshold;
-  assign plus_wins  = plus_ahead && scaled_plus_lead >= threshold;
+  assign minus_wins = minus_ahead && minus_clear && scaled_minus_lead >= threshold;
+  assign plus_wins  = plus_ahead && plus_clear && scaled_plus_lead >= threshold;
 
   always_ff @(posedge clk) begin
     if (!rst_n || !enable) begin
