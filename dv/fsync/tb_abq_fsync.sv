@@ -78,6 +78,7 @@ module tb_abq_fsync;
   real signal_prob;
   real dark_prob;
   real junk_prob;
+  bit dense_frame;
   bit force_burst;
   bit verbose;
 
@@ -280,6 +281,12 @@ module tb_abq_fsync;
         end
       end
     end
+    // One count in every word of the histogram
+    if (dense_frame) begin
+      for (int unsigned word = 0; word < len / BINS; word++) begin
+        entries.push_back(longint'(BINS * word + rnd32() % BINS) << 2);
+      end
+    end
     // Dark counts and junk
     if (dark_prob > 0.0) begin
       position = geometric(dark_prob);
@@ -444,8 +451,16 @@ module tb_abq_fsync;
     TRACK_RUN
   } track_state_e;
 
+  // A slip needs a lead of this many counts as well as the scaled one
+  localparam int TRACK_LEAD_MIN = 4;
+
   track_state_e track_state;
   judge_e expected_judges[$];
+  // Windows that the scaled rule alone would have slipped, and runs of BAD
+  // bad windows, for the tracking figure
+  int scaled_rule_slips;
+  int bad_windows_seen;
+  int bad_runs_seen;
 
   task automatic track_frames(input int frames);
     repeat (frames) begin
@@ -468,8 +483,14 @@ module tb_abq_fsync;
           judge_e judge;
           scale = cfg_accumulate == 0 ? 1 : cfg_accumulate;
           threshold = longint'(cfg_min_peak) * (cfg_window == 0 ? 1 : cfg_window);
-          minus_wins = model_minus > model_zero && (model_minus - model_zero) * scale >= threshold;
-          plus_wins = model_plus > model_zero && (model_plus - model_zero) * scale >= threshold;
+          minus_wins = model_minus - model_zero >= TRACK_LEAD_MIN
+              && (model_minus - model_zero) * scale >= threshold;
+          plus_wins = model_plus - model_zero >= TRACK_LEAD_MIN
+              && (model_plus - model_zero) * scale >= threshold;
+          if ((model_minus > model_zero && (model_minus - model_zero) * scale >= threshold)
+              || (model_plus > model_zero && (model_plus - model_zero) * scale >= threshold)) begin
+            scaled_rule_slips++;
+          end
           if (minus_wins && (!plus_wins || model_minus >= model_plus)) judge = JUDGE_MINUS;
           else if (plus_wins) judge = JUDGE_PLUS;
           else if (model_zero * scale < threshold) judge = JUDGE_BAD;
@@ -484,6 +505,8 @@ module tb_abq_fsync;
             model_bad_run = 0;
           end else if (judge == JUDGE_BAD) begin
             model_bad_run++;
+            bad_windows_seen++;
+            if (model_bad_run % 3 == 0) bad_runs_seen++;
           end else begin
             model_bad_run = 0;
           end
@@ -583,25 +606,39 @@ module tb_abq_fsync;
     if (!ctl.fs_locked) fail("lock lost");
   endtask
 
-  task automatic test_slip(input int direction);
+  // Each step moves the marker by one slot. The frame after the window that
+  // decides a slip is still mapped at the old offset, and it must not count
+  // towards the next window, so every step gives exactly one slip.
+  task automatic test_slip(input int direction, input int unsigned steps);
     int unsigned previous;
+    int unsigned window_frames;
+    window_frames = cfg_window == 0 ? 1 : cfg_window;
     configure(15, 1024, 1'b0);
     true_offset = 256 * (1 + rnd32() % 14);
     restart();
     expect_lock(true_offset);
-    track_frames(cfg_window + 2);
-    previous = true_offset;
-    true_offset = (true_offset + len + direction) % len;
-    track_frames(3 * cfg_window + 2);
-    check_judges();
-    if (slip_count != 1) fail($sformatf("%0d slips, expected 1", slip_count));
-    if (offset_in_effect != true_offset) begin
-      fail($sformatf(
-           "offset %0d after the slip, marker at %0d (was %0d)",
-           offset_in_effect,
-           true_offset,
-           previous
-           ));
+    track_frames(window_frames + 2);
+    for (int unsigned step = 0; step < steps; step++) begin
+      int arms_before;
+      arms_before = arms.size();
+      previous = true_offset;
+      true_offset = (true_offset + len + direction) % len;
+      track_frames(3 * window_frames + 2);
+      check_judges();
+      if (slip_count != step + 1) begin
+        fail($sformatf("%0d slips after step %0d, expected %0d", slip_count, step + 1, step + 1));
+      end
+      if (arms.size() != arms_before + 1) begin
+        fail($sformatf("%0d offsets armed in step %0d", arms.size() - arms_before, step + 1));
+      end
+      if (offset_in_effect != true_offset) begin
+        fail($sformatf(
+             "offset %0d after the slip, marker at %0d (was %0d)",
+             offset_in_effect,
+             true_offset,
+             previous
+             ));
+      end
     end
     if (!ctl.fs_locked) fail("lock lost after the slip");
   endtask
@@ -801,6 +838,229 @@ module tb_abq_fsync;
     end
   endtask
 
+
+  // Dense histogram at the figure settings. One count in every word gives
+  // the longest scan of the mode, and frame starts keep coming at the figure
+  // pacing, so the FRAMES-th one arrives in mid-scan. The scan runs to its
+  // end and its test decides: a pass locks and a failure is the miss.
+  task automatic test_dense(input bit noise);
+    decision_t decision;
+    int locks_before;
+    int misses_before;
+    int unsigned frames_sent;
+    int unsigned since_frame;
+    longint unsigned scan_begin;
+    longint unsigned scan_cycles;
+    longint unsigned expected_cycles;
+    bit scan_seen_end;
+    bit busy_at_limit;
+    configure(255, 1024, cfg_all);
+    true_offset = cfg_all ? rnd32() % len : 256 * (rnd32() % 256);
+    signal_prob = noise ? 0.0 : 0.01;
+    dark_prob = 1.0e-5;
+    junk_prob = 0.0;
+    restart();
+    wait_busy_done();
+    model_clear();
+    locks_before = lock_count;
+    misses_before = miss_count;
+    frames_sent = 0;
+    for (int unsigned frame = 0; frame < cfg_accumulate; frame++) begin
+      dense_frame = frame == 0;
+      send_records(1'b1, 1'b0, 1'b1);
+      send_frame_start();
+      frames_sent++;
+    end
+    dense_frame = 1'b0;
+    decision = model_decide();
+    since_frame = 0;
+    while (!u_dut.u_corr.busy) begin
+      drive_idle(1);
+      since_frame++;
+    end
+    scan_begin = cycle;
+    scan_cycles = 0;
+    scan_seen_end = 1'b0;
+    busy_at_limit = 1'b0;
+    while (lock_count == locks_before && miss_count == misses_before
+           && cycle < scan_begin + 400_000) begin
+      if (since_frame + 1 >= FRAME_CYCLES) begin
+        send_frame_start();
+        frames_sent++;
+        since_frame = 0;
+        if (frames_sent == cfg_frames) busy_at_limit = u_dut.u_corr.busy;
+      end else begin
+        drive_idle(1);
+        since_frame++;
+      end
+      if (!scan_seen_end && !u_dut.u_corr.busy) begin
+        scan_seen_end = 1'b1;
+        scan_cycles = cycle - scan_begin;
+      end
+    end
+    drive_idle(4);
+    expected_cycles = cfg_all ? longint'(len / BINS) * ((cfg_marker_len + 30) / BINS)
+                    : longint'(len / 256) * ((cfg_marker_len + BINS - 1) / BINS);
+    $display(
+        "FIGURE fsync_dense_%0s%0s scan_cycles=%0d groups_cycles=%0d frames_at_decision=%0d pass=%0d",
+        cfg_all ? "all_offsets" : "pilot_aligned", noise ? "_noise" : "", scan_cycles,
+        expected_cycles, frames_sent, decision.pass);
+    if (!busy_at_limit) fail("frame start FRAMES did not come during the scan");
+    if (!scan_seen_end) fail("no decision after the scan");
+    if (scan_cycles < expected_cycles || scan_cycles > expected_cycles + 30) begin
+      fail($sformatf("scan took %0d cycles, groups need %0d", scan_cycles, expected_cycles));
+    end
+    if (ctl.fs_peak_offset != decision.offset) begin
+      fail($sformatf("peak offset %0d, model %0d", ctl.fs_peak_offset, decision.offset));
+    end
+    if (decision.pass) begin
+      if (lock_count != locks_before + 1 || miss_count != misses_before) begin
+        fail("the pass of a scan that ended after frame start FRAMES did not lock");
+      end
+      if (!noise && ctl.fs_peak_offset != true_offset) fail("locked on the wrong offset");
+    end else begin
+      if (miss_count != misses_before + 1 || lock_count != locks_before) begin
+        fail("the failure of a scan that ended after frame start FRAMES was no miss");
+      end
+      if (!ctl.fs_busy) fail("no new clear after the miss");
+    end
+  endtask
+
+  // Tracking at the figure light level: false slips over many locked frames.
+  // BAD is set out of reach so that lock is kept, and the runs of three bad
+  // windows that would drop lock at the reset value are counted instead.
+  task automatic test_track_figure(input int unsigned frames);
+    configure(255, 1024, 1'b0);
+    true_offset = 256 * (rnd32() % 256);
+    signal_prob = 0.05;
+    dark_prob = 1.0e-5;
+    junk_prob = 0.0;
+    restart();
+    expect_lock(true_offset);
+    signal_prob = 0.001;
+    scaled_rule_slips = 0;
+    bad_windows_seen = 0;
+    bad_runs_seen = 0;
+    track_frames(frames);
+    check_judges();
+    $display(
+        "FIGURE fsync_track frames=%0d windows=%0d false_slips=%0d scaled_rule_slips=%0d bad_windows=%0d bad_runs_of_3=%0d",
+        frames, frames / cfg_window, slip_count, scaled_rule_slips, bad_windows_seen,
+        bad_runs_seen);
+    if (slip_count != 0) fail($sformatf("%0d false slips", slip_count));
+    if (!ctl.fs_locked) fail("lock lost");
+  endtask
+
+  // Writes of the mode, ACCUMULATE and LEN during accumulation, during a scan
+  // and while tracking start acquisition over on a cleared histogram. The
+  // records sent before the write would move the peak count if they were
+  // kept. MIN_PEAK and RATIO are read when the scan ends.
+  typedef enum int {
+    CHANGE_MODE,
+    CHANGE_ACCUMULATE,
+    CHANGE_LEN
+  } change_e;
+
+  task automatic apply_change(input change_e what);
+    @(posedge clk);
+    rec.valid <= '0;
+    rec.frame_start <= 1'b0;
+    case (what)
+      CHANGE_MODE: begin
+        cfg_all = !cfg_all;
+        ctl.fs_all_offsets <= cfg_all;
+      end
+      CHANGE_ACCUMULATE: begin
+        cfg_accumulate = cfg_accumulate == 8 ? 6 : 8;
+        ctl.fs_accumulate <= 8'(cfg_accumulate);
+      end
+      default: begin
+        cfg_len_m1 = cfg_len_m1 == 15 ? 14 : 15;
+        len = 256 * (cfg_len_m1 + 1);
+        len_pilots_m1 <= PILOT_INDEX_W'(cfg_len_m1);
+      end
+    endcase
+  endtask
+
+  task automatic change_and_relock(input change_e what, input int unsigned where);
+    int locks_before;
+    int misses_before;
+    int unsigned marker_at;
+    restart();
+    wait_busy_done();
+    model_clear();
+    marker_at = cfg_all ? rnd32() % len : 256 * (rnd32() % (len / 256));
+    true_offset = marker_at;
+    if (where == 0) begin
+      for (int unsigned frame = 0; frame < 3; frame++) begin
+        send_records(1'b1, 1'b0, 1'b0);
+        send_frame_start();
+      end
+    end else if (where == 1) begin
+      for (int unsigned frame = 0; frame < cfg_accumulate; frame++) begin
+        dense_frame = frame == 0;
+        send_records(1'b1, 1'b0, 1'b1);
+        send_frame_start();
+      end
+      dense_frame = 1'b0;
+      while (!u_dut.u_corr.busy) drive_idle(1);
+      drive_idle(100);
+      if (!u_dut.u_corr.busy) fail("the scan ended before the write");
+    end else begin
+      expect_lock(marker_at);
+      track_frames(cfg_window + 2);
+      check_judges();
+    end
+    locks_before = lock_count;
+    misses_before = miss_count;
+    apply_change(what);
+    drive_idle(4);
+    if (u_dut.u_corr.busy) fail($sformatf("%s: scan still running", what.name()));
+    if (!ctl.fs_busy) fail($sformatf("%s: no new clear", what.name()));
+    if (ctl.fs_locked) fail($sformatf("%s: LOCKED held", what.name()));
+    if (lock_count != locks_before || miss_count != misses_before) begin
+      fail($sformatf("%s: a lock or miss came with the restart", what.name()));
+    end
+    track_state = TRACK_APPLY;
+    expected_judges.delete();
+    dut_judges.delete();
+    model_bad_run = 0;
+    // Somewhere else, off the pilot grid where the mode allows it
+    true_offset = cfg_all ? (marker_at + 37 + rnd32() % 200) % len
+                : 256 * ((marker_at / 256 + 1 + rnd32() % 3) % (len / 256));
+    expect_lock(true_offset);
+    $display("config: %s at %s, relocked at %0d", what.name(),
+             where == 0 ? "accumulation" : where == 1 ? "scan" : "tracking", true_offset);
+  endtask
+
+  task automatic test_config();
+    int locks_before;
+    configure(15, 1024, 1'b0);
+    for (int where = 0; where < 3; where++) begin
+      change_and_relock(CHANGE_MODE, where);
+      change_and_relock(CHANGE_ACCUMULATE, where);
+      change_and_relock(CHANGE_LEN, where);
+    end
+    // MIN_PEAK out of reach at the start, lowered during accumulation
+    restart();
+    wait_busy_done();
+    model_clear();
+    true_offset = cfg_all ? rnd32() % len : 256 * (rnd32() % (len / 256));
+    @(posedge clk);
+    ctl.fs_min_peak <= 16'hFFFF;
+    locks_before = lock_count;
+    for (int unsigned frame = 0; frame < cfg_accumulate; frame++) begin
+      if (frame == cfg_accumulate / 2) ctl.fs_min_peak <= 16'(cfg_min_peak);
+      send_records(1'b1, 1'b0, 1'b0);
+      send_frame_start();
+    end
+    send_records(1'b0, 1'b0, 1'b0);
+    wait_busy_done();
+    if (lock_count != locks_before + 1 || ctl.fs_peak_offset != true_offset) begin
+      fail("MIN_PEAK written during accumulation was not the one the test used");
+    end
+  endtask
+
   // Two records a cycle on new words of one bank outrun the update pipes,
   // which manage half a word a cycle there. Every word gets one hit, so the
   // hits missing from the banks must match the drop pulses one for one.
@@ -862,7 +1122,57 @@ module tb_abq_fsync;
       fail($sformatf("%0d hits kept and %0d pulses for %0d hits", kept, lost_count, OVERFLOW_WORDS));
     end
     if (stray != 0) fail($sformatf("%0d bins hold counts that were never sent", stray));
+    overflow_toggle();
     lost_count = 0;
+  endtask
+
+  // A second burst, then while its pulses are still owed the cause is
+  // cleared (as a W1C would) and ENABLE is cleared and set again two cycles
+  // apart. Each pulse sets the cause, so the cause comes back while pulses
+  // are owed, and none may follow the new ENABLE, because they belong to the
+  // stopped search.
+  bit cause_model;
+
+  always @(posedge clk) begin
+    if (ctl.fs_hist_drop_pulse) cause_model <= 1'b1;
+  end
+
+  task automatic overflow_toggle();
+    int unsigned owed;
+    restart();
+    wait_busy_done();
+    for (int unsigned word = 0; word < OVERFLOW_WORDS; word += 2) begin
+      logic [LANES-1:0][SLOT_W-1:0] slots;
+      record_t [LANES-1:0] words;
+      for (int lane = 0; lane < LANES; lane++) begin
+        int unsigned slot;
+        slot = 256 * (word + lane) + rnd32() % 16;
+        slots[lane] = SLOT_W'(slot);
+        words[lane] = make_record(slot, 0);
+      end
+      @(posedge clk);
+      rec.valid <= 2'b11;
+      rec.frame_start <= 1'b0;
+      rec.word <= words;
+      rec.mapped_slot <= slots;
+    end
+    drive_idle(1);
+    owed = u_dut.u_hist.drops_owed;
+    if (owed < 10) fail($sformatf("only %0d pulses owed after the burst", owed));
+    @(negedge clk);
+    cause_model = 1'b0;
+    drive_idle(3);
+    if (!cause_model) fail("no pulse after the cause was cleared with pulses owed");
+    enable(1'b0);
+    drive_idle(1);
+    enable(1'b1);
+    @(negedge clk);
+    lost_count = 0;
+    drive_idle(OVERFLOW_WORDS);
+    $display("overflow: %0d pulses owed after the second burst, %0d after ENABLE was set again",
+             owed, lost_count);
+    if (lost_count != 0) fail($sformatf("%0d pulses after ENABLE was set again", lost_count));
+    if (u_dut.u_hist.drops_owed != 0) fail("pulses still owed after ENABLE was set again");
   endtask
 
   // Correlator surface: the scores of one scan, with the histogram and
@@ -911,12 +1221,14 @@ module tb_abq_fsync;
 
   int unsigned runs;
   int unsigned permille;
+  int unsigned steps;
 
   initial begin
     if (!$value$plusargs("test=%s", test_name)) test_name = "acquire";
     if (!$value$plusargs("seed=%d", seed)) seed = 1;
     if (!$value$plusargs("watchdog=%d", watchdog)) watchdog = 4_000_000;
     if (!$value$plusargs("runs=%d", runs)) runs = 100;
+    if (!$value$plusargs("steps=%d", steps)) steps = 1;
     rng_seed(seed);
     random_marker();
     if ($test$plusargs("blocks")) block_marker();
@@ -934,6 +1246,7 @@ module tb_abq_fsync;
     dark_prob = 0.0005;
     junk_prob = 0.002;
     void'($value$plusargs("ratio=%h", cfg_ratio));
+    void'($value$plusargs("window=%d", cfg_window));
     void'($value$plusargs("accumulate=%d", cfg_accumulate));
     void'($value$plusargs("frames=%d", cfg_frames));
     if ($value$plusargs("signal_permille=%d", permille)) signal_prob = permille / 1000.0;
@@ -977,8 +1290,8 @@ module tb_abq_fsync;
         if (!$value$plusargs("marker_len=%d", length)) length = 1024;
         test_acquire(len_m1, cfg_all, length);
       end
-      "slip_plus": test_slip(1);
-      "slip_minus": test_slip(-1);
+      "slip_plus": test_slip(1, steps);
+      "slip_minus": test_slip(-1, steps);
       "slip_wrap": test_slip_wrap();
       "lost": test_lost();
       "noise": test_noise();
@@ -997,6 +1310,22 @@ module tb_abq_fsync;
         test_figure(runs, noise);
       end
       "overflow": test_overflow();
+      "dense": begin
+        cfg_accumulate = cfg_all ? FIGURE_FRAMES - SCAN_FRAMES_ALL : FIGURE_FRAMES - SCAN_FRAMES_PILOT;
+        cfg_frames = FIGURE_FRAMES;
+        cfg_min_peak = 12;
+        cfg_ratio = cfg_all ? 8'h12 : 8'h20;
+        test_dense($test$plusargs("noise"));
+      end
+      "track_figure": begin
+        int unsigned frames;
+        if (!$value$plusargs("frames=%d", frames)) frames = 2000;
+        cfg_accumulate = FIGURE_FRAMES - SCAN_FRAMES_PILOT;
+        cfg_min_peak = 12;
+        cfg_bad = 255;
+        test_track_figure(frames);
+      end
+      "config": test_config();
       "surface": begin
         int unsigned len_m1;
         int unsigned length;
