@@ -16,11 +16,14 @@ module tb_abq_slot;
   localparam int unsigned HISTORY = 64;
   // An epoch seen published at cycle m is held for lane cycles m - 4 on, a
   // first pilot emitted at cycle n is published at n + 3, and a watermark
-  // emitted at n is compared in time for a publish seen at n + 5
+  // emitted at n is compared in time for a publish seen at n + 5. A
+  // detection at exactly epoch 0 that saw no epoch still gets it when
+  // epoch 0 is seen published by its lane cycle + 8.
   localparam int unsigned HOLD_LAG = 4;
+  localparam int unsigned TIE_LAG = 8;
   localparam int unsigned PILOT_LAG = 3;
   localparam int unsigned WATERMARK_LAG = 5;
-  localparam int unsigned PUBLISH_SPACING = 3;
+  localparam int unsigned PUBLISH_SPACING = 4;
 
   logic clk = 1'b0;
   logic rst_n = 1'b0;
@@ -127,6 +130,7 @@ module tb_abq_slot;
   int unsigned applied_seen = 0;
   int unsigned holds_seen = 0;
   int unsigned epochs_seen = 0;
+  int unsigned ties_covered = 0;
 
   function automatic void fail(input string message);
     errors++;
@@ -385,6 +389,7 @@ module tb_abq_slot;
     end
     last_slot = run_ref ? slot : 0;
     last_position = position;
+    if (e0_known && e.time_stamp == e0 && covered) ties_covered++;
   endfunction
 
   function automatic void model_watermark(input time_t w);
@@ -671,9 +676,24 @@ module tb_abq_slot;
   // every lane cycle whose epochs are now known.
   int unsigned model_cycle = 0;
   int unsigned last_publish;
+  logic dco_due = 1'b0;
+  logic signed [DCO_W-1:0] dco_expected;
+
+  // A detection at exactly epoch 0 that saw no epoch waits for it
+  function automatic logic tie_waits(input deferred_t item);
+    return !item.is_watermark && !held_new_valid && e0_known && item.e.time_stamp == e0
+        && model_cycle < item.lane_cycle + TIE_LAG;
+  endfunction
 
   always @(posedge clk) begin
     model_cycle++;
+
+    // The DCO port follows each publish by a cycle
+    if (rst_n && dco_due && (!dco_strobe || dco_word != dco_expected)) begin
+      fail($sformatf("DCO strobe %0d word %0d, expected %0d", dco_strobe, dco_word, dco_expected));
+    end
+    dco_due = 1'b0;
+
     if (rst_n && epoch.restart) begin
       published = 0;
       held_new_valid = 1'b0;
@@ -709,6 +729,8 @@ module tb_abq_slot;
         fail($sformatf("epoch %0d published a cycle late", published));
       end
       last_publish = model_cycle;
+      dco_due = 1'b1;
+      dco_expected = dco_of(period_reg, dco_shift_reg);
       if (!e0_known) begin
         fail("epoch published before any pilot");
       end else if (epoch.bundle.epoch != epoch_int(
@@ -718,8 +740,6 @@ module tb_abq_slot;
           ) || epoch.bundle.pilot_index != PILOT_INDEX_W'(published) ||
               epoch.bundle.period != PERIOD_W'(period_reg) ||
               epoch.bundle.recip != RECIP_W'(recip_ref) || epoch.bundle.dco_word != dco_of(
-              period_reg, dco_shift_reg
-          ) || !dco_strobe || dco_word != dco_of(
               period_reg, dco_shift_reg
           )) begin
         fail($sformatf(
@@ -748,7 +768,10 @@ module tb_abq_slot;
       held_new_index = published;
       published++;
     end
-    while (rst_n && deferred.size() > 0 && deferred[0].lane_cycle + HOLD_LAG <= model_cycle) begin
+    while (rst_n && deferred.size() > 0 && deferred[0].lane_cycle + HOLD_LAG <= model_cycle
+        && !tie_waits(
+        deferred[0]
+    )) begin
       deferred_t item;
       item = deferred.pop_front();
       if (item.is_watermark) begin
@@ -1090,6 +1113,31 @@ module tb_abq_slot;
     finish_stream();
   endtask
 
+  // Detections on every input tied with epoch 0 go ahead of its pilot over
+  // four lane cycles, after reset and again after a restart
+  task automatic test_first_tie();
+    rate_pm = 300;
+    double_pm = 300;
+    throttle_pm = 0;
+    gap_max = 50;
+    bring_up(3, 100, 3000, 1000, 20, 0, 40);
+    for (int input_id = 0; input_id < NUM_DATA_INPUTS; input_id++)
+      inject(pilot_start, input_id, 900);
+    wait_cycles(frame_cycles(1.4));
+    pause();
+    restart_servo();
+    plan_pilots(bound + time_t'(60 * TICK_U + 999));
+    for (int input_id = 0; input_id < NUM_DATA_INPUTS; input_id++)
+      inject(pilot_start, input_id, 900);
+    resume();
+    wait_cycles(frame_cycles(1.4));
+    finish_stream();
+    if (ties_covered != 2 * NUM_DATA_INPUTS) begin
+      fail($sformatf(
+           "%0d detections at epoch 0 covered, expected %0d", ties_covered, 2 * NUM_DATA_INPUTS));
+    end
+  endtask
+
   task automatic test_wrap();
     rate_pm = 400;
     double_pm = 300;
@@ -1345,6 +1393,7 @@ module tb_abq_slot;
       "sparse": test_sparse();
       "config": test_config();
       "flags": test_flags();
+      "first_tie": test_first_tie();
       "wrap": test_wrap();
       "nonpow2": test_nonpow2();
       "lazy": test_lazy();

@@ -3,7 +3,9 @@
 // periods in 60.22 fixed point and is published once the watermark reaches
 // the previous epoch plus half a pilot period. Epoch 0 goes out two cycles
 // after its pilot's lane cycle and every later one four cycles after the
-// watermark's crossing cycle; the slot map relies on both latencies.
+// watermark's crossing cycle; the slot map relies on both latencies. The
+// next epoch and the half-period point take two cycles after a publish, so
+// publishes are at least four cycles apart.
 module abq_epoch_gen (
     input logic clk,
     input logic rst_n,
@@ -28,6 +30,7 @@ module abq_epoch_gen (
   localparam int unsigned FIXED_W = TIME_W + EPOCH_FRAC_W;
   localparam int unsigned PILOT_SHIFT = 8;
   localparam int unsigned HALF_PILOT_SHIFT = 7;
+  localparam int unsigned LOW_W = PERIOD_W + PILOT_SHIFT;
   localparam logic signed [DCO_W-1:0] DCO_MAX = {1'b0, {(DCO_W - 1) {1'b1}}};
   localparam logic signed [DCO_W-1:0] DCO_MIN = {1'b1, {(DCO_W - 1) {1'b0}}};
   localparam logic signed [PERIOD_W:0] DCO_MAX_WIDE = (PERIOD_W + 1)'(DCO_MAX);
@@ -45,6 +48,9 @@ module abq_epoch_gen (
   time_t half_point;
   logic half_valid;
   logic advance;
+  logic advance_high;
+  logic [LOW_W:0] next_low;
+  logic [LOW_W:0] half_low;
   logic crossed;
   logic take_first;
   logic take_next;
@@ -80,6 +86,7 @@ module abq_epoch_gen (
       epoch.publish <= 1'b0;
       epoch.restart <= 1'b0;
       advance <= 1'b0;
+      advance_high <= 1'b0;
       half_valid <= 1'b0;
       crossed <= 1'b0;
       epoch_count <= '0;
@@ -87,6 +94,7 @@ module abq_epoch_gen (
       epoch.publish <= take_first || take_next;
       epoch.restart <= restart;
       advance <= take_first || take_next;
+      advance_high <= advance && !(take_first || take_next || restart);
       crossed <= half_valid && !time_before(watermark_late, half_point) && !take_next;
       if (restart) begin
         state <= SERVO_IDLE;
@@ -97,7 +105,7 @@ module abq_epoch_gen (
       end
       if (take_first || take_next || restart) begin
         half_valid <= 1'b0;
-      end else if (advance) begin
+      end else if (advance_high) begin
         half_valid <= 1'b1;
       end
       if (take_first || take_next) begin
@@ -106,11 +114,17 @@ module abq_epoch_gen (
     end
   end
 
-  // Next epoch and the half-period point, one registered add each
+  // Next epoch and the half-period point: the low bits, which hold the
+  // shifted period, with their carry, then the carry into the high bits
   always_ff @(posedge clk) begin
     if (advance) begin
-      next_epoch <= current + (FIXED_W'(epoch.bundle.period) << PILOT_SHIFT);
-      half_point <= time_t'((current + (FIXED_W'(epoch.bundle.period) << HALF_PILOT_SHIFT))
+      next_low <= {1'b0, current[LOW_W-1:0]} + ((LOW_W + 1)'(epoch.bundle.period) << PILOT_SHIFT);
+      half_low <= {1'b0, current[LOW_W-1:0]}
+          + ((LOW_W + 1)'(epoch.bundle.period) << HALF_PILOT_SHIFT);
+    end
+    if (advance_high) begin
+      next_epoch <= {current[FIXED_W-1:LOW_W] + next_low[LOW_W], next_low[LOW_W-1:0]};
+      half_point <= time_t'({current[FIXED_W-1:LOW_W] + half_low[LOW_W], half_low[LOW_W-1:0]}
           >> EPOCH_FRAC_W);
     end
   end

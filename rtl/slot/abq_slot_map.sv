@@ -3,11 +3,13 @@
 // in frames and adds frame-start records, and the output stage sets flags
 // and packs record words. Lane events reach epoch selection four cycles
 // after their lane cycle, so epoch 0, published two cycles after its pilot,
-// already covers the cycle before the pilot's, where a detection tied with
-// the pilot may sit. A later epoch, published four cycles after the
-// watermark crossed half a pilot period, is first used for the cycle after
-// that crossing. Records come out twelve cycles after their lane cycle,
-// plus one cycle for every frame start the merge has not yet made up for.
+// already covers the cycle before the pilot's. Detections tied with the
+// pilot sit up to four lane cycles ahead of it, and the lanes look for
+// epoch 0 again four cycles after selection, which reaches five lane cycles
+// back. A later epoch, published four cycles after the watermark crossed
+// half a pilot period, is first used for the cycle after that crossing.
+// Records come out twelve cycles after their lane cycle, plus one cycle for
+// every frame start the merge has not yet made up for.
 module abq_slot_map (
     input logic clk,
     input logic rst_n,
@@ -163,40 +165,60 @@ module abq_slot_map (
   logic [LANES-1:0][PHASE_W-1:0] mapped_phase;
   logic [LANES-1:0] mapped_covered;
   logic [LANES-1:0] mapped_unlocked;
+  logic [LANES-1:0] mapped_tie;
   logic [LANES-1:0][TAG_W-1:0] mapped_tag;
   logic mark_out_valid;
   pos_t mark_pos;
   logic mark_covered;
   logic [SIDE_W-1:0] mark_side;
 
-  for (genvar lane = 0; lane < LANES; lane++) begin : g_lane
-    abq_slot_lane #(
-        .TAG_W(TAG_W)
-    ) u_lane (
-        .clk         (clk),
-        .rst_n       (rst_n),
-        .in_valid    (det_valid[DELAY-1][lane]),
-        .in_time     (det_time[DELAY-1][lane]),
-        .in_tag      (det_tag[DELAY-1][lane]),
-        .epoch_new   (held_new.epoch),
-        .epoch_old   (held_old.epoch),
-        .pair        (pair),
-        .out_valid   (mapped_valid[lane]),
-        .out_pos     (mapped_pos[lane]),
-        .out_phase   (mapped_phase[lane]),
-        .out_covered (mapped_covered[lane]),
-        .out_unlocked(mapped_unlocked[lane]),
-        .out_tag     (mapped_tag[lane])
-    );
+  // Epoch 0 for times that went to selection before it was held, and its
+  // servo state for the stream cycle of such a time
+  first_epoch_t first;
+  servo_info_t first_info;
+
+  assign first = '{
+          valid: new_valid && !old_valid,
+          epoch: held_new.epoch,
+          state: held_new.info.state
+      };
+
+  always_ff @(posedge clk) begin
+    first_info <= held_new.info;
   end
+
+  abq_slot_lane #(
+      .COUNT(LANES),
+      .TAG_W(TAG_W)
+  ) u_lanes (
+      .clk         (clk),
+      .rst_n       (rst_n),
+      .in_valid    (det_valid[DELAY-1]),
+      .in_time     (det_time[DELAY-1]),
+      .in_tag      (det_tag[DELAY-1]),
+      .epoch_new   (held_new.epoch),
+      .epoch_old   (held_old.epoch),
+      .restart     (epoch.restart),
+      .pair        (pair),
+      .first       (first),
+      .out_valid   (mapped_valid),
+      .out_pos     (mapped_pos),
+      .out_phase   (mapped_phase),
+      .out_covered (mapped_covered),
+      .out_unlocked(mapped_unlocked),
+      .out_tie     (mapped_tie),
+      .out_tag     (mapped_tag)
+  );
 
   // The watermark needs only its position
   /* verilator lint_off UNUSEDSIGNAL */
   logic mark_unused_unlocked;
   logic [PHASE_W-1:0] mark_unused_phase;
+  logic mark_unused_tie;
   /* verilator lint_on UNUSEDSIGNAL */
 
   abq_slot_lane #(
+      .COUNT(1),
       .TAG_W(SIDE_W)
   ) u_mark (
       .clk         (clk),
@@ -206,12 +228,15 @@ module abq_slot_map (
       .in_tag      ({epoch.restart, info_newest}),
       .epoch_new   (held_new.epoch),
       .epoch_old   (held_old.epoch),
+      .restart     (epoch.restart),
       .pair        (pair),
+      .first       (first),
       .out_valid   (mark_out_valid),
       .out_pos     (mark_pos),
       .out_phase   (mark_unused_phase),
       .out_covered (mark_covered),
       .out_unlocked(mark_unused_unlocked),
+      .out_tie     (mark_unused_tie),
       .out_tag     (mark_side)
   );
 
@@ -227,7 +252,7 @@ module abq_slot_map (
       entry.rec[lane].unlocked = mapped_unlocked[lane];
       entry.rec[lane].tag = mapped_tag[lane];
     end
-    entry.info   = mark_side[SIDE_W-2:0];
+    entry.info   = |(mapped_valid & mapped_tie) ? first_info : mark_side[SIDE_W-2:0];
     entry.rebase = mark_out_valid && mark_side[SIDE_W-1];
   end
 

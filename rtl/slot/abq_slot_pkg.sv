@@ -47,6 +47,13 @@ package abq_slot_pkg;
     servo_state_e old_state;
   } epoch_pair_t;
 
+  // Epoch 0 of the running series, while it is the only epoch held
+  typedef struct packed {
+    logic valid;
+    time_t epoch;
+    servo_state_e state;
+  } first_epoch_t;
+
   // One mapped detection
   typedef struct packed {
     logic valid;
