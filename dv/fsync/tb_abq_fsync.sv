@@ -944,8 +944,8 @@ module tb_abq_fsync;
     track_frames(frames);
     check_judges();
     $display(
-        "FIGURE fsync_track frames=%0d windows=%0d false_slips=%0d scaled_rule_slips=%0d bad_windows=%0d bad_runs_of_3=%0d",
-        frames, frames / cfg_window, slip_count, scaled_rule_slips, bad_windows_seen,
+        "FIGURE fsync_track window=%0d frames=%0d windows=%0d false_slips=%0d scaled_rule_slips=%0d bad_windows=%0d bad_runs_of_3=%0d",
+        cfg_window, frames, frames / cfg_window, slip_count, scaled_rule_slips, bad_windows_seen,
         bad_runs_seen);
     if (slip_count != 0) fail($sformatf("%0d false slips", slip_count));
     if (!ctl.fs_locked) fail("lock lost");

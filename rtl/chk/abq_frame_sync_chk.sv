@@ -22,6 +22,7 @@ module abq_frame_sync_chk (
     input logic                                       clear_busy,
     input logic                                       hist_idle,
     input logic [15:0]                                drops_owed,
+    input logic                                       drop_pulse,
     input logic [ 1:0]                                pop,
     input logic [ 1:0][abq_fsync_pkg::BANK_SEL_W-1:0] head_bank,
     input logic [ 3:0]                                queue_count,
@@ -96,6 +97,12 @@ module abq_frame_sync_chk (
   assert property (@(posedge clk) disable iff (!rst_n) drops_owed != '1)
   else $error("frame sync: histogram drop pulses owed past the counter");
 
+  // Pulses owed to a stopped search never reach the new one
+  assert property (@(posedge clk) disable iff (!rst_n) enable && !$past(
+      enable
+  ) |-> !drop_pulse ##1 drops_owed == '0)
+  else $error("frame sync: loss pulse of a stopped search after ENABLE was set");
+
   // Progress: busy stretches are bounded, and an acquisition decides after
   // at most ceil(FRAMES / ACCUMULATE) scans since its clear
   int unsigned busy_run;
@@ -147,6 +154,7 @@ bind abq_frame_sync abq_frame_sync_chk u_frame_sync_chk (
     .clear_busy     (hist_clear_busy),
     .hist_idle      (hist_idle),
     .drops_owed     (u_hist.drops_owed),
+    .drop_pulse     (ctl.fs_hist_drop_pulse),
     .pop            (u_hist.pop),
     .head_bank      (u_hist.head_bank),
     .queue_count    (u_hist.queue_count),
