@@ -21,6 +21,7 @@ module tb_abq_slot;
   // epoch 0 is seen published by its lane cycle + 8.
   localparam int unsigned HOLD_LAG = 4;
   localparam int unsigned TIE_LAG = 8;
+  localparam int unsigned TIE_WINDOW = 5;
   localparam int unsigned PILOT_LAG = 3;
   localparam int unsigned WATERMARK_LAG = 5;
   localparam int unsigned PUBLISH_SPACING = 4;
@@ -131,6 +132,10 @@ module tb_abq_slot;
   int unsigned holds_seen = 0;
   int unsigned epochs_seen = 0;
   int unsigned ties_covered = 0;
+  int unsigned ties_due = 0;
+  int unsigned tie_cycles[$];
+  int unsigned pilot_gap = 0;
+  int unsigned gaps_done = 0;
 
   function automatic void fail(input string message);
     errors++;
@@ -475,6 +480,7 @@ module tb_abq_slot;
 
   function automatic void plan_pilots(input time_t first);
     pilots_on = 1'b1;
+    gaps_done = 0;
     pilot_start = first;
     pilot_number = 0;
     next_pilot = first;
@@ -556,6 +562,12 @@ module tb_abq_slot;
       end
       allowed = !lanes.ready ? 0 : ($urandom_range(999) < throttle_pm ? $urandom_range(1) : 2);
       for (int slot = 0; slot < LANES; slot++) begin
+        // Cycles held back in front of the pilot of epoch 0
+        if (slot < allowed && pending.size() > 0 && pending[0].input_id == PILOT_INPUT
+            && e0_known && !e0_emitted && pending[0].time_stamp == e0 && gaps_done < pilot_gap) begin
+          gaps_done++;
+          break;
+        end
         if (slot < allowed && pending.size() > 0) begin
           tb_event_t e;
           e = pending.pop_front();
@@ -567,6 +579,13 @@ module tb_abq_slot;
           if (e.input_id == PILOT_INPUT && e0_known && !e0_emitted && e.time_stamp == e0) begin
             e0_emitted = 1'b1;
             e0_cycle   = cycle;
+
+            // Ties are covered up to five lane cycles ahead of the pilot
+            foreach (tie_cycles[i]) if (cycle - tie_cycles[i] <= TIE_WINDOW) ties_due++;
+            tie_cycles.delete();
+          end
+          if (e.input_id != PILOT_INPUT && e0_known && !e0_emitted && e.time_stamp == e0) begin
+            tie_cycles.push_back(cycle);
           end
           if (e.input_id != PILOT_INPUT) defer_event(e);
         end
@@ -1114,8 +1133,10 @@ module tb_abq_slot;
   endtask
 
   // Detections on every input tied with epoch 0 go ahead of its pilot over
-  // four lane cycles, after reset and again after a restart
+  // four lane cycles, after reset and again after a restart, with the pilot
+  // held back by a number of empty lane cycles
   task automatic test_first_tie();
+    if (!$value$plusargs("pilot_gap=%d", pilot_gap)) pilot_gap = 0;
     rate_pm = 300;
     double_pm = 300;
     throttle_pm = 0;
@@ -1132,9 +1153,14 @@ module tb_abq_slot;
     resume();
     wait_cycles(frame_cycles(1.4));
     finish_stream();
-    if (ties_covered != 2 * NUM_DATA_INPUTS) begin
+    if (pilot_gap <= 1 && ties_due != 2 * NUM_DATA_INPUTS) begin
       fail($sformatf(
-           "%0d detections at epoch 0 covered, expected %0d", ties_covered, 2 * NUM_DATA_INPUTS));
+           "%0d detections tied with epoch 0 in reach, expected %0d", ties_due, 2 * NUM_DATA_INPUTS
+           ));
+    end
+    $display("%0d of %0d detections at epoch 0 covered", ties_covered, 2 * NUM_DATA_INPUTS);
+    if (ties_covered != ties_due) begin
+      fail($sformatf("%0d detections at epoch 0 covered, expected %0d", ties_covered, ties_due));
     end
   endtask
 
@@ -1235,6 +1261,29 @@ module tb_abq_slot;
     pause();
     restart_servo();
     plan_pilots(bound + time_t'(60 * TICK_U + 1234));
+    resume();
+    wait_cycles(frame_cycles(2.2));
+    finish_stream();
+  endtask
+
+  // A restart late in a frame, where the uncovered records and the first
+  // records of the new epochs would wrap below the last slot in frame; an
+  // armed offset takes effect at the restart
+  task automatic test_restart_floor();
+    int unsigned frame_offset;
+    int unsigned armed_offset;
+    if (!$value$plusargs("offset=%d", frame_offset)) frame_offset = 0;
+    if (!$value$plusargs("arm=%d", armed_offset)) armed_offset = 0;
+    rate_pm = 400;
+    double_pm = 300;
+    throttle_pm = 50;
+    bring_up(3, 100, 0, 0, 30, frame_offset, 30);
+    wait_cycles(frame_cycles(1.3));
+    while (last_slot < len_work - 60) @(posedge clk);
+    pause();
+    if (armed_offset != 0) arm(armed_offset, 1'b0);
+    restart_servo();
+    plan_pilots(bound + time_t'(50 * TICK_U + 4321));
     resume();
     wait_cycles(frame_cycles(2.2));
     finish_stream();
@@ -1399,6 +1448,7 @@ module tb_abq_slot;
       "lazy": test_lazy();
       "run": test_run();
       "restart": test_restart();
+      "restart_floor": test_restart_floor();
       "reset": test_reset();
       "random": test_random();
       "stress": test_stress();
