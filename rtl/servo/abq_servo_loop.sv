@@ -71,19 +71,10 @@ module abq_servo_loop #(
   localparam int unsigned KI_SHIFT = 10;
   localparam int unsigned STEP_SHIFT = F_FRAC_W - 8 - FRAC_W;
   localparam int unsigned HALF_LSB = F_FRAC_W - 7;
-  localparam int unsigned FS_SCALE = 40690;
-  localparam int unsigned FS_SHIFT = 22;
-  localparam int unsigned PPB_SCALE = 61035;
-  localparam int unsigned PPB_SHIFT = 65;
-  localparam int unsigned DIFF_W = 36;
   localparam int unsigned E_PART_W = ACC_W / 2;
   localparam int unsigned E_TOP_W = FIXED_W - 2 * E_PART_W;
   localparam logic signed [ACC_W+1:0] PHI_HIGH = (ACC_W + 2)'(PHASE_LIMIT) <<< FRAC_W;
   localparam logic signed [ACC_W+1:0] PHI_LOW = -PHI_HIGH;
-  localparam logic signed [ACC_W:0] DIFF_HIGH = {
-    {(ACC_W + 2 - DIFF_W) {1'b0}}, {(DIFF_W - 1) {1'b1}}
-  };
-  localparam logic signed [ACC_W:0] DIFF_LOW = ~DIFF_HIGH;
   localparam logic signed [DCO_W-1:0] DCO_MAX = {1'b0, {(DCO_W - 1) {1'b1}}};
   localparam logic signed [DCO_W-1:0] DCO_MIN = {1'b1, {(DCO_W - 1) {1'b0}}};
 
@@ -192,14 +183,6 @@ module abq_servo_loop #(
   logic signed [PERIOD_W:0] dco_error;
   logic signed [PERIOD_W:0] dco_shifted;
   logic signed [DCO_W-1:0] dco_next;
-
-  // Status products
-  logic signed [ERR_W+16:0] fs_product;
-  logic signed [ACC_W:0] freq_diff;
-  logic signed [DIFF_W-1:0] freq_diff_sat;
-  logic signed [DIFF_W+RECIP_W:0] ppb_partial;
-  logic signed [DIFF_W+RECIP_W+17:0] ppb_product;
-  logic [ACC_W-DIFF_W-15:0] diff_high;
 
   assign stop = restart || !enable;
   assign e_top_carry = e_mid_carry || e_low_carry && e_mid == '1;
@@ -649,57 +632,18 @@ module abq_servo_loop #(
     end else if (stage[0] && error_measured) begin
       error_last <= error_apply;
     end
-    // The low word of SLOT_PERIOD << 32 is zero, so it only borrows
-    freq_diff <= {
-      {1'b0, slot_period} - {1'b0, freq[ACC_W-1:32]} - (PERIOD_W + 1)'(freq[31:0] != '0),
-      -freq[31:0]
-    };
-    if (diff_high == '0 || diff_high == '1) begin
-      freq_diff_sat <= DIFF_W'(freq_diff >>> 16);
-    end else begin
-      freq_diff_sat <= freq_diff[ACC_W] ? DIFF_W'(DIFF_LOW) : DIFF_W'(DIFF_HIGH);
-    end
-    phase_fs <= 32'(fs_product >>> FS_SHIFT);
-    freq_ppb <= 32'(ppb_product >>> PPB_SHIFT);
   end
 
-  assign diff_high = freq_diff[ACC_W:DIFF_W+15];
-
-  abq_servo_mul #(
-      .A_W     (ERR_W),
-      .B_W     (16),
-      .A_PIECES(3),
-      .B_PIECES(2),
-      .SPREAD  (1'b1)
-  ) u_fs_mul (
-      .clk    (clk),
-      .a      (error_last),
-      .b      (16'(FS_SCALE)),
-      .product(fs_product)
-  );
-
-  abq_servo_mul #(
-      .A_W   (DIFF_W),
-      .B_W   (RECIP_W),
-      .SPREAD(1'b1)
-  ) u_ppb_mul (
-      .clk    (clk),
-      .a      (freq_diff_sat),
-      .b      (pair_recip),
-      .product(ppb_partial)
-  );
-
-  abq_servo_mul #(
-      .A_W     (DIFF_W + RECIP_W + 1),
-      .B_W     (16),
-      .A_PIECES(3),
-      .B_PIECES(2),
-      .SPREAD  (1'b1)
-  ) u_ppb_scale_mul (
-      .clk    (clk),
-      .a      (ppb_partial),
-      .b      (16'(PPB_SCALE)),
-      .product(ppb_product)
+  abq_servo_status #(
+      .ERR_W(ERR_W)
+  ) u_status (
+      .clk        (clk),
+      .error_last (error_last),
+      .slot_period(slot_period),
+      .freq       (freq),
+      .pair_recip (pair_recip),
+      .phase_fs   (phase_fs),
+      .freq_ppb   (freq_ppb)
   );
 
 endmodule
