@@ -38,8 +38,22 @@ def main():
     parser.add_argument("--clock", default="clk")
     parser.add_argument("--budget", type=int, default=1800, help="wall-clock budget, s")
     parser.add_argument("--out", required=True, type=Path)
-    parser.add_argument("sources", nargs="+", type=Path)
+    parser.add_argument("--filelist", type=Path, help="file list of the RTL that was synthesized")
+    parser.add_argument("sources", nargs="*", type=Path)
     args = parser.parse_args()
+
+    sources = list(args.sources)
+    if args.filelist:
+        if not args.filelist.is_file():
+            print(f"{args.top}: error: no file list {args.filelist}")
+            return 1
+        for line in args.filelist.read_text().splitlines():
+            line = re.sub(r"(//|#).*", "", line).strip()
+            if line and line[0] not in "+-":
+                sources.append(args.filelist.parent / line)
+    if not sources:
+        print(f"{args.top}: error: no RTL sources")
+        return 1
 
     # eqcheck wants its inputs one folder below the one it runs in
     out = args.out.resolve()
@@ -68,7 +82,7 @@ def main():
         reference += ["--lib", lib]
     for box in args.blackbox:
         reference += ["--blackbox", box]
-    reference += [source.resolve() for source in args.sources]
+    reference += [source.resolve() for source in sources]
     with open(out / "ref.log", "w") as log:
         code = subprocess.run(reference, stdout=log, stderr=subprocess.STDOUT).returncode
     if code != 0:

@@ -22,18 +22,22 @@ elab_command = gatesyn lint --top $(1) $(ELAB_RULES) \
 
 # Synthesis and the router run inside the layout flow: the synthesis tool
 # reads the flow's variables, the router stands in for OpenROAD.
-FLOW_VARS = DESIGN_CONFIG=$(abspath syn/config.mk) ABQ_FILELIST=$(abspath $(FILELIST)) \
+FLOW_VARS = DESIGN_CONFIG=$(abspath syn/config.mk) \
   NUM_CORES=$(NPROC) OPENROAD_EXE=$(shell command -v laypnr) \
   SYNTH_GATESYN_TCL=$(abspath tools/synth_estimate.tcl)
-ORFS_VARS = $(FLOW_VARS) WORK_HOME=$(abspath $(BUILD)/flow)
+ORFS_VARS = $(FLOW_VARS) ABQ_FILELIST=$(abspath $(FILELIST)) WORK_HOME=$(abspath $(BUILD)/flow)
 SYNTH_NETLIST = $(abspath $(BUILD)/flow)/abq_top.synth.v
 synth_command = $(MAKE) -f tools/flow.mk $(ORFS_VARS) SYNTH_OUT=$(SYNTH_NETLIST) team-synth && \
   $(MAKE) -f tools/flow.mk $(ORFS_VARS) SYNTH_NETLIST_FILES=$(SYNTH_NETLIST) team-synth-report
 
 # Layout unit by unit: each unit is synthesized and laid out as its own top
 # in $(BUILD)/units, from the same config and the generic unit constraints.
+# Synthesis reads a copy of rtl/ taken when it starts, which the equivalence
+# check reads again later.
 UNIT_WORK = $(abspath $(BUILD)/units)
-unit_vars = $(FLOW_VARS) WORK_HOME=$(UNIT_WORK) DESIGN_NAME=$(1)
+unit_rtl = $(UNIT_WORK)/$(1).rtl
+unit_vars = $(FLOW_VARS) ABQ_FILELIST=$(call unit_rtl,$(1))/$(notdir $(FILELIST)) \
+  WORK_HOME=$(UNIT_WORK) DESIGN_NAME=$(1)
 unit_netlist = $(UNIT_WORK)/$(1).synth.v
 unit_dir = $(UNIT_WORK)/$(2)/asap7/$(1)/base
 unit_synth_command = $(MAKE) -f tools/flow.mk $(call unit_vars,$(1)) SYNTH_OUT=$(call unit_netlist,$(1)) \
@@ -48,7 +52,8 @@ EQUIV_LIBS = $(shell $(MAKE) -s -f tools/flow.mk $(FLOW_VARS) WORK_HOME=$(UNIT_W
 equiv_unit_command = python3 tools/run_equiv.py --top $(1) \
   --netlist $(call unit_dir,$(1),results)/6_final.v --stages $(UNIT_WORK)/$(1).stages \
   $(addprefix --lib ,$(EQUIV_LIBS)) $(addprefix --blackbox ,$(MACRO_NAMES)) \
-  --budget $(EQUIV_BUDGET) --out $(UNIT_WORK)/equiv/$(1) $(LISTED)
+  --budget $(EQUIV_BUDGET) --out $(UNIT_WORK)/equiv/$(1) \
+  --filelist $(call unit_rtl,$(1))/$(notdir $(FILELIST))
 
 # Gate-level test: the synthesized block in the top-level bench, with the
 # kit's cell models in place of the RTL, started from X and without timing
