@@ -35,6 +35,8 @@ def main():
     parser.add_argument("--stages", type=Path, help="stages folder of the synthesis run")
     parser.add_argument("--lib", action="append", default=[], type=Path)
     parser.add_argument("--blackbox", action="append", default=[])
+    parser.add_argument("--model", action="append", default=[], type=Path,
+                        help="simulation model of a macro, read only for its ports")
     parser.add_argument("--clock", default="clk")
     parser.add_argument("--budget", type=int, default=1800, help="wall-clock budget, s")
     parser.add_argument("--out", required=True, type=Path)
@@ -82,7 +84,7 @@ def main():
         reference += ["--lib", lib]
     for box in args.blackbox:
         reference += ["--blackbox", box]
-    reference += [source.resolve() for source in sources]
+    reference += [source.resolve() for source in sources + args.model]
     with open(out / "ref.log", "w") as log:
         code = subprocess.run(reference, stdout=log, stderr=subprocess.STDOUT).returncode
     if code != 0:

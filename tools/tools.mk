@@ -52,6 +52,7 @@ EQUIV_LIBS = $(shell $(MAKE) -s -f tools/flow.mk $(FLOW_VARS) WORK_HOME=$(UNIT_W
 equiv_unit_command = python3 tools/run_equiv.py --top $(1) \
   --netlist $(call unit_dir,$(1),results)/6_final.v --stages $(UNIT_WORK)/$(1).stages \
   $(addprefix --lib ,$(EQUIV_LIBS)) $(addprefix --blackbox ,$(MACRO_NAMES)) \
+  $(addprefix --model ,$(wildcard $(call unit_rtl,$(1))/models/*.sv)) \
   --budget $(EQUIV_BUDGET) --out $(UNIT_WORK)/equiv/$(1) \
   --filelist $(call unit_rtl,$(1))/$(notdir $(FILELIST))
 
