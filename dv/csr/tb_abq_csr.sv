@@ -907,6 +907,10 @@ module tb_abq_csr;
       write_stored(find_reg(16'h008), 32'h1, 4'h1);
       expect_equal("RUN to the slot map", 32'(slot.run), 1);
       expect_equal("RUN to the DMA", 32'(dma.run), 1);
+
+      // A refused write changes nothing, whatever its strobes
+      write_stored(find_reg(16'h700), 32'hFFFF_FFFF, 4'hF);
+      write_stored(find_reg(16'h71C), 32'h0000_0001, 4'h1);
       write_stored(find_reg(16'h008), 32'h0, 4'h1);
       expect_equal("RUN to the slot map", 32'(slot.run), 0);
       expect_equal("RUN to the DMA", 32'(dma.run), 0);
