@@ -92,11 +92,12 @@ module tb_abq_acq_scan;
     $fwrite(fd, "\n");
   endtask
 
-  // Histogram shapes: sparse noise, pulses anywhere or at the wrap, flat
+  // Histogram shapes: sparse noise, pulses anywhere or at the wrap, flat,
+  // and a peak in the last eight scores with a lower one in the first
   task automatic draw(input int unsigned round);
     int unsigned shape;
     int unsigned centre;
-    shape = round % 5;
+    shape = round % 6;
     for (int b = 0; b < BINS; b++) begin
       histogram[b] = $urandom_range(0, 3) == 0 ? $urandom_range(0, 2) : 0;
     end
@@ -113,6 +114,13 @@ module tb_abq_acq_scan;
       for (int b = 0; b < BINS; b++) begin
         histogram[b] = round % 2 == 0 ? 7 : 65535;
       end
+    end
+    // Score k centres on bin k - 7, so these put the peak at 2040 + m and
+    // the runner-up at score m or m + 1, one inside and one past the guard
+    if (shape == 5) begin
+      centre = (round / 6) % GUARD;
+      histogram[(2040+centre-7)%BINS] += 900;
+      histogram[(BINS+centre-7+(round / 48) % 2)%BINS] += 600;
     end
     for (int j = 0; j < TAPS; j++) begin
       tap_value[j] = round % 3 == 0 ?
@@ -142,8 +150,6 @@ module tb_abq_acq_scan;
     for (int k = 0; k < BINS; k++) begin
       distance = (k - best_at + BINS) % BINS;
       if (distance <= GUARD || distance >= BINS - GUARD) continue;
-      // For a peak in the last bins, the first bins stay out
-      if (best_at >= BINS - GUARD && k < GUARD) continue;
       if (score[k] > runner) runner = score[k];
     end
     if (peak != best || peak_bin != best_at || left != score[(best_at+BINS-1)%BINS]

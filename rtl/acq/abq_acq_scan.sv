@@ -30,6 +30,7 @@ module abq_acq_scan #(
   localparam int unsigned LAG = GUARD + 1;
   localparam logic [BIN_W-1:0] LAST_BIN = '1;
   localparam logic [BIN_W-1:0] WRAP_START = LAST_BIN - BIN_W'(GUARD - 1);
+  localparam int unsigned WRAP_W = $clog2(GUARD);
   localparam logic signed [SCORE_W-1:0] FLOOR = {1'b1, {(SCORE_W - 1) {1'b0}}};
 
   // Correlator
@@ -71,24 +72,31 @@ module abq_acq_scan #(
   logic [LAG-1:0] history_valid;
   logic [BIN_W-1:0] lagged_index;
   logic signed [SCORE_W-1:0] ahead_all;
-  logic signed [SCORE_W-1:0] ahead_late;
+  logic signed [SCORE_W-1:0] ahead_from[GUARD];
   logic signed [SCORE_W-1:0] ahead_all_now;
+  logic signed [SCORE_W-1:0] ahead_from_now[GUARD];
   logic signed [SCORE_W-1:0] ahead_late_now;
   logic lagged_valid;
 
   assign lagged_valid = history_valid[LAG-1];
   assign lagged_index = index - BIN_W'(LAG);
 
+  // Best lagged score from bin 0, and from each of bins 1 to 8 on. A peak
+  // in bin 2040 + m leaves bins 0 to m within eight bins across the wrap,
+  // so it takes the best from bin m + 1 on.
   always_comb begin
-    ahead_all_now  = ahead_all;
-    ahead_late_now = ahead_late;
+    ahead_all_now = ahead_all;
     if (score_valid && lagged_valid && history[LAG-1] > ahead_all) begin
       ahead_all_now = history[LAG-1];
     end
-    if (score_valid && lagged_valid && lagged_index >= BIN_W'(GUARD)
-        && history[LAG-1] > ahead_late) begin
-      ahead_late_now = history[LAG-1];
+    for (int m = 0; m < GUARD; m++) begin
+      ahead_from_now[m] = ahead_from[m];
+      if (score_valid && lagged_valid && lagged_index > BIN_W'(m)
+          && history[LAG-1] > ahead_from[m]) begin
+        ahead_from_now[m] = history[LAG-1];
+      end
     end
+    ahead_late_now = ahead_from_now[WRAP_W'(index - WRAP_START)];
   end
 
   always_ff @(posedge clk) begin
@@ -136,11 +144,13 @@ module abq_acq_scan #(
     if (clear) begin
       peak <= FLOOR;
       ahead_all <= FLOOR;
-      ahead_late <= FLOOR;
+      for (int m = 0; m < GUARD; m++) begin
+        ahead_from[m] <= FLOOR;
+      end
       behind <= FLOOR;
     end else if (score_valid) begin
       ahead_all  <= ahead_all_now;
-      ahead_late <= ahead_late_now;
+      ahead_from <= ahead_from_now;
       previous   <= score;
       if (index == '0) begin
         first <= score;
@@ -151,7 +161,7 @@ module abq_acq_scan #(
         peak_bin <= index;
         left <= previous;
         behind <= FLOOR;
-        // A peak in the last eight bins leaves the first eight bins out
+        // A peak in the last eight bins leaves the first bins within eight out
         ahead <= index >= WRAP_START ? ahead_late_now : ahead_all_now;
       end else begin
         if (want_right) begin
