@@ -441,6 +441,11 @@ module tb_abq_fsync;
       if (check_model && model_frames_since_clear >= cfg_frames) begin
         fail($sformatf("no miss after %0d frames", model_frames_since_clear));
       end
+      // The last scan starts by frame FRAMES + ACCUMULATE - 1, so stop here
+      // rather than wait for the watchdog
+      if (model_frames_since_clear >= cfg_frames + cfg_accumulate) begin
+        $fatal(1, "acquisition undecided after %0d frames", model_frames_since_clear);
+      end
     end
   endtask
 
