@@ -163,6 +163,12 @@ module abq_fsync_track
   assign minus_wins = minus_ahead && minus_clear && scaled_minus_lead >= threshold;
   assign plus_wins  = plus_ahead && plus_clear && scaled_plus_lead >= threshold;
 
+  // Equal leads on both sides give no direction, so they do not slip
+  logic slip_now;
+
+  assign slip_now = (minus_wins || plus_wins)
+                 && !(minus_wins && plus_wins && scaled_minus_lead == scaled_plus_lead);
+
   always_ff @(posedge clk) begin
     if (!rst_n || !enable) begin
       window_done  <= 1'b0;
@@ -171,9 +177,9 @@ module abq_fsync_track
       window_minus <= 1'b0;
     end else begin
       window_done  <= scale_valid;
-      window_slip  <= scale_valid && (minus_wins || plus_wins);
-      window_minus <= minus_wins && (!plus_wins || scaled_minus_lead >= scaled_plus_lead);
-      window_bad   <= scale_valid && !(minus_wins || plus_wins) && scaled_zero < threshold;
+      window_slip  <= scale_valid && slip_now;
+      window_minus <= minus_wins && (!plus_wins || scaled_minus_lead > scaled_plus_lead);
+      window_bad   <= scale_valid && !slip_now && scaled_zero < threshold;
     end
   end
 
