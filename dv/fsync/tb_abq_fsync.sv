@@ -496,11 +496,18 @@ module tb_abq_fsync;
               || (model_plus > model_zero && (model_plus - model_zero) * scale >= threshold)) begin
             scaled_rule_slips++;
           end
-          if (minus_wins && (!plus_wins || model_minus >= model_plus)) judge = JUDGE_MINUS;
+          if (minus_wins && plus_wins && model_minus == model_plus) begin
+            judge = model_zero * scale < threshold ? JUDGE_BAD : JUDGE_GOOD;
+          end else if (minus_wins && (!plus_wins || model_minus > model_plus)) judge = JUDGE_MINUS;
           else if (plus_wins) judge = JUDGE_PLUS;
           else if (model_zero * scale < threshold) judge = JUDGE_BAD;
           else judge = JUDGE_GOOD;
           expected_judges.push_back(judge);
+          if (verbose && judge != JUDGE_GOOD) begin
+            $display("window: %s zero %0d minus %0d plus %0d, offset %0d, marker at %0d",
+                     judge.name(), model_zero, model_minus, model_plus, offset_in_effect,
+                     true_offset);
+          end
           model_window_frames = 0;
           model_zero = 0;
           model_minus = 0;
@@ -956,6 +963,49 @@ module tb_abq_fsync;
     if (!ctl.fs_locked) fail("lock lost");
   endtask
 
+  // Real one-slot steps at the figure light level: frames from each step to
+  // its slip, which the four-count floor lengthens in dim light
+  localparam int unsigned SLIP_FRAMES_MAX = 400;
+
+  task automatic test_slip_figure(input int unsigned steps);
+    int unsigned total;
+    int unsigned longest;
+    configure(255, 1024, 1'b0);
+    true_offset = 256 * (1 + rnd32() % 254);
+    signal_prob = 0.05;
+    dark_prob = 1.0e-5;
+    junk_prob = 0.0;
+    restart();
+    expect_lock(true_offset);
+    signal_prob = 0.001;
+    track_frames(cfg_window + 2);
+    total = 0;
+    longest = 0;
+    for (int unsigned step = 0; step < steps; step++) begin
+      int unsigned frames;
+      true_offset = (true_offset + len + (step % 2 == 0 ? 1 : -1)) % len;
+      frames = 0;
+      while (slip_count == step && frames < SLIP_FRAMES_MAX) begin
+        track_frames(1);
+        frames++;
+      end
+      if (slip_count != step + 1) begin
+        fail($sformatf("step %0d: %0d slips after %0d frames", step + 1, slip_count, frames));
+        break;
+      end
+      total += frames;
+      if (frames > longest) longest = frames;
+      track_frames(2 * (cfg_window == 0 ? 1 : cfg_window) + 2);
+      if (offset_in_effect != true_offset) begin
+        fail($sformatf("step %0d: offset %0d, marker at %0d", step + 1, offset_in_effect,
+                       true_offset));
+      end
+    end
+    check_judges();
+    $display("FIGURE fsync_slip_figure window=%0d steps=%0d mean_frames=%0.1f longest_frames=%0d",
+             cfg_window, steps, real'(total) / steps, longest);
+  endtask
+
   // Writes of the mode, ACCUMULATE and LEN during accumulation, during a scan
   // and while tracking start acquisition over on a cleared histogram. The
   // records sent before the write would move the peak count if they were
@@ -1331,6 +1381,12 @@ module tb_abq_fsync;
         test_track_figure(frames);
       end
       "config": test_config();
+      "slip_figure": begin
+        cfg_accumulate = FIGURE_FRAMES - SCAN_FRAMES_PILOT;
+        cfg_min_peak = 12;
+        cfg_bad = 255;
+        test_slip_figure(steps);
+      end
       "surface": begin
         int unsigned len_m1;
         int unsigned length;
