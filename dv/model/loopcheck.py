@@ -1,5 +1,6 @@
 """Check of a closed-loop run: exact stream fields, and slot and phase on the transmitter's grid."""
 
+import bisect
 import math
 import os
 
@@ -9,6 +10,7 @@ CODE_FRAME = 0xF
 CODE_DROP = 0xE
 CLOCK_MHZ = 384.0
 STATE_OPEN_LOOP = 1
+STATE_PULL_IN = 3
 STATE_LOCKED = 4
 STATE_HOLDOVER = 5
 
@@ -155,6 +157,14 @@ def check_loop(out_dir, meta, seen, regs, events, invariant_problems):
     true_other_slot = 0
     before_epoch = 0
     locked_checked = 0
+    start_positions = []
+    start_states = []
+    for index in range(len(seen) - 1):
+        if (seen[index] >> 60 == CODE_FRAME and not (seen[index] >> 59) & 1 and
+                seen[index + 1] >> 60 == CODE_FRAME and (seen[index + 1] >> 59) & 1):
+            start_positions.append(index)
+            start_states.append((seen[index + 1] >> 56) & 7)
+    pre_lock = {STATE_OPEN_LOOP: 0, STATE_PULL_IN: 0}
     trace = []
     flag_failures = []
     for row, (seen_index, word) in pairs:
@@ -178,6 +188,16 @@ def check_loop(out_dir, meta, seen, regs, events, invariant_problems):
                                          (where, key, seen_fields[key], value))
             continue
         if lock_cycle is None or row["port"] < lock_cycle + LOCK_SETTLE_CYCLES:
+            # Before lock: between two frame starts of one state the flag follows that state
+            slot = bisect.bisect_left(start_positions, seen_index)
+            if 0 < slot < len(start_positions):
+                before, after = start_states[slot - 1], start_states[slot]
+                if before == after and before in (STATE_OPEN_LOOP, STATE_PULL_IN):
+                    wanted = int(before == STATE_PULL_IN)
+                    pre_lock[before] += 1
+                    if seen_fields["unlocked"] != wanted:
+                        flag_failures.append("%s: unlocked flag %d inside a frame of servo "
+                                             "state %d" % (where, seen_fields["unlocked"], before))
             continue
 
         # Position on the grid, aligned once to whole pilot periods
@@ -241,6 +261,9 @@ def check_loop(out_dir, meta, seen, regs, events, invariant_problems):
                             (rms, rms_bound))
     if before_epoch:
         figures.append("records_before_first_pilot %d" % before_epoch)
+    if pre_lock[STATE_OPEN_LOOP] or pre_lock[STATE_PULL_IN]:
+        figures.append("records_before_lock open_loop %d pull_in %d" %
+                       (pre_lock[STATE_OPEN_LOOP], pre_lock[STATE_PULL_IN]))
 
     # Frame starts after lock: state, flag, steering word and phase error
     dco_expect, dco_tolerance = (float(v) for v in meta["dco_expect"][0].split())
