@@ -6,6 +6,7 @@
 ../../rtl/lib/abq_ram_sp.sv
 ../../rtl/models/abq_sram_model.sv
 ../../rtl/models/fakeram7_2048x39.sv
+../../rtl/servo/abq_servo_mul.sv
 ../../rtl/acq/abq_acq_div.sv
 ../../rtl/acq/abq_acq_mul.sv
 ../../rtl/acq/abq_acq_nco.sv

@@ -61,17 +61,36 @@ module abq_pilot_acq (
 
   // Pilot period and step per sixteenth of a ppm
   logic [SPAN_W-1:0] pilot_period;
-  // The step keeps 30 fraction bits, the bits below are dropped
+  // The step keeps 30 fraction bits, the bits below are dropped. SETUP
+  // reads it over 2,000 cycles after the start, so the product is spread
+  // over as many stages as its adds need.
   /* verilator lint_off UNUSEDSIGNAL */
-  logic [PERIOD_W+STEP_K_W-1:0] step_product;
+  logic signed [PERIOD_W+STEP_K_W+1:0] step_product;
   /* verilator lint_on UNUSEDSIGNAL */
   logic [STEP_W-1:0] step;
 
   assign pilot_period = {period_q, 8'd0};
 
+  abq_servo_mul #(
+      .A_W   (PERIOD_W + 1),
+      .B_W   (STEP_K_W),
+      .SPREAD(1'b1)
+  ) u_step_mul (
+      .clk    (clk),
+      .a      ({1'b0, period_q}),
+      .b      (STEP_K),
+      .product(step_product)
+  );
+
   always_ff @(posedge clk) begin
-    step_product <= period_q * STEP_K;
     step <= step_product[STEP_SHIFT+:STEP_W];
+  end
+
+  // Template, registered here so the correlators see a near copy
+  logic signed [TEMPLATE_TAPS-1:0][TAP_W-1:0] template_q;
+
+  always_ff @(posedge clk) begin
+    template_q <= ctl.acq_template;
   end
 
   // Hypothesis table for the pass
@@ -217,7 +236,7 @@ module abq_pilot_acq (
         .clk      (clk),
         .rst_n    (rst_n),
         .clear    (scan_clear),
-        .taps     (ctl.acq_template),
+        .taps     (template_q),
         .bin_valid(read_valid),
         .bin_main (read_main),
         .bin_count(counts[h]),
