@@ -688,6 +688,20 @@ module tb_abq_fsync;
     check_judges();
     if (ctl.fs_locked) fail("lock held after BAD bad windows");
     if (!ctl.fs_busy) fail("no new acquisition after the lock was lost");
+    if ($test$plusargs("relock")) begin
+      // The light comes back with the marker elsewhere, and the new
+      // acquisition must find it and track from its realignment frame
+      signal_prob = 0.05;
+      dark_prob = 0.0005;
+      true_offset = (true_offset + 256 * 5) % len;
+      track_state = TRACK_APPLY;
+      model_bad_run = 0;
+      expect_lock(true_offset);
+      track_frames(2 * cfg_window + 2);
+      check_judges();
+      if (offset_in_effect != true_offset) fail($sformatf("offset %0d in effect", offset_in_effect));
+      if (!ctl.fs_locked) fail("lock lost after the reacquisition");
+    end
   endtask
 
   task automatic test_noise();
