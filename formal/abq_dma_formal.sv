@@ -1,7 +1,8 @@
 // Ring proof of the record DMA: with free records, a free AXI subordinate and a host that frees
 // only reported entries, no W beat writes a ring entry outside [RING_WR, RING_RD - 1). The
-// lemmas below tie the DMA's pointers, queues and pipelines to each other so that an unbounded
-// engine has an invariant to start from.
+// lemmas below tie the DMA's pointers, queues and pipelines to each other and to the
+// subordinate's view of AW and W (burst addresses and lengths, beats sent, strobes), so that an
+// unbounded engine has an invariant to start from.
 module abq_dma_formal #(
     parameter int unsigned MAX_BURSTS = 2
 ) (
@@ -145,6 +146,7 @@ module abq_dma_formal #(
 
   // Address of each W beat: the oldest accepted AW still sending, or the AW on offer
   logic [1:0][39:0] queued_addr;
+  logic [1:0][7:0] queued_len;
   logic [1:0] queued_count;
   logic presented_done;
   logic [3:0] beat;
@@ -174,15 +176,19 @@ module abq_dma_formal #(
       })
         2'b10: begin
           queued_addr[queued_count[0]] <= axi.awaddr;
+          queued_len[queued_count[0]] <= axi.awlen;
           queued_count <= queued_count + 1'b1;
         end
         2'b01: begin
           queued_addr[0] <= queued_addr[1];
-          queued_count   <= queued_count - 1'b1;
+          queued_len[0] <= queued_len[1];
+          queued_count <= queued_count - 1'b1;
         end
         2'b11: begin
           queued_addr[0] <= queued_count == 2'd1 ? axi.awaddr : queued_addr[1];
+          queued_len[0] <= queued_count == 2'd1 ? axi.awlen : queued_len[1];
           queued_addr[1] <= axi.awaddr;
+          queued_len[1] <= axi.awlen;
         end
         default: ;
       endcase
@@ -277,7 +283,19 @@ module abq_dma_formal #(
   logic unconfigured_ok;
   logic [2:0] issued_data_count;
   logic [2:0] lasts_waiting;
-  logic [14:0] lemma_fail;
+  logic [16:0] lemma_fail;
+  sum_t aw_words;
+  int queue_index;
+  logic [39:0] want_addr;
+  logic [7:0] want_len;
+  int first_place;
+  int segment;
+  int segment_beats;
+  int place_beats[MAX_BURSTS+abq_dma_pkg::W_FIFO_DEPTH+2];
+  logic [MAX_BURSTS+abq_dma_pkg::W_FIFO_DEPTH+1:0] place_low_skip;
+  logic [MAX_BURSTS+abq_dma_pkg::W_FIFO_DEPTH+1:0] place_high_skip;
+  logic [MAX_BURSTS+abq_dma_pkg::W_FIFO_DEPTH+1:0] place_writeback;
+  logic [15:0] want_strb;
   int w_finished;
   int wb_count;
   logic newest_last;
@@ -505,6 +523,98 @@ module abq_dma_formal #(
       lemma_fail[14] = 1'b1;
     end
 
+    // The subordinate's AW queue against the DMA's issued queue, oldest W burst first
+    aw_words = '0;
+    for (int back = 0; back < MAX_BURSTS; back++) begin
+      entry = u_dma.u_axi.issued_write - 1'b1 - ISSUED_PTR_W'(back);
+      if (MAX_BURSTS == 1) entry = '0;
+      want_addr = {WB_BASE[39:4], 4'b0000};
+      want_len = '0;
+      if (!u_dma.u_axi.issued_mem[entry].writeback) begin
+        aw_words = aw_words + sum_t'(u_dma.u_axi.issued_mem[entry].burst.words);
+        start = ring_sub(issue_pos, prefetch_words + aw_words, size_words);
+        want_addr = RING_BASE + {29'd0, start[POS_W-1:1], 4'b0000};
+        want_len = 8'(u_dma.u_axi.issued_mem[entry].burst.beats) - 1'b1;
+      end
+      queue_index = int'(u_dma.u_axi.outstanding) - 1 - back - w_finished;
+      if (back < int'(u_dma.u_axi.outstanding)) begin
+        if (queue_index >= 0 && queue_index < int'(queued_count)
+            && (queued_addr[queue_index][39:4] != want_addr[39:4]
+                || queued_len[queue_index] != want_len)) begin
+          lemma_fail[16] = 1'b1;
+        end
+        if (back == 0 && u_dma.u_axi.aw_valid
+            && (axi.awaddr[39:4] != want_addr[39:4] || axi.awlen != want_len)) begin
+          lemma_fail[16] = 1'b1;
+        end
+      end
+    end
+
+    // W beats against the bursts they belong to. The FIFO and the read stage hold the rest of
+    // the oldest W burst after the subordinate's beat count, then whole bursts, each ending with
+    // its last beat, then the start of the engine's burst, whose other beats are still to issue.
+    for (int place = 0; place < MAX_BURSTS + abq_dma_pkg::W_FIFO_DEPTH + 2; place++) begin
+      place_beats[place] = -1;
+      place_low_skip[place] = 1'b0;
+      place_high_skip[place] = 1'b0;
+      place_writeback[place] = 1'b0;
+    end
+    for (int place = 0; place < MAX_BURSTS; place++) begin
+      entry = u_dma.u_axi.issued_b + ISSUED_PTR_W'(place);
+      if (MAX_BURSTS == 1) entry = '0;
+      if (place < int'(u_dma.u_axi.outstanding)) begin
+        place_beats[place] = u_dma.u_axi.issued_mem[entry].writeback ? 1
+            : int'(u_dma.u_axi.issued_mem[entry].burst.beats);
+        place_writeback[place] = u_dma.u_axi.issued_mem[entry].writeback;
+        place_low_skip[place] = u_dma.u_axi.issued_mem[entry].burst.low_skip;
+        place_high_skip[place] = u_dma.u_axi.issued_mem[entry].burst.high_skip;
+      end
+    end
+    first_place = w_finished < 0 ? 0 : w_finished;
+    segment = 0;
+    segment_beats = int'(beat);
+    for (int slot = 0; slot <= abq_dma_pkg::W_FIFO_DEPTH; slot++) begin
+      logic present;
+      logic last;
+      logic [15:0] strb;
+      present = slot < int'(u_dma.u_axi.fifo_count);
+      last = slot < abq_dma_pkg::W_FIFO_DEPTH ? u_dma.u_axi.fifo[slot].last : 1'b0;
+      strb = slot < abq_dma_pkg::W_FIFO_DEPTH ? u_dma.u_axi.fifo[slot].strb : '0;
+      if (slot == int'(u_dma.u_axi.fifo_count) && u_dma.u_axi.read_valid) begin
+        present = 1'b1;
+        last = u_dma.u_axi.read_last;
+        strb = u_dma.u_axi.read_strb;
+      end
+      if (present) begin
+        // A data beat writes both halves but the skipped ones at the ends of its burst
+        want_strb = 16'hFFFF;
+        if (segment_beats == 0 && place_low_skip[first_place+segment]) want_strb = 16'hFF00;
+        else if (segment_beats == place_beats[first_place+segment] - 1
+                 && place_high_skip[first_place+segment]) want_strb = 16'h00FF;
+        if (place_writeback[first_place+segment] ? strb != 16'hFF00 && strb != 16'h00FF
+            : strb != want_strb) begin
+          lemma_fail[15] = 1'b1;
+        end
+        segment_beats = segment_beats + 1;
+        if (last) begin
+          if (segment_beats != place_beats[first_place + segment]) lemma_fail[15] = 1'b1;
+          segment = segment + 1;
+          segment_beats = 0;
+        end
+      end
+    end
+    if (u_dma.u_axi.w_active) begin
+      if (segment_beats + int'(u_dma.u_axi.w_left) != place_beats[first_place + segment]
+          || first_place + segment != int'(u_dma.u_axi.outstanding) - int'(u_dma.u_axi.w_waiting) - 1
+          || u_dma.u_axi.w_left == '0
+          || u_dma.u_axi.w_writeback != place_writeback[first_place+segment]) begin
+        lemma_fail[15] = 1'b1;
+      end
+    end else if (segment_beats != 0) begin
+      lemma_fail[15] = 1'b1;
+    end
+    if (segment_beats != 0 && !w_known) lemma_fail[15] = 1'b1;
+
     // The chain of positions
     chain_ok = ahead_complete + sum_t'(u_dma.u_report.split_pending) == ahead_raw
         && ahead_issue + queued_words + packed_words + open_words == ahead_admit
@@ -593,7 +703,7 @@ module abq_dma_formal #(
 
   always_comb begin
     if (rst_n) begin
-      assert (ring_safe && lemma_fail[14:11] == '0 && (configured ? lemma_fail == '0 && chain_ok
+      assert (ring_safe && lemma_fail[16:11] == '0 && (configured ? lemma_fail == '0 && chain_ok
               && pipeline_ok && w_engine_ok && issue_safe : unconfigured_ok));
     end
   end
