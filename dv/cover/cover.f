@@ -1,0 +1,5 @@
+abq_dma_cover.sv
+abq_servo_cover.sv
+abq_merge_cover.sv
+abq_cal_cover.sv
+abq_fsync_cover.sv
