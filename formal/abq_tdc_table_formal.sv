@@ -18,24 +18,24 @@ module abq_tdc_table_formal #(
     parameter int unsigned INPUTS = 3,
     parameter int unsigned DEPTH  = 4
 ) (
-    input logic                                                 clk,
-    input logic [INPUTS-1:0]                                    event_in,
-    input logic [INPUTS-1:0][          abq_pkg::TABLE_ADDR_W-1:0] event_addr_in,
-    input logic [INPUTS-1:0]                                    build_begin,
-    input logic [INPUTS-1:0]                                    build_step,
-    input logic [INPUTS-1:0][               abq_pkg::TABLE_W-1:0] build_data_in,
-    input logic                                                 request_in,
-    input logic                                                 request_write_in,
-    input logic [               abq_pkg::INPUT_W-1:0]           request_input_in,
-    input logic                                                 request_bank_in,
-    input logic [          abq_pkg::TABLE_ADDR_W-1:0]           request_addr_in,
-    input logic [               abq_pkg::TABLE_W-1:0]           request_wdata_in,
-    input logic                                                 start_in,
-    input logic                                                 swap_in,
-    input logic                                                 auto_swap_in,
-    input logic                                                 background_in,
-    input logic [            abq_pkg::NUM_INPUTS-1:0]           mask_in,
-    input logic [            abq_pkg::NUM_INPUTS-1:0]           built_in
+    input logic                                                        clk,
+    input logic [               INPUTS-1:0]                            event_in,
+    input logic [               INPUTS-1:0][abq_pkg::TABLE_ADDR_W-1:0] event_addr_in,
+    input logic [               INPUTS-1:0]                            build_begin,
+    input logic [               INPUTS-1:0]                            build_step,
+    input logic [               INPUTS-1:0][     abq_pkg::TABLE_W-1:0] build_data_in,
+    input logic                                                        request_in,
+    input logic                                                        request_write_in,
+    input logic [     abq_pkg::INPUT_W-1:0]                            request_input_in,
+    input logic                                                        request_bank_in,
+    input logic [abq_pkg::TABLE_ADDR_W-1:0]                            request_addr_in,
+    input logic [     abq_pkg::TABLE_W-1:0]                            request_wdata_in,
+    input logic                                                        start_in,
+    input logic                                                        swap_in,
+    input logic                                                        auto_swap_in,
+    input logic                                                        background_in,
+    input logic [  abq_pkg::NUM_INPUTS-1:0]                            mask_in,
+    input logic [  abq_pkg::NUM_INPUTS-1:0]                            built_in
 );
   import abq_pkg::*;
 

@@ -111,7 +111,7 @@ module tb_abq_tdc_skew;
 
   for (genvar i = 0; i < NUM_INPUTS; i++) begin : g_raw
     assign raw_valid[i] = raw[i].valid;
-    assign raw_hit[i] = raw[i].hit;
+    assign raw_hit[i]   = raw[i].hit;
   end
 
   assign bg.valid = '0;
@@ -178,7 +178,7 @@ module tb_abq_tdc_skew;
   always @(negedge clk) begin
     for (int i = 0; i < NUM_INPUTS; i++) begin
       logic [CODE_W-1:0] code;
-      hit[i] = 1'b0;
+      hit[i]   = 1'b0;
       therm[i] = '0;
       if (wait_left[i] != 0) begin
         wait_left[i]--;
@@ -223,14 +223,13 @@ module tb_abq_tdc_skew;
             expected = merge_queue[input_index].pop_front();
             if (stamp != expected.time_stamp || lanes.lane[lane].code != expected.code) begin
               $error("cycle %0d: input %0d left at %h code %0d, expected %h code %0d", cycle,
-                     input_index, stamp, lanes.lane[lane].code, expected.time_stamp,
-                     expected.code);
+                     input_index, stamp, lanes.lane[lane].code, expected.time_stamp, expected.code);
               errors++;
             end
           end
           if (input_have_out[input_index] && !earlier(input_last_out[input_index], stamp)) begin
-            $error("cycle %0d: input %0d left at %h after its own event at %h", cycle,
-                   input_index, stamp, input_last_out[input_index]);
+            $error("cycle %0d: input %0d left at %h after its own event at %h", cycle, input_index,
+                   stamp, input_last_out[input_index]);
             errors++;
           end
           if (have_out && !goes_before(last_out_time, last_out_input, stamp, input_index)) begin
@@ -282,8 +281,8 @@ module tb_abq_tdc_skew;
         // The lookup adds the skew one cycle after raw.valid
         if (raw_seen[i]) begin
           expect_t expected;
-          expected.time_stamp = {raw_held[i].coarse, {FINE_W{1'b0}}}
-              - time_t'(linear_entry(raw_held[i].code)) + time_t'(skew_value(i));
+          expected.time_stamp = {raw_held[i].coarse, {FINE_W{1'b0}}} -
+              time_t'(linear_entry(raw_held[i].code)) + time_t'(skew_value(i));
           expected.code = raw_held[i].code;
           lookup_queue[i].push_back(expected);
         end
@@ -300,9 +299,9 @@ module tb_abq_tdc_skew;
   end
 
   // Register access
-  task automatic access(input logic [APB_ADDR_W-1:0] addr, input bit write,
-                        input logic [APB_DATA_W-1:0] wdata, output logic [APB_DATA_W-1:0] rdata,
-                        output logic error);
+  task automatic access (input logic [APB_ADDR_W-1:0] addr, input bit write,
+                         input logic [APB_DATA_W-1:0] wdata, output logic [APB_DATA_W-1:0] rdata,
+                         output logic error);
     @(negedge clk);
     reg_addr = addr;
     reg_write = write;
@@ -312,7 +311,7 @@ module tb_abq_tdc_skew;
     rdata = reg_rdata;
     error = reg_error || !reg_hit;
     @(negedge clk);
-    read_sample = 1'b0;
+    read_sample  = 1'b0;
     write_commit = write && !error;
     @(posedge clk);
     @(negedge clk);
@@ -324,7 +323,7 @@ module tb_abq_tdc_skew;
                               input logic expect_error, input string what);
     logic [APB_DATA_W-1:0] unused;
     logic error;
-    access(addr, 1'b1, wdata, unused, error);
+    access (addr, 1'b1, wdata, unused, error);
     if (error !== expect_error) begin
       $error("cycle %0d: %s: write of %h to %h got error %b, expected %b", cycle, what, wdata,
              addr, error, expect_error);
@@ -339,14 +338,14 @@ module tb_abq_tdc_skew;
   task automatic read_skew(input int unsigned input_index, output int signed value);
     logic [APB_DATA_W-1:0] rdata;
     logic error;
-    access(skew_addr(input_index), 1'b0, '0, rdata, error);
+    access (skew_addr(input_index), 1'b0, '0, rdata, error);
     value = $signed(rdata);
   endtask
 
   task automatic read_idle(output logic [NUM_INPUTS-1:0] idle);
     logic [APB_DATA_W-1:0] rdata;
     logic error;
-    access(REG_CH_STAT, 1'b0, '0, rdata, error);
+    access (REG_CH_STAT, 1'b0, '0, rdata, error);
     if (error) begin
       $error("cycle %0d: CH_STAT read refused", cycle);
       errors++;
@@ -494,8 +493,9 @@ module tb_abq_tdc_skew;
       $error("%0d of 4 skew changes taken", taken);
       errors++;
     end
-    $display("%s: %0d events out, %0d overflow drops, %0d busy and %0d draining writes refused, %0d taken, %0d cycles",
-             test_name, events_out, overflows, refused_busy, refused_draining, taken, cycle);
+    $display(
+        "%s: %0d events out, %0d overflow drops, %0d busy and %0d draining writes refused, %0d taken, %0d cycles",
+        test_name, events_out, overflows, refused_busy, refused_draining, taken, cycle);
     if (errors != 0) begin
       $fatal(1, "TEST FAILED: %0d errors", errors);
     end

@@ -136,7 +136,9 @@ module abq_merge_chk #(
     a_input_order :
     assert property (@(posedge clk) disable iff (!rst_n || !settled)
         lane_valid[lane] && input_have_last[lane_event[lane].input_id]
-        |-> earlier(input_last_time[lane_event[lane].input_id], lane_time[lane]));
+        |-> earlier(
+        input_last_time[lane_event[lane].input_id], lane_time[lane]
+    ));
   end
 
   // Overflow

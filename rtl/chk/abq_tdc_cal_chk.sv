@@ -148,8 +148,9 @@ module abq_tdc_cal_chk #(
                          TABLE_ADDR_W'(event_hit[i].code - 1'b1))));
 
     a_entry_of_read_bank :
-    assert property (@(posedge clk) disable iff (!rst_n) event_valid[i]
-                     |=> entry_bank[i] == $past(active_bank[i]));
+    assert property (@(posedge clk) disable iff (!rst_n) event_valid[i] |=> entry_bank[i] == $past(
+        active_bank[i]
+    ));
 
     a_lookup_one_bank :
     assert property (@(posedge clk) disable iff (!rst_n)

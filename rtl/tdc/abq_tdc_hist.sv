@@ -284,8 +284,8 @@ module abq_tdc_hist #(
 
   // Build, stage 4: clamp and write
   assign build_write = shift_valid;
-  assign build_addr = shift_addr;
-  assign build_data = (shifted > ENTRY_MAX) ? TABLE_W'(TABLE_MAX) : TABLE_W'(shifted);
+  assign build_addr  = shift_addr;
+  assign build_data  = (shifted > ENTRY_MAX) ? TABLE_W'(TABLE_MAX) : TABLE_W'(shifted);
 
 
 endmodule

@@ -88,8 +88,8 @@ module abq_tdc_lookup (
   // bits ready incremented or decremented, to keep the 48-bit carry out of
   // the stage.
   always_comb begin
-    coarse_low_step = coarse_low_t'({2'b00, offset_coarse[SPLIT_W-1:0]})
-        + coarse_low_t'($signed(offset[OFFSET_W-1:FINE_W]));
+    coarse_low_step = coarse_low_t'({2'b00, offset_coarse[SPLIT_W-1:0]}) +
+        coarse_low_t'($signed(offset[OFFSET_W-1:FINE_W]));
     if (coarse_low_step[SPLIT_W+1]) begin
       coarse_high_step = offset_coarse[COARSE_W-1:SPLIT_W] - 1'b1;
     end else if (coarse_low_step[SPLIT_W]) begin
