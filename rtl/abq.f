@@ -1,6 +1,7 @@
 pkg/abq_pkg.sv
 dma/abq_dma_pkg.sv
 slot/abq_slot_pkg.sv
+acq/abq_acq_pkg.sv
 fsync/abq_fsync_pkg.sv
 if/abq_apb_if.sv
 if/abq_axi_wr_if.sv
@@ -28,6 +29,7 @@ tdc/abq_ones_count.sv
 tdc/abq_tdc_fe.sv
 tdc/abq_tdc_table_init.sv
 tdc/abq_tdc_table_window.sv
+tdc/abq_tdc_table.sv
 tdc/abq_tdc_lookup.sv
 tdc/abq_tdc_hist.sv
 tdc/abq_tdc_build_ctl.sv
@@ -39,6 +41,8 @@ merge/abq_merge.sv
 servo/abq_recip.sv
 servo/abq_epoch_gen.sv
 servo/abq_servo_sat.sv
+servo/abq_servo_mul.sv
+servo/abq_servo_status.sv
 servo/abq_servo_gain.sv
 servo/abq_servo_photon.sv
 servo/abq_servo_loop.sv
@@ -69,8 +73,12 @@ acq/abq_acq_div.sv
 acq/abq_acq_mul.sv
 acq/abq_acq_nco.sv
 acq/abq_acq_hist.sv
+acq/abq_acq_corr.sv
 acq/abq_acq_scan.sv
 acq/abq_acq_select.sv
+acq/abq_acq_add.sv
+acq/abq_acq_solve.sv
+acq/abq_acq_control.sv
 acq/abq_pilot_acq.sv
 stats/abq_stats_hist.sv
 stats/abq_stats.sv

@@ -6,6 +6,7 @@ chk/abq_slot_map_chk.sv
 chk/abq_tdc_cal_chk.sv
 chk/abq_tdc_fe_chk.sv
 chk/abq_timebase_chk.sv
+chk/abq_stats_hist_chk.sv
 chk/abq_stats_chk.sv
 chk/abq_acq_hist_chk.sv
 chk/abq_pilot_acq_chk.sv

@@ -11,6 +11,8 @@
 ../../rtl/servo/abq_recip.sv
 ../../rtl/servo/abq_epoch_gen.sv
 ../../rtl/servo/abq_servo_sat.sv
+../../rtl/servo/abq_servo_mul.sv
+../../rtl/servo/abq_servo_status.sv
 ../../rtl/servo/abq_servo_gain.sv
 ../../rtl/servo/abq_servo_photon.sv
 ../../rtl/servo/abq_servo_loop.sv

@@ -252,6 +252,7 @@ package abq_pkg;
   localparam logic [APB_ADDR_W-1:0] REG_FS_TEST = 16'h0508;
   localparam logic [APB_ADDR_W-1:0] REG_FS_TRACK = 16'h050C;
   localparam logic [APB_ADDR_W-1:0] REG_FS_PEAK = 16'h0510;
+  localparam logic [APB_ADDR_W-1:0] REG_FS_HIST_DROP = 16'h0514;
   localparam logic [APB_ADDR_W-1:0] REG_MARKER0 = 16'h0580;
 
   localparam logic [APB_ADDR_W-1:0] REG_STATS_CTRL = 16'h0600;
@@ -261,6 +262,7 @@ package abq_pkg;
   localparam logic [APB_ADDR_W-1:0] REG_STATS_LOCK_LOSS = 16'h06C4;
   localparam logic [APB_ADDR_W-1:0] REG_RESID_ADDR = 16'h06C8;
   localparam logic [APB_ADDR_W-1:0] REG_RESID_DATA = 16'h06CC;
+  localparam logic [APB_ADDR_W-1:0] REG_STATS_HIST_DROP = 16'h06D0;
 
   localparam logic [APB_ADDR_W-1:0] REG_RING_BASE_LO = 16'h0700;
   localparam logic [APB_ADDR_W-1:0] REG_RING_BASE_HI = 16'h0704;
@@ -284,7 +286,7 @@ package abq_pkg;
   localparam logic [31:0] VERSION_VALUE = 32'h0001_0000;
 
   // Interrupt causes
-  localparam int unsigned IRQ_W = 15;
+  localparam int unsigned IRQ_W = 16;
   localparam int unsigned IRQ_RING = 0;
   localparam int unsigned IRQ_DMA_ERROR = 1;
   localparam int unsigned IRQ_RING_DROP = 2;
@@ -300,5 +302,6 @@ package abq_pkg;
   localparam int unsigned IRQ_FRAME_MISS = 12;
   localparam int unsigned IRQ_SLIP = 13;
   localparam int unsigned IRQ_SNAPSHOT = 14;
+  localparam int unsigned IRQ_HIST_DROP = 15;
 
 endpackage
