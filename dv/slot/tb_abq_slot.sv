@@ -388,7 +388,7 @@ module tb_abq_slot;
       sample.code = e.code;
       expected_bg.push_back(sample);
     end
-    if (covered && flags.in_gate) begin
+    if (covered && flags.in_gate && gate_start_work != gate_end_work) begin
       centre = (gate_start_work + (((gate_end_work - gate_start_work) & 12'hFFF) >> 1)) & 12'hFFF;
       expected_resid.push_back(PHASE_W'(phase - centre));
     end

@@ -97,6 +97,11 @@ module abq_slot_out (
     rec.mapped_slot <= slot_mapped;
   end
 
+  // A whole-slot gate gives no residuals: light spread over the slot has a
+  // phase mean with no restoring force, and the photon offset would walk.
+  logic narrow_gate;
+  assign narrow_gate = placed.cfg.gate_start != placed.cfg.gate_end;
+
   // Background samples and residuals of covered detections
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -105,7 +110,8 @@ module abq_slot_out (
     end else begin
       for (int lane = 0; lane < LANES; lane++) begin
         bg.valid[lane] <= placed.rec[lane].valid && placed.rec[lane].covered && !in_gate[lane];
-        resid.valid[lane] <= placed.rec[lane].valid && placed.rec[lane].covered && in_gate[lane];
+        resid.valid[lane] <= placed.rec[lane].valid && placed.rec[lane].covered && in_gate[lane]
+            && narrow_gate;
       end
     end
     for (int lane = 0; lane < LANES; lane++) begin
