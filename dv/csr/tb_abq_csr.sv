@@ -404,9 +404,10 @@ module tb_abq_csr;
       add_reg("ACQ_CTRL", 16'h204, KIND_WO, 32'h0, 32'h0);
       add_reg("ACQ_STAT", 16'h208, KIND_RO, '0, '0);
       add_reg("ACQ_TEST", 16'h20C, KIND_RW, 32'h0010_0030, 32'hFFFF_00FF);
-      for (int j = 0; j < 4; j++) begin
-        add_reg($sformatf("TEMPLATE%0d", j), 16'h210 + 16'(4 * j), KIND_RW, 32'h0, 32'hFFFF_FFFF);
-      end
+      add_reg("TEMPLATE0", 16'h210, KIND_RW, 32'hF4F4_F4F4, 32'hFFFF_FFFF);
+      add_reg("TEMPLATE1", 16'h214, KIND_RW, 32'h2004_F4F4, 32'hFFFF_FFFF);
+      add_reg("TEMPLATE2", 16'h218, KIND_RW, 32'hF404_2040, 32'hFFFF_FFFF);
+      add_reg("TEMPLATE3", 16'h21C, KIND_RW, 32'hF4F4_F4F4, 32'hFFFF_FFFF);
       add_reg("ACQ_FREQ", 16'h220, KIND_RO, '0, '0);
       add_reg("ACQ_PHASE", 16'h224, KIND_RO, '0, '0);
       add_reg("SERVO_CFG", 16'h300, KIND_RW, 32'h1000_03E8, 32'hFFFF_FFFF);

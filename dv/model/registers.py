@@ -101,6 +101,8 @@ RESET_VALUES = {
 }
 for _i in range(9):
     RESET_VALUES["SKEW%d" % _i] = 0
+for _i, _word in enumerate((0xF4F4F4F4, 0x2004F4F4, 0xF4042040, 0xF4F4F4F4)):
+    RESET_VALUES["TEMPLATE%d" % _i] = _word
 
 # Registers repeated per input or per word, as (base register, count)
 INDEXED = {

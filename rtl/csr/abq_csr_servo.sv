@@ -33,6 +33,12 @@ module abq_csr_servo (
   localparam logic [15:0] PHOTON_COUNT_RESET = 16'd1024;
   localparam logic [7:0] PHOTON_SHIFT_RESET = 8'd10;
 
+  // Pilot pulse of about 150 ps in 50 ps bins on a negative floor, so
+  // acquisition passes from reset
+  localparam logic [TEMPLATE_WORDS-1:0][APB_DATA_W-1:0] TEMPLATE_RESET = {
+    32'hF4F4_F4F4, 32'hF404_2040, 32'h2004_F4F4, 32'hF4F4_F4F4
+  };
+
   // Register fields
   logic [9:0] period_slots;
   logic [7:0] span_ppm;
@@ -161,7 +167,7 @@ module abq_csr_servo (
       dwell_us <= DWELL_US_RESET;
       acq_ratio <= ACQ_RATIO_RESET;
       acq_min_peak <= ACQ_MIN_PEAK_RESET;
-      template_word <= '0;
+      template_word <= TEMPLATE_RESET;
       bw_hz <= BW_HZ_RESET;
       holdover_pilots <= HOLDOVER_PILOTS_RESET;
       closed_loop <= 1'b0;
