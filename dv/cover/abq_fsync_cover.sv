@@ -11,7 +11,8 @@ module abq_fsync_cover
     input logic              slip_pulse,
     input logic              arm,
     input logic [SLOT_W-1:0] offset,
-    input logic [SLOT_W-1:0] offset_active
+    input logic [SLOT_W-1:0] offset_active,
+    input logic [SLOT_W-1:0] last_offset
 );
 
   typedef enum logic [1:0] {
@@ -34,10 +35,14 @@ module abq_fsync_cover
     }
   endgroup
 
-  covergroup slip_cg with function sample (logic later);
+  covergroup slip_cg with function sample (logic later, logic across);
     cp_direction: coverpoint later {
       bins earlier = {1'b0};
       bins later = {1'b1};
+    }
+    cp_boundary: coverpoint {later, across} {
+      bins down_from_zero = {2'b01};
+      bins up_from_last = {2'b11};
     }
   endgroup
 
@@ -65,7 +70,8 @@ module abq_fsync_cover
 
       // The slip's offset is armed in the same cycle or soon after
       if (arm && (slip_pulse || slip_pending)) begin
-        slips.sample(offset == SLOT_W'(offset_active + 1'b1));
+        if (offset_active == last_offset) slips.sample(offset == '0, offset == '0);
+        else slips.sample(offset == SLOT_W'(offset_active + 1'b1), offset == last_offset);
         slip_pending <= 1'b0;
       end else if (slip_pulse) begin
         slip_pending <= 1'b1;
@@ -85,5 +91,6 @@ bind abq_frame_sync abq_fsync_cover u_fsync_cover (
     .slip_pulse   (ctl.fs_slip_pulse),
     .arm          (offset.arm),
     .offset       (offset.offset),
-    .offset_active(offset.offset_active)
+    .offset_active(offset.offset_active),
+    .last_offset  ({len_pilots_m1, 8'hFF})
 );
