@@ -7,8 +7,9 @@ set reports $::env(REPORTS_DIR)
 set corner WC
 set period [get_property [lindex [all_clocks] 0] period]
 
-# Register paths must keep 15% of the period; port paths must only meet it.
-set margin [expr {0.15 * $period}]
+# The synthesis constraints hold back the register margin (15% of the
+# period) as setup uncertainty, so every endpoint under 0 ps misses it.
+set margin 0
 
 set ends [find_timing_paths -path_delay max -scenes $corner -slack_max $margin \
   -group_path_count 100000000 -endpoint_path_count 1 -sort_by_slack]
@@ -26,9 +27,7 @@ foreach end $ends {
   # Top-level ports are the only pins without an instance part
   if {[string first / $start_name] < 0 || [string first / $end_name] < 0} {
     set kind port
-    if {$slack < 0} {
-      incr port_count
-    }
+    incr port_count
   } else {
     set kind register
     incr internal_count
@@ -43,8 +42,8 @@ report_checks -path_delay max -scenes $corner -slack_max $margin \
   -fields {slew cap fanout} -digits 1 > $reports/synth_timing_paths.txt
 
 set summary [open $reports/synth_timing_summary.txt w]
-puts $summary [format "corner %s, period %.0f ps, margin %.0f ps" $corner $period $margin]
-puts $summary "register endpoints under the margin: $internal_count"
-puts $summary "port endpoints under 0: $port_count"
+puts $summary [format "corner %s, period %.0f ps, 15%% margin held back as uncertainty" $corner $period]
+puts $summary "register endpoints under 0 ps: $internal_count"
+puts $summary "port endpoints under 0 ps: $port_count"
 puts $summary "endpoints listed: [llength $ends]"
 close $summary
