@@ -16,7 +16,7 @@ team-synth:
 	  { echo "error: synth_estimate_paths.txt is missing or empty"; exit 1; }
 
 # Static timing of that netlist at both corners, by the router, then every
-# endpoint under the register margin at the slow corner
+# endpoint that misses the register margin at the slow corner
 SYNTH_TIMING_TCL ?= $(ABQ_ROOT)/syn/synth_timing.tcl
 .PHONY: team-synth-timing do-team-synth-timing
 team-synth-report: synth-report

@@ -27,8 +27,9 @@ FLOW_VARS = DESIGN_CONFIG=$(abspath syn/config.mk) \
   SYNTH_GATESYN_TCL=$(abspath tools/synth_estimate.tcl)
 ORFS_VARS = $(FLOW_VARS) ABQ_FILELIST=$(abspath $(FILELIST)) WORK_HOME=$(abspath $(BUILD)/flow)
 SYNTH_NETLIST = $(abspath $(BUILD)/flow)/abq_top.synth.v
-synth_command = $(MAKE) -f tools/flow.mk $(ORFS_VARS) SYNTH_OUT=$(SYNTH_NETLIST) team-synth && \
-  $(MAKE) -f tools/flow.mk $(ORFS_VARS) SYNTH_NETLIST_FILES=$(SYNTH_NETLIST) team-synth-report
+SYNTH_SDC = $(abspath syn/abq_synth.sdc)
+synth_command = $(MAKE) -f tools/flow.mk $(ORFS_VARS) SDC_FILE=$(SYNTH_SDC) SYNTH_OUT=$(SYNTH_NETLIST) team-synth && \
+  $(MAKE) -f tools/flow.mk $(ORFS_VARS) SDC_FILE=$(SYNTH_SDC) SYNTH_NETLIST_FILES=$(SYNTH_NETLIST) team-synth-report
 
 # Layout unit by unit: each unit is synthesized and laid out as its own top
 # in $(BUILD)/units, from the same config and the generic unit constraints.
