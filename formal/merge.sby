@@ -4,6 +4,10 @@
 # four must pass.
 # Times are cut to 36 bits on a 512 u grid and the capture count stays below
 # 2^22, so the results cover the first 2^22 cycles (about 11 ms) after reset.
+# Left out by that cut: the wrap of the 48-bit coarse count and of the 60-bit
+# time, and times in flight 2^34 u or more apart, which only simulation
+# covers. The harness also never loads the time base, never holds ready low
+# two cycles running and resets only at start-up.
 # cover is a bounded search of 20 cycles that shows full and overflowing
 # FIFOs, both lanes fed from one FIFO and a long wait are reachable.
 [tasks]
@@ -17,7 +21,7 @@ cover: mode cover
 cover: depth 20
 
 [engines]
-inductive: smtbmc bitwuzla
+inductive: smtbmc --syn bitwuzla
 cover: smtbmc yices
 
 [script]
