@@ -127,6 +127,7 @@ module tb_abq_tdc_skew;
   int unsigned refused_busy = 0;
   int unsigned refused_draining = 0;
   int unsigned taken = 0;
+  int unsigned expected_taken;
 
   // Traffic
   logic [NUM_INPUTS-1:0] traffic_on;
@@ -145,6 +146,11 @@ module tb_abq_tdc_skew;
   raw_event_t raw_held[NUM_INPUTS];
   expect_t lookup_queue[NUM_INPUTS][$];
   expect_t merge_queue[NUM_INPUTS][$];
+
+  // Directed strobes and the last hit of each input
+  logic [NUM_INPUTS-1:0] strobe_request;
+  logic [CODE_W-1:0] strobe_code;
+  raw_event_t last_raw[NUM_INPUTS];
 
   // Output history
   logic have_out;
@@ -180,7 +186,11 @@ module tb_abq_tdc_skew;
       logic [CODE_W-1:0] code;
       hit[i]   = 1'b0;
       therm[i] = '0;
-      if (wait_left[i] != 0) begin
+      if (strobe_request[i]) begin
+        hit[i] = 1'b1;
+        therm[i] = (TAPS'(1) << strobe_code) - 1'b1;
+        strobe_request[i] = 1'b0;
+      end else if (wait_left[i] != 0) begin
         wait_left[i]--;
       end else if (traffic_on[i]) begin
         code = CODE_W'($urandom_range(1, TAPS));
@@ -288,6 +298,7 @@ module tb_abq_tdc_skew;
         end
         raw_seen[i] = raw_valid[i];
         raw_held[i] = raw_hit[i];
+        if (raw_valid[i]) last_raw[i] = raw_hit[i];
         if (raw_valid[i] && !enable_history[1][i]) begin
           $error("cycle %0d: input %0d took a hit while disabled", cycle, i);
           errors++;
@@ -455,6 +466,80 @@ module tb_abq_tdc_skew;
     run_cycles(200);
   endtask
 
+  // One strobe on an idle, enabled input at port cycle p, then a SKEW write
+  // or a CH_STAT read whose setup phase is in p + offset. Hits taken from the
+  // cycle before the setup phase on count, so offsets up to 3 see IDLE set.
+  localparam int unsigned EDGE_INPUT = 2;
+  localparam int signed EDGE_OLD_SKEW = 1000;
+  localparam int signed EDGE_NEW_SKEW = -7000;
+  localparam int unsigned EDGE_LAST_IDLE = 3;
+  localparam int unsigned EDGE_OFFSETS = 6;
+
+  task automatic wait_idle(input int unsigned input_index);
+    logic [NUM_INPUTS-1:0] idle;
+    int unsigned polls = 0;
+    do begin
+      read_idle(idle);
+      polls++;
+      if (polls > DRAIN_LIMIT) $fatal(1, "input %0d never reads idle", input_index);
+    end while (!idle[input_index]);
+  endtask
+
+  task automatic strobe_then(input int unsigned offset, input bit write, output logic error,
+                             output logic [APB_DATA_W-1:0] rdata);
+    strobe_code = CODE_W'($urandom_range(1, TAPS));
+    strobe_request[EDGE_INPUT] = 1'b1;
+    @(negedge clk);
+    repeat (offset - 1) @(negedge clk);
+    access (write ? skew_addr(EDGE_INPUT) : REG_CH_STAT, write, APB_DATA_W'(EDGE_NEW_SKEW), rdata,
+            error);
+  endtask
+
+  task automatic test_skew_edge();
+    write_expect(REG_DEAD_TIME, APB_DATA_W'(DEAD_TIME_SET), 1'b0, "DEAD_TIME");
+    for (int unsigned offset = 1; offset <= EDGE_OFFSETS; offset++) begin
+      logic error;
+      logic [APB_DATA_W-1:0] rdata;
+      logic expect_taken;
+      int signed used_skew;
+      time_t expected;
+
+      // CH_STAT read
+      wait_idle(EDGE_INPUT);
+      run_cycles(4);
+      strobe_then(offset, 1'b0, error, rdata);
+      if (rdata[EDGE_INPUT] !== (offset <= EDGE_LAST_IDLE)) begin
+        $error("CH_STAT read with setup at p + %0d: IDLE %b, expected %b", offset,
+               rdata[EDGE_INPUT], offset <= EDGE_LAST_IDLE);
+        errors++;
+      end
+
+      // SKEW write
+      wait_idle(EDGE_INPUT);
+      write_expect(skew_addr(EDGE_INPUT), APB_DATA_W'(EDGE_OLD_SKEW), 1'b0, "edge base skew");
+      run_cycles(4);
+      expect_taken = offset <= EDGE_LAST_IDLE;
+      strobe_then(offset, 1'b1, error, rdata);
+      if (error !== !expect_taken) begin
+        $error("SKEW write with setup at p + %0d: error %b, expected %b", offset, error,
+               !expect_taken);
+        errors++;
+      end
+      wait_idle(EDGE_INPUT);
+      used_skew = expect_taken ? EDGE_NEW_SKEW : EDGE_OLD_SKEW;
+      expected = {last_raw[EDGE_INPUT].coarse, {FINE_W{1'b0}}} -
+          time_t'(linear_entry(last_raw[EDGE_INPUT].code)) + time_t'(used_skew);
+      if (input_last_out[EDGE_INPUT] != expected) begin
+        $error("setup at p + %0d: hit left at %h, expected %h with skew %0d", offset,
+               input_last_out[EDGE_INPUT], expected, used_skew);
+        errors++;
+      end else begin
+        taken += expect_taken;
+      end
+      $display("setup at p + %0d: write %s", offset, error ? "refused" : "taken");
+    end
+  endtask
+
   initial begin
     rst_n = 1'b0;
     hit = '0;
@@ -466,6 +551,8 @@ module tb_abq_tdc_skew;
     reg_wdata = '0;
     read_sample = 1'b0;
     write_commit = 1'b0;
+    strobe_request = '0;
+    strobe_code = '0;
     for (int i = 0; i < NUM_INPUTS; i++) begin
       wait_left[i] = $urandom_range(0, 5);
       extra_spacing[i] = 0;
@@ -477,8 +564,10 @@ module tb_abq_tdc_skew;
     rst_n = 1'b1;
     while (!ctl.tables_ready) @(posedge clk);
 
+    expected_taken = (test_name == "skew_edge") ? EDGE_LAST_IDLE : 4;
     case (test_name)
       "skew_change": test_skew_change();
+      "skew_edge": test_skew_edge();
       default: $fatal(1, "unknown test %s", test_name);
     endcase
 
@@ -489,8 +578,8 @@ module tb_abq_tdc_skew;
         errors++;
       end
     end
-    if (taken != 4) begin
-      $error("%0d of 4 skew changes taken", taken);
+    if (taken != expected_taken) begin
+      $error("%0d of %0d skew changes taken", taken, expected_taken);
       errors++;
     end
     $display(
