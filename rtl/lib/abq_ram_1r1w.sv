@@ -2,7 +2,7 @@
 //
 // A read enabled by re returns its word in the next cycle, and rdata holds
 // while re is low. A read of the address written in the same cycle returns
-// the old word. Arrays up to 4,096 bits are flops. Larger shapes go into the
+// the old word. In flops, a read past DEPTH returns zero. Arrays up to 4,096 bits are flops. Larger shapes go into the
 // 128 x 64 register-file macro. A deep narrow array is folded into lanes of
 // the wide word, selected by the upper address bits (384 x 13 takes three
 // lanes), and the macro's bit mask writes one lane alone.
@@ -30,7 +30,7 @@ module abq_ram_1r1w #(
   localparam int unsigned MACRO_ADDR_W = 7;
   localparam int unsigned FOLD = (DEPTH + MACRO_DEPTH - 1) / MACRO_DEPTH;
 
-  if (BITS <= FLOP_LIMIT) begin : g_flops
+  if (BITS <= FLOP_LIMIT && DEPTH == (1 << ADDR_W)) begin : g_flops
     logic [WIDTH-1:0] mem[DEPTH];
 
     always_ff @(posedge clk) begin
@@ -42,6 +42,48 @@ module abq_ram_1r1w #(
     always_ff @(posedge clk) begin
       if (re) begin
         rdata <= mem[raddr];
+      end
+    end
+
+  end else if (BITS <= FLOP_LIMIT) begin : g_flops_split
+    // A depth that is not a power of two is held as a power-of-two lower
+    // part and the words above it, so that no read indexes past the end of an
+    // array. An address past the last word reads zero and writes nothing.
+    localparam int unsigned LOW_ADDR_W = ADDR_W - 1;
+    localparam int unsigned LOW_DEPTH = 1 << LOW_ADDR_W;
+    localparam int unsigned HIGH_DEPTH = DEPTH - LOW_DEPTH;
+    localparam int unsigned HIGH_ADDR_W = (HIGH_DEPTH > 1) ? $clog2(HIGH_DEPTH) : 1;
+
+    logic [WIDTH-1:0] low_mem[LOW_DEPTH];
+    logic [WIDTH-1:0] high_mem[HIGH_DEPTH];
+    logic write_high;
+    logic write_high_ok;
+    logic read_high;
+    logic read_high_ok;
+
+    assign write_high = waddr[ADDR_W-1];
+    assign write_high_ok = waddr[LOW_ADDR_W-1:0] < LOW_ADDR_W'(HIGH_DEPTH);
+    assign read_high = raddr[ADDR_W-1];
+    assign read_high_ok = raddr[LOW_ADDR_W-1:0] < LOW_ADDR_W'(HIGH_DEPTH);
+
+    always_ff @(posedge clk) begin
+      if (we && !write_high) begin
+        low_mem[waddr[LOW_ADDR_W-1:0]] <= wdata;
+      end
+      if (we && write_high && write_high_ok) begin
+        high_mem[waddr[HIGH_ADDR_W-1:0]] <= wdata;
+      end
+    end
+
+    always_ff @(posedge clk) begin
+      if (re) begin
+        if (!read_high) begin
+          rdata <= low_mem[raddr[LOW_ADDR_W-1:0]];
+        end else if (read_high_ok) begin
+          rdata <= high_mem[raddr[HIGH_ADDR_W-1:0]];
+        end else begin
+          rdata <= '0;
+        end
       end
     end
 
