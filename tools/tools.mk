@@ -47,13 +47,16 @@ unit_pnr_command = $(MAKE) -f tools/flow.mk $(call unit_vars,$(1)) \
   SYNTH_NETLIST_FILES=$(call unit_netlist,$(1)) finish
 
 # Equivalence of a unit's routed netlist against its RTL, by run_equiv.py;
-# only exit 0 of the checker passes.
+# only exit 0 of the checker passes. EQUIV_RESET=rst_n=0 names the reset,
+# for units whose registers the checker can only pair after a reset.
 EQUIV_BUDGET ?= 1800
+EQUIV_RESET ?=
 EQUIV_LIBS = $(shell $(MAKE) -s -f tools/flow.mk $(FLOW_VARS) WORK_HOME=$(UNIT_WORK) print-WC_NLDM_LIB_FILES | sed -n 's/^WC_NLDM_LIB_FILES: //p')
 equiv_unit_command = python3 tools/run_equiv.py --top $(1) \
   --netlist $(call unit_dir,$(1),results)/6_final.v --stages $(UNIT_WORK)/$(1).stages \
   $(addprefix --lib ,$(EQUIV_LIBS)) $(addprefix --blackbox ,$(MACRO_NAMES)) \
   $(addprefix --model ,$(wildcard $(call unit_rtl,$(1))/models/*.sv)) \
+  $(if $(EQUIV_RESET),--reset $(EQUIV_RESET)) \
   --budget $(EQUIV_BUDGET) --out $(UNIT_WORK)/equiv/$(1) \
   --filelist $(call unit_rtl,$(1))/$(notdir $(FILELIST))
 
