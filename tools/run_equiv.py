@@ -39,6 +39,7 @@ def main():
                         help="simulation model of a macro, read only for its ports")
     parser.add_argument("--clock", default="clk")
     parser.add_argument("--reset", help="reset input and its active value, as rst_n=0")
+    parser.add_argument("--reset-cycles", type=int, default=2, help="clocks for which the reset is held")
     parser.add_argument("--budget", type=int, default=1800, help="wall-clock budget, s")
     parser.add_argument("--out", required=True, type=Path)
     parser.add_argument("--filelist", type=Path, help="file list of the RTL that was synthesized")
@@ -107,7 +108,8 @@ def main():
         "golden_x: free",
         "coarse_cells: true",
         f"clock: {quoted([args.clock])}",
-        *([f"reset: {{{args.reset.split('=')[0]}: {args.reset.split('=')[1]}}}"] if args.reset else []),
+        *([f"reset: {{{args.reset.split('=')[0]}: {args.reset.split('=')[1]}}}",
+           f"reset_cycles: {args.reset_cycles}"] if args.reset else []),
         f"hints: {quoted(hints)}",
         f"budget_wall_s: {args.budget}",
         "report_json: report.json",
