@@ -176,7 +176,6 @@ module tb_abq_pilot_acq;
   // Register defaults of the specification, template of the pilot pulse:
   // a peak on tap 8 over a negative floor
   task automatic configure();
-    ctl.period_slots = 10'd256;
     ctl.span_ppm = 8'(span_ppm);
     ctl.dwell_us = 8'(dwell_us);
     ctl.acq_start = 1'b0;

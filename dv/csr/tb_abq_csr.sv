@@ -51,7 +51,6 @@ module tb_abq_csr;
     PULSE_ACQ_ABORT,
     PULSE_RESTART,
     PULSE_OFFSET_ARM,
-    PULSE_RING_RD,
     PULSE_ERROR_CLEAR,
     PULSE_SNAPSHOT,
     PULSE_RESID,
@@ -244,7 +243,6 @@ module tb_abq_csr;
             pulse_count[PULSE_OFFSET_ARM]++;
             arm_offset_seen = slot.offset;
           end
-          if (dma.ring_rd_write) pulse_count[PULSE_RING_RD]++;
           if (dma.error_clear) pulse_count[PULSE_ERROR_CLEAR]++;
           if (stats.snapshot) pulse_count[PULSE_SNAPSHOT]++;
           if (stats.resid_request) pulse_count[PULSE_RESID]++;
@@ -596,7 +594,8 @@ module tb_abq_csr;
           image[20:16] = tdc.cal_hits_log2;
         end
         16'h130: image = {16'd0, tdc.table_input, 3'd0, tdc.table_bank, tdc.table_addr};
-        16'h200: image = {servo.dwell_us, servo.span_ppm, 6'd0, servo.period_slots};
+        // PERIOD_SLOTS is stored for reading back only
+        16'h200: image = {servo.dwell_us, servo.span_ppm, 6'd0, mirror[addr][9:0]};
         16'h20C: image = {servo.acq_min_peak, 8'd0, servo.acq_ratio};
         16'h300: image = {servo.holdover_pilots, servo.bw_hz};
         16'h304: image = {19'd0, servo.dco_shift, 7'd0, servo.closed_loop};
@@ -619,7 +618,7 @@ module tb_abq_csr;
         16'h71C: image = {31'd0, dma.wb_enable};
         16'h720: image = {16'd0, dma.irq_count};
         16'h724: image = {8'd0, dma.irq_timeout};
-        16'h6C8: image = {20'd0, stats.resid_input, stats.resid_bin};
+        16'h6C8: image = {21'd0, stats.resid_input, stats.resid_bin};
         default: begin
           for (int i = 0; i < 9; i++) begin
             if (addr == 16'h040 + 16'(4 * i)) image = {18'd0, tdc.skew[i]};
@@ -659,7 +658,6 @@ module tb_abq_csr;
       servo.outlier_count = $urandom;
       servo.lock_loss_count = $urandom;
       servo.epoch_count = $urandom;
-      slot.commit = 1'b0;
       slot.frame_number = {16'($urandom), 32'($urandom)};
       slot.offset_active = 16'($urandom);
       slot.offset_pending = 1'($urandom);
@@ -1160,10 +1158,11 @@ module tb_abq_csr;
       read_expect(16'h304, 32'h0000_0501, "SERVO_CTRL after RESTART");
 
       write_expect(16'h70C, 32'h0000_1238, 4'hF, 1'b0);
-      expect_pulses("RING_RD", PULSE_RING_RD, 1);
+      idle(2);
       expect_equal("RING_RD at the DMA", dma.ring_rd, 32'h1238);
       write_expect(16'h70C, 32'h0000_5678, 4'h0, 1'b0);
-      expect_pulses("RING_RD without strobes", PULSE_RING_RD, 1);
+      idle(2);
+      expect_equal("RING_RD at the DMA without strobes", dma.ring_rd, 32'h1238);
 
       write_expect(16'h728, 32'h1, 4'h1, 1'b0);
       expect_pulses("DMA_ERR clear", PULSE_ERROR_CLEAR, 1);

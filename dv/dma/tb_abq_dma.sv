@@ -72,13 +72,11 @@ module tb_abq_dma;
   logic [23:0] irq_timeout;
   logic error_clear;
   logic [31:0] host_rd_reg;
-  logic host_rd_write;
 
   assign ctl.run = run;
   assign ctl.ring_base = ring_base;
   assign ctl.ring_size = ring_bytes;
   assign ctl.ring_rd = host_rd_reg;
-  assign ctl.ring_rd_write = host_rd_write;
   assign ctl.wb_enable = wb_enable;
   assign ctl.wb_addr = wb_addr;
   assign ctl.irq_count = irq_count;
@@ -274,7 +272,6 @@ module tb_abq_dma;
         stop = host_rd;
     end
     host_rd_reg   <= 32'(host_rd * 8);
-    host_rd_write <= 1'b1;
   endtask
 
   // Completion model: entries whose burst had an OKAY B, in ring order from RING_WR
@@ -355,7 +352,6 @@ module tb_abq_dma;
   always @(posedge clk) begin
     track_completion();
     last_rst_n <= rst_n;
-    host_rd_write <= 1'b0;
     if (!rst_n || host_restart) begin
       host_rd = 0;
       host_rd_reg <= '0;

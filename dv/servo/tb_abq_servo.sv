@@ -319,7 +319,6 @@ module tb_abq_servo;
     slot_ctl.offset = '0;
     offset.arm = 1'b0;
     offset.offset = '0;
-    servo_ctl.period_slots = 10'd256;
     servo_ctl.span_ppm = 8'd25;
     servo_ctl.dwell_us = 8'd100;
     servo_ctl.acq_start = 1'b0;

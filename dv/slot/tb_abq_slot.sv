@@ -94,7 +94,6 @@ module tb_abq_slot;
     slot_ctl.ap_window = GAP_W'(ap_reg);
     servo_ctl.period = PERIOD_W'(period_reg);
     servo_ctl.dco_shift = 5'(dco_shift_reg);
-    servo_ctl.period_slots = 10'd256;
     servo_ctl.span_ppm = 8'd25;
     servo_ctl.dwell_us = 8'd100;
     servo_ctl.acq_start = 1'b0;

@@ -63,7 +63,7 @@ module abq_csr_chk #(
 endmodule
 
 bind abq_csr abq_csr_chk #(
-    .PULSES(10)
+    .PULSES(9)
 ) u_abq_csr_chk (
     .clk(clk),
     .rst_n(rst_n),
@@ -87,7 +87,6 @@ bind abq_csr abq_csr_chk #(
       servo.acq_abort,
       servo.restart,
       slot.offset_arm,
-      dma.ring_rd_write,
       dma.error_clear
     })
 );

@@ -44,7 +44,6 @@ module abq_csr_dma (
   logic command;
   logic read_only;
   logic guarded;
-  logic ring_rd_pulse;
   logic error_clear_pulse;
 
   // Read image and decode
@@ -154,10 +153,8 @@ module abq_csr_dma (
   // Command pulses
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      ring_rd_pulse <= 1'b0;
       error_clear_pulse <= 1'b0;
     end else begin
-      ring_rd_pulse <= write_commit && addr == REG_RING_RD && |wmask;
       error_clear_pulse <= write_commit && addr == REG_DMA_ERR && command;
     end
   end
@@ -167,7 +164,6 @@ module abq_csr_dma (
   assign dma.ring_base = {ring_base_high, ring_base_low, BLOCK_LSB'(0)};
   assign dma.ring_size = {ring_size, BLOCK_LSB'(0)};
   assign dma.ring_rd = {ring_rd, ENTRY_LSB'(0)};
-  assign dma.ring_rd_write = ring_rd_pulse;
   assign dma.wb_enable = wb_enable;
   assign dma.wb_addr = {wb_addr_high, wb_addr_low, ENTRY_LSB'(0)};
   assign dma.irq_count = irq_count;

@@ -229,7 +229,6 @@ module abq_csr_servo (
   end
 
   // Unit controls
-  assign servo.period_slots = period_slots;
   assign servo.span_ppm = span_ppm;
   assign servo.dwell_us = dwell_us;
   assign servo.acq_start = acq_start_pulse;

@@ -29,7 +29,6 @@ module abq_csr_stats (
   import abq_pkg::*;
 
   localparam int unsigned BIN_W = 8;
-  localparam int unsigned DATA_INPUT_W = $clog2(NUM_DATA_INPUTS);
   localparam int unsigned RESID_INPUT_LSB = 8;
 
   logic [BIN_W-1:0] resid_bin;
@@ -121,7 +120,7 @@ module abq_csr_stats (
   // Unit controls
   assign stats.snapshot = snapshot_pulse;
   assign stats.resid_request = resid_request;
-  assign stats.resid_input = INPUT_W'(resid_input);
+  assign stats.resid_input = resid_input;
   assign stats.resid_bin = resid_bin;
 
 endmodule

@@ -6,7 +6,6 @@ interface abq_dma_ctl_if;
   logic [AXI_ADDR_W-1:0] ring_base;
   logic [31:0] ring_size;
   logic [31:0] ring_rd;
-  logic ring_rd_write;
   logic wb_enable;
   logic [AXI_ADDR_W-1:0] wb_addr;
   logic [15:0] irq_count;
@@ -31,7 +30,6 @@ interface abq_dma_ctl_if;
       output ring_base,
       output ring_size,
       output ring_rd,
-      output ring_rd_write,
       output wb_enable,
       output wb_addr,
       output irq_count,
@@ -56,7 +54,6 @@ interface abq_dma_ctl_if;
       input ring_base,
       input ring_size,
       input ring_rd,
-      input ring_rd_write,
       input wb_enable,
       input wb_addr,
       input irq_count,

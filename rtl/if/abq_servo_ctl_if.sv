@@ -3,7 +3,6 @@ interface abq_servo_ctl_if;
   import abq_pkg::*;
 
   // Acquisition
-  logic [9:0] period_slots;
   logic [7:0] span_ppm;
   logic [7:0] dwell_us;
   logic acq_start;
@@ -44,7 +43,6 @@ interface abq_servo_ctl_if;
   logic lock_lost_pulse;
 
   modport csr(
-      output period_slots,
       output span_ppm,
       output dwell_us,
       output acq_start,
@@ -83,7 +81,6 @@ interface abq_servo_ctl_if;
       input lock_lost_pulse
   );
   modport acq(
-      input period_slots,
       input span_ppm,
       input dwell_us,
       input acq_start,

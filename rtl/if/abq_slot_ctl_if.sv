@@ -1,4 +1,4 @@
-// Registers of the slot map: written values, commit and status
+// Registers of the slot map: written values and status
 interface abq_slot_ctl_if;
   import abq_pkg::*;
 
@@ -10,7 +10,6 @@ interface abq_slot_ctl_if;
   logic [GAP_W-1:0] ap_window;
   logic offset_arm;
   logic [SLOT_W-1:0] offset;
-  logic commit;
   logic [FRAME_W-1:0] frame_number;
   logic [SLOT_W-1:0] offset_active;
   logic offset_pending;
@@ -24,7 +23,6 @@ interface abq_slot_ctl_if;
       output ap_window,
       output offset_arm,
       output offset,
-      input commit,
       input frame_number,
       input offset_active,
       input offset_pending
@@ -38,7 +36,6 @@ interface abq_slot_ctl_if;
       input ap_window,
       input offset_arm,
       input offset,
-      output commit,
       output frame_number,
       output offset_active,
       output offset_pending

@@ -11,7 +11,7 @@ interface abq_stats_ctl_if;
   logic [31:0] hist_drops;
   logic hist_drop_pulse;
   logic resid_request;
-  logic [INPUT_W-1:0] resid_input;
+  logic [DATA_INPUT_W-1:0] resid_input;
   logic [7:0] resid_bin;
   logic resid_ack;
   logic [31:0] resid_rdata;

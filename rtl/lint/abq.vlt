@@ -1,14 +1,22 @@
 `verilator_config
 // Lint waivers of the shipped build, each under a comment giving its reason
 
-// The package holds the formats of units not built yet (calibration run,
-// acquisition, frame sync, stats) and constants only the testbench uses.
-lint_off -rule UNUSEDPARAM -file "*rtl/pkg/abq_pkg.sv"
+// pack_detection takes the full frame number and keeps its low 28 bits, as
+// the record format has it
+lint_off -rule UNUSEDSIGNAL -file "*rtl/pkg/abq_pkg.sv" -match "*'frame'*"
 
-// Interface members of units not built yet stay unread or tied off until
-// those units exist, so the interfaces keep their final shape.
-lint_off -rule UNUSEDSIGNAL -file "*rtl/if/*.sv"
+// APB protection is ignored, as the port table states
+lint_off -rule UNUSEDSIGNAL -file "*rtl/if/abq_apb_if.sv" -match "*'pprot'*"
 
-// pack_detection takes the full frame number and keeps its low 28 bits,
-// as the record format has it.
-lint_off -rule UNUSEDSIGNAL -file "*rtl/pkg/abq_pkg.sv" -match "*frame*"
+// Every burst carries the same AXI ID, so responses come back in order and
+// BID tells the DMA nothing
+lint_off -rule UNUSEDSIGNAL -file "*rtl/if/abq_axi_wr_if.sv" -match "*'bid'*"
+
+// The register formats fix the low address bits at zero (256-byte ring
+// blocks, 8-byte records and pointers), and the DMA and the register file
+// take only the bits above them
+lint_off -rule UNUSEDSIGNAL -file "*rtl/if/abq_dma_ctl_if.sv" -match "*'ring_base'[7:0]*"
+lint_off -rule UNUSEDSIGNAL -file "*rtl/if/abq_dma_ctl_if.sv" -match "*'ring_size'[7:0]*"
+lint_off -rule UNUSEDSIGNAL -file "*rtl/if/abq_dma_ctl_if.sv" -match "*'ring_rd'[2:0]*"
+lint_off -rule UNUSEDSIGNAL -file "*rtl/if/abq_dma_ctl_if.sv" -match "*'ring_wr'[2:0]*"
+lint_off -rule UNUSEDSIGNAL -file "*rtl/if/abq_dma_ctl_if.sv" -match "*'wb_addr'[2:0]*"

@@ -6,6 +6,7 @@ package abq_pkg;
   localparam int unsigned NUM_DATA_INPUTS = 8;
   localparam int unsigned PILOT_INPUT = 8;
   localparam int unsigned INPUT_W = 4;
+  localparam int unsigned DATA_INPUT_W = $clog2(NUM_DATA_INPUTS);
 
   // Delay line and codes
   localparam int unsigned TAPS = 192;
@@ -33,7 +34,6 @@ package abq_pkg;
   localparam int unsigned PHASE_W = 12;
   localparam int unsigned FRAME_W = 48;
   localparam int unsigned FRAME_LOW_W = 28;
-  localparam int unsigned SLOTS_PER_PILOT = 256;
   localparam int unsigned PILOT_INDEX_W = 8;
   localparam int unsigned MARKER_LEN_W = 11;
   localparam int unsigned MARKER_MAX = 1024;

@@ -34,7 +34,6 @@ module abq_frame_track (
     output logic [abq_pkg::FRAME_W-1:0] frame_number,
     output logic [ abq_pkg::SLOT_W-1:0] offset_active,
     output logic                        offset_pending,
-    output logic                        commit,
     output logic                        applied
 );
   import abq_pkg::*;
@@ -409,10 +408,8 @@ module abq_frame_track (
   // Status
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      commit  <= 1'b0;
       applied <= 1'b0;
     end else begin
-      commit  <= fire || commit_idle;
       applied <= (fire || rebase) && armed || apply_now;
     end
   end

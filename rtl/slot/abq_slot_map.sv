@@ -292,7 +292,6 @@ module abq_slot_map (
       .frame_number  (ctl.frame_number),
       .offset_active (ctl.offset_active),
       .offset_pending(ctl.offset_pending),
-      .commit        (ctl.commit),
       .applied       (offset.applied)
   );
 

@@ -23,7 +23,6 @@ module abq_stats #(
 
   localparam int unsigned BIN_W = 8;
   localparam int unsigned REC_BIN_LSB = REC_PHASE_LSB + PHASE_W - BIN_W;
-  localparam int unsigned DATA_INPUT_W = $clog2(NUM_DATA_INPUTS);
   localparam logic [COUNT_W:0] COUNT_MAX = {1'b0, {COUNT_W{1'b1}}};
 
   typedef enum logic [1:0] {
@@ -272,7 +271,7 @@ module abq_stats #(
 
   always_ff @(posedge clk) begin
     if (window_state == WINDOW_IDLE && ctl.resid_request) begin
-      window_input <= ctl.resid_input[DATA_INPUT_W-1:0];
+      window_input <= ctl.resid_input;
       window_bin   <= ctl.resid_bin;
     end
     if (window_state == WINDOW_READ) begin
