@@ -1,0 +1,222 @@
+Test plan
+=========
+
+The block is checked in three ways. Proofs cover what simulation misses
+most easily: order, ownership, loss and progress. Unit testbenches
+exercise the hardest units on their own (front end and calibration,
+merge, acquisition, servo with the slot map, slot map, frame sync, DMA,
+register file and statistics), each against a model of its own written
+from doc/interface.rst. The top-level testbench runs the whole block
+from its ports, with stimulus and expected records from the reference
+model in dv/model. Tests are named below as in the tests.list files;
+``make test`` runs them all, and ``make coverage`` runs the same set with
+line, branch and cover-point coverage.
+
+Features and tests
+------------------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 26 40 34
+
+   * - Feature
+     - Unit tests
+     - Top-level tests
+   * - Capture, ones count, edge past the period end
+     - ``tdc_all_equal``, ``tdc_edge_past_end``, ``tdc_floor``,
+       ``tdc_random_*``
+     - ``top_smoke``, ``top_throughput``
+   * - Dead time and afterpulse masks
+     - ``tdc_dead_time``
+     - ``top_ap_window``, ``top_smoke``
+   * - Coarse count preload and 48-bit wrap
+     - ``tdc_preload_wrap``, ``tdc_preload_refused``
+     - ``top_coarse_wrap``
+   * - Table window, skews and table swap under load
+     - ``tdc_swap_load``, ``tdc_window_errors``, ``tdc_skew_change``
+     - ``top_table_window``, ``top_table_swap_load``
+   * - Code-density calibration, span, restart
+     - ``tdc_calibrate``, ``tdc_cal_swap``, ``tdc_cal_restart``,
+       ``tdc_cal_window``, ``tdc_accuracy``
+     - ``top_driver_sequence_open_loop``
+   * - Background recalibration
+     - ``tdc_cal_background``
+     - ``top_background_recal``
+   * - Merge order, ties, watermark, overflow
+     - ``merge_*``
+     - ``top_smoke``, ``top_throughput``
+   * - Pilot acquisition over the span, aborts, resets
+     - ``acq_full_*``, ``acq_short_*``, ``acq_abort_*``, ``acq_reset_*``,
+       ``acq_noise*``, ``acq_weak``, ``acq_scan_*``
+     - ``top_lock_*``
+   * - Servo lock, tracking, holdover, coasting, photon correction
+     - ``servo_*``
+     - ``top_lock_*``, ``top_pilot_dropout``, ``top_tracking_poisson``
+   * - Slot map, frame numbering, offsets and realignment
+     - ``slot_*``
+     - ``top_offsets_*``, ``top_offset_realign``, ``top_fs_straddle``
+   * - Frame sync acquisition, both modes
+     - ``fsync_acquire_*``, ``fsync_stress*``, ``fsync_dense_*``,
+       ``fsync_surface_*``, ``fsync_figure*``, ``fsync_noise_*``,
+       ``fsync_peak_clamp``, ``fsync_config``
+     - ``top_frame_sync``, ``top_frame_sync_scan``
+   * - Frame sync slips and reacquisition
+     - ``fsync_slip_*``, ``fsync_track_figure*``, ``fsync_lost*``,
+       ``fsync_relock``
+     - ``top_frame_sync``, ``top_frame_sync_relock``
+   * - Record DMA, ring full, moderation, writeback
+     - ``dma_*``
+     - ``top_ring_full``, ``top_wb_en``, ``top_throughput``
+   * - Bus errors and recovery
+     - ``dma_bus_error_*``, ``dma_random_*``
+     - ``top_slverr``, ``top_slverr_frame_start``
+   * - Registers, shadowing, interrupt cause and mask
+     - ``csr_*``
+     - every top-level test
+   * - Statistics and snapshots
+     - ``stats_*``
+     - ``top_statistics``
+   * - Reset in traffic, random initial state
+     - ``*_reset*``, ``*_random_init``, ``*_randinit``
+     - ``top_reset_mid``, ``top_random_init``
+
+Cover points
+------------
+
+The covergroups are in dv/cover and bind into the units, so the same
+points are collected in the unit and top-level testbenches. A bin counts
+as hit when any test of the set hits it.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 46 32
+
+   * - Group (unit)
+     - Bins
+     - Hit by
+   * - ``record_in_cg`` (abq_dma)
+     - kind: detection, frame first word, frame second word. Each flag
+       (in gate, in marker, afterpulse, unlocked) at 0 and 1, and the
+       realign flag of a frame start. Lane by kind: detection on either
+       lane, first word on lane 0, second word on lane 1.
+     - ``dma_*``, every top-level test
+   * - ``record_out_cg`` (abq_dma)
+     - words written: detection, both frame words, drop marker, and a
+       marker with the ring-full, buffer-full and bus-error reasons
+     - ``dma_pack``, ``dma_buffer_full``, ``dma_bus_error_*``,
+       ``top_ring_full``, ``top_slverr``
+   * - ``burst_cg``, ``response_cg`` (abq_dma)
+     - a burst that wraps the ring, the first burst after an error
+       response, and OKAY, SLVERR and DECERR responses
+     - ``dma_pack``, ``dma_bus_error_*``, ``dma_random_1``,
+       ``dma_random_3``
+   * - ``merge_cg`` (abq_merge)
+     - one, several and all nine inputs arriving in a cycle, two or nine
+       equal times, both lanes used, equal times on both lanes, a FIFO
+       overflow
+     - ``merge_ties``, ``merge_overflow``, ``merge_random_*``
+   * - ``swap_cg``, ``applied_cg`` (abq_tdc_cal)
+     - SWAP written while idle, during a run and during a build, and a
+       swap applied at once, held to the end of a build, or automatic
+     - ``tdc_cal_swap``, ``tdc_cal_background``, ``tdc_random_*``
+   * - ``run_cg`` (abq_tdc_cal)
+     - START from idle, while busy and during background recalibration,
+       and a background pass starting
+     - ``tdc_cal_restart``, ``tdc_cal_background``
+   * - ``state_cg`` (abq_servo)
+     - published states OPEN_LOOP, PULL_IN, LOCKED, HOLDOVER and COAST,
+       and the steps PULL_IN to LOCKED, LOCKED to HOLDOVER and back,
+       HOLDOVER to COAST, COAST to PULL_IN and LOCKED to PULL_IN
+     - ``servo_mode_switch``, ``servo_dropout``,
+       ``servo_dropout_loss``, ``servo_lock_loss_outliers``
+   * - ``fsync_cg``, ``slip_cg`` (abq_frame_sync)
+     - lock, lock after a loss, miss and slip, each mode, slips of the
+       offset down and up by one, and slips across the frame boundary
+       (down from 0, up from LEN - 1)
+     - ``fsync_acquire_*``, ``fsync_noise_*``, ``fsync_lost_relock``,
+       ``fsync_slip_plus``, ``fsync_slip_minus``, ``fsync_slip_wrap``
+
+Frame starts always leave as a pair, first word on lane 0 and second
+word on lane 1, so the other two lane and kind pairs have no bin.
+
+Proofs
+------
+
+The proofs run with ``make formal``. Each file gives its size and depth.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 44 34
+
+   * - Proof
+     - Property
+     - Size and depth
+   * - formal/merge.sby
+     - merge loses and duplicates nothing and keeps time order
+     - three inputs, two lanes, 8-entry FIFOs; k-induction of depth 2,
+       valid for the first 2^22 cycles after reset
+   * - formal/dma_ring.sby
+     - the ring never writes past the host read pointer
+     - 16-beat buffer, two bursts, rings of one to three blocks; bounded
+       to 15 cycles, and the unbounded task has not concluded
+   * - formal/tdc_table.sby
+     - every event uses one whole table
+     - three inputs, 4-entry banks; unbounded (PDR)
+   * - formal/fsync_progress.sby
+     - frame sync decides within a bound of scans
+     - full size; k-induction of depth 4
+   * - formal/servo_sat.sby
+     - accumulators saturate rather than wrap
+     - both accumulators; k-induction of depth 4
+
+Coverage
+--------
+
+``make coverage`` builds every testbench with line and branch coverage
+and merges the results. Each RTL line is counted once, whichever
+testbench reaches it, because every testbench names the RTL by its own
+path and instance. Testbenches, bound checkers, macro models and the
+cover modules' own lines are left out. The target is 90% of lines and of
+branches, and every cover bin hit.
+
+The exclusions are in tools/coverage.vlt, each with its reason:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 38 62
+
+   * - Code
+     - Reason
+   * - default arms of the state machines in abq_acq_control,
+       abq_fsync_corr, abq_fsync_ctrl and abq_recip
+     - the state is reset and only ever takes named values, each with
+       its own arm
+   * - the second queue slot at the freeze in abq_fsync_hist
+     - records are pushed only while accumulating, so nothing has been
+       pushed yet in a freeze cycle
+   * - the SIGNED selects in abq_servo_sat
+     - SIGNED is a parameter, so each instance keeps one arm
+
+Not covered
+-----------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 38 62
+
+   * - Code
+     - Why
+   * - function arms that end in ``return`` (abq_slot_out ``in_window``
+       and ``mapped``, abq_frame_track ``held_slot``, abq_fsync_track
+       ``weight_at``, abq_dma_admit ``reason_for``, abq_dma_pack
+       ``pick``)
+     - they run in every test that carries records, but the coverage
+       tool counts no block that leaves a function through ``return``,
+       so they count as missed
+   * - saturation of the 32-bit drop counters and of the 24-bit open
+       burst age in abq_dma_admit
+     - they need 2^32 drops or 2^24 cycles with a burst open, far past
+       a simulation
+   * - MARKER_LEN above 1,024 in abq_frame_sync
+     - the register's range ends at 1,024, and the specification says
+       nothing about larger values
