@@ -44,7 +44,7 @@ Features and tests
      - ``top_background_recal``
    * - Merge order, ties, watermark, overflow
      - ``merge_*``
-     - ``top_smoke``, ``top_throughput``
+     - ``top_all_equal``, ``top_smoke``, ``top_throughput``
    * - Pilot acquisition over the span, aborts, resets
      - ``acq_full_*``, ``acq_short_*``, ``acq_abort_*``, ``acq_reset_*``,
        ``acq_noise*``, ``acq_weak``, ``acq_scan_*``
@@ -114,7 +114,8 @@ as hit when any test of the set hits it.
      - one, several and all nine inputs arriving in a cycle, two or nine
        equal times, both lanes used, equal times on both lanes, a FIFO
        overflow
-     - ``merge_ties``, ``merge_overflow``, ``merge_random_*``
+     - ``merge_ties``, ``merge_overflow``, ``merge_random_*``,
+       ``top_all_equal``
    * - ``swap_cg``, ``applied_cg`` (abq_tdc_cal)
      - SWAP written while idle, during a run and during a build, and a
        swap applied at once, held to the end of a build, or automatic
