@@ -14,3 +14,4 @@
 ../../rtl/chk/abq_dma_chk.sv
 tb_abq_dma_mem.sv
 tb_abq_dma.sv
+../cover/abq_dma_cover.sv

@@ -8,3 +8,4 @@
 ../../rtl/merge/abq_merge.sv
 ../../rtl/chk/abq_merge_chk.sv
 tb_abq_merge.sv
+../cover/abq_merge_cover.sv

@@ -23,3 +23,4 @@
 ../../rtl/chk/abq_tdc_cal_chk.sv
 tdc_tb_pkg.sv
 tb_abq_tdc.sv
+../cover/abq_cal_cover.sv

@@ -8,3 +8,4 @@ abq_tb_host.sv
 abq_tb_dco.sv
 abq_tb_script.sv
 tb_abq_top.sv
+-F ../cover/cover.f
