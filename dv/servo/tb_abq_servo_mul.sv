@@ -87,14 +87,10 @@ module tb_abq_servo_mul;
     if (!$value$plusargs("rounds=%d", rounds)) rounds = 20000;
     errors = 0;
     for (int unsigned round = 0; round < rounds + SCALE_LATENCY; round++) begin
-      gain_a  = 38'(draw(round, 38));
-      gain_b  = 32'(draw(round / 8, 32));
-      scale_a = 69'(draw(round, 69));
-      scale_b = 16'(draw(round / 8, 16));
-      gain_expected.push_back(71'(gain_a) * $signed({39'd0, gain_b}));
-      scale_expected.push_back(86'(scale_a) * $signed({70'd0, scale_b}));
-      @(posedge clk);
-      #1ps;
+      // Check and drive on the falling edge, clear of the rising edge in any
+      // time precision; operands driven here are taken at the next rising
+      // edge, so a product of latency L is seen L falling edges later
+      @(negedge clk);
       if (round >= SELECT_LATENCY && gain_select != gain_expected[round-SELECT_LATENCY]) begin
         if (errors < 5) $error("round %0d: two-stage product %h", round, gain_select);
         errors++;
@@ -107,6 +103,12 @@ module tb_abq_servo_mul;
         if (errors < 5) $error("round %0d: scale product %h", round, scale_product);
         errors++;
       end
+      gain_a  = 38'(draw(round, 38));
+      gain_b  = 32'(draw(round / 8, 32));
+      scale_a = 69'(draw(round, 69));
+      scale_b = 16'(draw(round / 8, 16));
+      gain_expected.push_back(71'(gain_a) * $signed({39'd0, gain_b}));
+      scale_expected.push_back(86'(scale_a) * $signed({70'd0, scale_b}));
     end
     if (errors == 0) begin
       $display("TEST PASSED");
