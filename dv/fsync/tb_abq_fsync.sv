@@ -105,6 +105,16 @@ module tb_abq_fsync;
     if (ctl.fs_busy) busy_cycles <= busy_cycles + 1;
   end
 
+  // The register ignores the loss pulse that leaves as ENABLE rises
+  logic enable_seen;
+  logic drop_counted;
+
+  assign drop_counted = ctl.fs_hist_drop_pulse && !(ctl.fs_enable && !enable_seen);
+
+  always @(posedge clk) begin
+    enable_seen <= rst_n && ctl.fs_enable;
+  end
+
   always @(posedge clk) begin
     cycle <= cycle + 1;
     if (cycle > watchdog) begin
@@ -119,7 +129,7 @@ module tb_abq_fsync;
       if (ctl.fs_lock_pulse) lock_count++;
       if (ctl.fs_miss_pulse) miss_count++;
       if (ctl.fs_slip_pulse) slip_count++;
-      if (ctl.fs_hist_drop_pulse) lost_count++;
+      if (drop_counted) lost_count++;
     end
   end
 
@@ -1203,7 +1213,7 @@ module tb_abq_fsync;
   bit cause_model;
 
   always @(posedge clk) begin
-    if (ctl.fs_hist_drop_pulse) cause_model <= 1'b1;
+    if (drop_counted) cause_model <= 1'b1;
   end
 
   task automatic overflow_toggle();

@@ -97,10 +97,11 @@ module abq_frame_sync_chk (
   assert property (@(posedge clk) disable iff (!rst_n) drops_owed != '1)
   else $error("frame sync: histogram drop pulses owed past the counter");
 
-  // Pulses owed to a stopped search never reach the new one
+  // Pulses owed to a stopped search never reach the new one; the register
+  // ignores the one that leaves as ENABLE rises
   assert property (@(posedge clk) disable iff (!rst_n) enable && !$past(
       enable
-  ) |-> !drop_pulse ##1 drops_owed == '0)
+  ) |=> !drop_pulse && drops_owed == '0)
   else $error("frame sync: loss pulse of a stopped search after ENABLE was set");
 
   // Progress: busy stretches are bounded, and an acquisition decides after

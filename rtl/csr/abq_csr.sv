@@ -55,6 +55,7 @@ module abq_csr (
   logic [APB_DATA_W-1:0] slot_rdata;
   logic slot_hit;
   logic slot_error;
+  logic fs_hist_drop;
   logic [APB_DATA_W-1:0] dma_rdata;
   logic dma_hit;
   logic dma_error;
@@ -188,7 +189,7 @@ module abq_csr (
     cause_set[IRQ_FRAME_MISS] = fsync.fs_miss_pulse;
     cause_set[IRQ_SLIP] = fsync.fs_slip_pulse;
     cause_set[IRQ_SNAPSHOT] = stats.snapshot_pulse;
-    cause_set[IRQ_HIST_DROP] = stats.hist_drop_pulse || fsync.fs_hist_drop_pulse;
+    cause_set[IRQ_HIST_DROP] = stats.hist_drop_pulse || fs_hist_drop;
   end
 
   abq_csr_irq u_irq (
@@ -256,7 +257,8 @@ module abq_csr (
       .error       (slot_error),
       .run         (run),
       .slot        (slot),
-      .fsync       (fsync)
+      .fsync       (fsync),
+      .fs_hist_drop(fs_hist_drop)
   );
 
   abq_csr_dma u_dma (

@@ -21,7 +21,10 @@ module abq_csr_slot (
 
     input logic run,
     abq_slot_ctl_if.csr slot,
-    abq_fsync_ctl_if.csr fsync
+    abq_fsync_ctl_if.csr fsync,
+
+    // A lost frame-sync update that counts
+    output logic fs_hist_drop
 );
   import abq_pkg::*;
 
@@ -203,16 +206,29 @@ module abq_csr_slot (
     end
   end
 
-  // Frame-sync histogram drops, cleared when ENABLE is set from 0. A drop in
-  // that cycle belongs to the stopped search, so the count reads 0 after it.
+  // Frame-sync histogram drops, cleared when ENABLE is set from 0. Frame
+  // sync sees ENABLE one cycle later and drops what it still owes then, but
+  // the pulse of that cycle was already on its way out, so we ignore it here
+  // rather than through a path across the unit.
+  logic fs_start_q;
+
   assign fs_start = write_commit && addr == REG_FS_CTRL && wmask[0] && wdata[0] && !fs_enable;
+  assign fs_hist_drop = fsync.fs_hist_drop_pulse && !fs_start_q;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      fs_start_q <= 1'b0;
+    end else begin
+      fs_start_q <= fs_start;
+    end
+  end
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       fs_hist_drops <= '0;
     end else if (fs_start) begin
       fs_hist_drops <= '0;
-    end else if (fsync.fs_hist_drop_pulse && fs_hist_drops != '1) begin
+    end else if (fs_hist_drop && fs_hist_drops != '1) begin
       fs_hist_drops <= fs_hist_drops + 1'b1;
     end
   end

@@ -155,9 +155,10 @@ module abq_fsync_hist
   // all fall in one bank. Up to two can be lost in a cycle, so we owe the
   // pulses in a counter that pays one a cycle.
   //
-  // The register restarts its count in the cycle before we see ENABLE set,
-  // so the pulse of that cycle is held back and the rest are dropped. They
-  // belong to the search that was stopped.
+  // The register restarts its count in the cycle before we see ENABLE set
+  // and ignores our pulse of that cycle, so the rest are dropped here. They
+  // belong to the search that was stopped. The pulse leaves straight from a
+  // flop to keep the register's count off our input timing.
   logic [            1:0] drops_now;
   logic [  DROP_OWED_W:0] drops_total;
   logic [DROP_OWED_W-1:0] drops_owed;
@@ -165,7 +166,7 @@ module abq_fsync_hist
 
   assign drops_now   = push_count - push_taken;
   assign drops_total = (DROP_OWED_W + 1)'(drops_owed) + (DROP_OWED_W + 1)'(drops_now);
-  assign drop_pulse  = drop_owed_pulse && !restart;
+  assign drop_pulse  = drop_owed_pulse;
 
   always_ff @(posedge clk) begin
     if (!rst_n || restart) begin
