@@ -10,7 +10,7 @@ JOBS ?= $(NPROC)
 TESTS ?=
 TEST_TIMEOUT ?= 600
 
-OPEN_TOOLS := verilator slang python3 shuf
+OPEN_TOOLS := verilator verilator_coverage slang python3 shuf sby yosys
 
 # Casts in the parameterised wrappers are the identity for some parameter
 # values, so slang's useless-cast warning is off.
@@ -26,7 +26,8 @@ MACRO_MODELS := $(foreach model,$(sort $(wildcard rtl/models/*.sv)),\
   $(if $(filter $(abspath $(model)),$(abspath $(LISTED))),,$(model)))
 MACRO_NAMES := $(basename $(notdir $(MACRO_MODELS)))
 
-.PHONY: help lint test elab formal mutants clean synth pnr coverage check-filelist check-tools
+.PHONY: help lint test elab formal mutants clean synth pnr pnr-unit equiv equiv-unit gls coverage \
+  driver-sequence check-filelist check-tools
 
 help:
 	@echo "make lint       Verilator -Wall and slang on $(FILELIST) (top $(TOP))"
@@ -35,8 +36,11 @@ help:
 	@echo "make formal     every formal/*.sby"
 	@echo "make mutants    the mutants of dv/mutants/mutants.tsv for the units in units.txt"
 	@echo "make synth      synthesis and a timing report at both corners"
-	@echo "make pnr        place and route to GDS"
+	@echo "make pnr        each unit of PNR_UNITS synthesized, laid out and checked on its own"
+	@echo "make equiv      each laid-out unit of EQUIV_UNITS proved equal to its RTL"
+	@echo "make gls        $(GLS_TEST) on the synthesized block (after make synth)"
 	@echo "make coverage   line and branch coverage"
+	@echo "make driver-sequence  the driver sequence with 2^20 calibration hits, and 10 ms of tracking (outside CI)"
 	@echo "make clean      remove the outputs of these targets"
 	@echo "Outputs go to $(BUILD)/; tools/README.rst says which tool runs each step."
 
@@ -91,11 +95,54 @@ mutants:
 synth: check-filelist
 	$(synth_command)
 
-pnr: synth
-	$(call pnr_command,finish)
+# Layout is taken unit by unit, smallest first, since the whole block is far
+# past what the flow lays out in one piece.
+PNR_UNITS ?= abq_timebase abq_tdc_fe abq_csr abq_slot_map abq_dma abq_servo abq_stats \
+  abq_frame_sync abq_merge abq_pilot_acq abq_tdc_cal
+EQUIV_UNITS ?= $(PNR_UNITS)
+
+pnr: check-filelist
+	@mkdir -p $(BUILD)/units
+	@failed=0; for unit in $(PNR_UNITS); do \
+	  start=$$(date +%s); \
+	  $(MAKE) --no-print-directory pnr-unit UNIT=$$unit || failed=1; \
+	  echo "$$unit: $$(( $$(date +%s) - start )) s"; \
+	done; exit $$failed
+
+pnr-unit:
+	@test -n "$(UNIT)" || { echo "error: UNIT is not set"; exit 1; }
+	@mkdir -p $(BUILD)/units
+	rm -rf $(call unit_rtl,$(UNIT))
+	cp -r $(dir $(FILELIST)) $(call unit_rtl,$(UNIT))
+	{ git rev-parse HEAD; git status --short $(dir $(FILELIST)); } > $(call unit_rtl,$(UNIT)).commit
+	$(call unit_synth_command,$(UNIT)) > $(BUILD)/units/$(UNIT).synth.log 2>&1 || \
+	  { tail -n 20 $(BUILD)/units/$(UNIT).synth.log; exit 1; }
+	@grep -h " cells$$" $(call unit_dir,$(UNIT),reports)/synth_stat.txt | head -n 1 | sed 's/^/$(UNIT) synthesis: /'
+	$(call unit_pnr_command,$(UNIT)) > $(BUILD)/units/$(UNIT).pnr.log 2>&1 || \
+	  { tail -n 20 $(BUILD)/units/$(UNIT).pnr.log; exit 1; }
+	python3 syn/check_layout.py --name $(UNIT) $(call unit_dir,$(UNIT),reports) $(call unit_dir,$(UNIT),logs)
+
+equiv:
+	@failed=0; for unit in $(EQUIV_UNITS); do \
+	  $(MAKE) --no-print-directory equiv-unit UNIT=$$unit || failed=1; \
+	done; exit $$failed
+
+equiv-unit:
+	@test -n "$(UNIT)" || { echo "error: UNIT is not set"; exit 1; }
+	$(call equiv_unit_command,$(UNIT))
+
+gls:
+	$(gls_command)
 
 coverage:
 	$(coverage_command)
 
+# The calibration alone needs 2^20 pilot edges, about 107 ms of simulated time.
+# The runs of dv/top/long.list take about 20 minutes.
+driver-sequence:
+	$(TEST_RUNNER) --out $(BUILD)/driver-sequence --jobs 1 --timeout 14400 --sim $(SIM) \
+	  dv/top/long.list
+
 clean:
-	rm -rf $(BUILD)/lint $(BUILD)/test $(BUILD)/elab $(BUILD)/formal $(BUILD)/mutants $(BUILD)/flow
+	rm -rf $(BUILD)/lint $(BUILD)/test $(BUILD)/elab $(BUILD)/formal $(BUILD)/mutants $(BUILD)/flow \
+	  $(BUILD)/units $(BUILD)/gls
