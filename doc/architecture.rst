@@ -91,12 +91,18 @@ transition moves the code by at most the number of flipped bits instead
 of breaking a priority encoder. The time-base count of the port cycle
 travels with the hit, so every front end has the same fixed latency.
 
-The calibration unit holds two 192-entry table banks per input. Nine
-lookups run in parallel, one read per event, and an event always reads
-the bank that is active in its read cycle. That makes "one event, one
-whole table" a property of the read itself, and a swap between any two
-events is safe. The timestamp subtraction may borrow from the coarse
-count. We apply the dead-time mask after it, on full-resolution times,
+The calibration unit holds two 192-entry table banks per input, in
+abq_tdc_table. Nine lookups run in parallel, one read per event, and an
+event always reads the bank that is active in its read cycle. The bank
+it read is registered with the read and picks the entry in the next
+cycle, so a swap that lands between the two still gives the word of the
+bank that was read. That makes "one event, one whole table" a property
+of the read itself, and a swap between any two events is safe. The
+timestamp subtraction may borrow from the coarse count. The offset
+(skew minus entry) moves the count by -3 to +1 periods, so the lookup
+adds that step to the low 12 coarse bits only and lets their carry or
+borrow pick the upper 36 bits already incremented or decremented. A
+full 48-bit carry would not fit the stage with margin. We apply the dead-time mask after it, on full-resolution times,
 because a mask in whole cycles would drop hits only from part of the
 coarse period and bias calibration.
 
@@ -108,8 +114,13 @@ still to come is later than a bound B that follows the newest capture
 count. B uses the most negative skew the register allows, so any skew
 setting keeps the order across inputs. Within one input the FIFO cannot
 reorder, so a skew lowered while that input has events in flight could
-put a later event before an earlier one, and firmware changes skews
-while the inputs are disabled. The merge pops the
+put a later event before an earlier one. The register bank therefore
+takes a SKEW write only while its input is idle, with nothing in the
+front end, the lookup or the merge FIFO, and the status it decides on
+is one cycle old. A hit taken in that cycle or later reaches the skew
+adder, three cycles after its take, only after the write has landed.
+Re-enabling needs no wait, because B never depended on the skews in
+use. The merge pops the
 oldest eligible head to lane 0. Lane 1 competes among the other heads
 and the second entry of lane 0's own FIFO, because the two oldest events
 can sit in one FIFO when an input hits twice within the bound.
@@ -128,7 +139,10 @@ epoch in stream time, so the slot map always holds the bundle an event
 needs. The slot map keeps the two newest bundles and maps each event
 with a three-stage 18 x 32 multiply of the time since the epoch by the
 reciprocal. The reciprocal comes from Newton-Raphson iterations with an
-exact final correction, so no divider is needed.
+exact final correction, so no divider is needed. Detections tied with
+the first pilot come ahead of it in the stream, before epoch 0 exists,
+so a lane that found no epoch compares the time with epoch 0 again at
+the end of the multiply.
 
 The slot map owns the frame counter. It places frame-start records by
 the first record of a new frame, or by the watermark when no record
@@ -148,6 +162,18 @@ are scanned through the correlator while being cleared. The final pass
 measures phase drift instead of comparing peak heights, because at
 30 ps of jitter peaks 1/8 ppm apart are not separable in one dwell.
 
+Each hypothesis keeps its 82-bit epoch in three chunks, and a carry
+moves up one chunk per cycle, so no add in the NCO is wider than 28
+bits and an epoch steps at most every fourth cycle. The final pass
+starts from an anchor that can be several thousand pilot periods old,
+so while the watermark is more than 2^22 u (over 16 periods) ahead, the
+epoch leaps 16 periods at once. For example, a winner in the first of
+seven coarse passes leaves about 7,500 periods to catch up, which takes
+some 1,875 cycles (469 leaps, four cycles apart) instead of 7,500 at one
+period per cycle. Pilot events of those cycles are binned against the
+lagging epoch and land far from the peak, about 60 of the roughly 980
+events of a dwell at 20 ppm, so they only add to the background.
+
 The servo loop decides each pilot once the watermark is half a period
 past its epoch, so missing pilots are found without a timer. Its
 accumulators saturate and only the epoch is modular, which makes the
@@ -163,6 +189,204 @@ a frame arrive in slot order, so a write-back register merges updates
 to one word before each read-modify-write. The histogram counts mapped
 slots, so its peak is an absolute offset even after a slip.
 
+At the specified light level the histogram is nearly empty. With 0.1%
+detection per marker pulse and 10^-5 dark counts per slot, 57 frames
+leave about 30 marker hits and 37 dark counts, so fewer than 70 of the
+4,096 words hold anything. A dense all-offsets scan reads 65 words for
+each of 4,096 groups of 16 offsets (266,240 cycles, 26 frames), and
+since the histogram is frozen meanwhile only about 37 frames were left
+to count by frame 64. That found 2 of 100 offsets.
+
+So the histogram keeps a 4,096-bit occupancy map in flops, one bit per
+word, set by the first write to the word and zeroed with the clear. The
+correlator holds six map rows (96 words) in a window, and for each group
+it picks the marked words among the ones the group needs, lowest first,
+one per cycle. The weights of a word depend only on its step from the
+group's base, so skipping words changes nothing in the sums. A group
+with no marked word still issues one step without a read, so every
+offset gets its score and the peak rule is unchanged. The 16 results of
+a group leave through a shift register at one per cycle, so in
+all-offsets mode groups end at least 16 cycles apart. The window moves
+by one row every 16 groups in all-offsets mode and every group in
+pilot-aligned mode, where the row fetch makes a group take at least two
+cycles. A sparse all-offsets scan takes 65,536 cycles (6.5 frames) and
+a sparse pilot-aligned one about 512. A histogram with every word
+counted still takes the dense times.
+
+With the scan down to 7 frames, all-offsets acquisition can count for 57
+frames. The true offset then scores the number of marker hits, about
+30, while its shifts within the marker length score sums of random
+signs over the same hits. The best of those 2,000 or so shifts comes
+much closer to the peak than the best of 255 pilot-aligned offsets, so
+the contrast test over all offsets runs at RATIO = 0x12 (1.125), which
+lets the second peak reach 0.89 of the peak. In ``fsync_figure_all`` it
+reached at most 0.74. The pilot-aligned test keeps RATIO = 0x20 (0.5),
+and its second peak reached at most 0.41. Both use MIN_PEAK = 12, and
+dark counts alone never scored above 5 in the noise runs.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 34 22 44
+
+   * - Test
+     - Result
+     - Conditions
+   * - ``fsync_figure``
+     - 100/100, no false lock
+     - pilot-aligned, ACCUMULATE 63, RATIO 0x20, longest busy time 925
+       cycles
+   * - ``fsync_figure_all``
+     - 100/100, no false lock
+     - all offsets, ACCUMULATE 57, RATIO 0x12, longest busy time 66,565
+       cycles
+   * - ``fsync_figure_noise``
+     - 100 runs, no lock, highest peak 5
+     - pilot-aligned, dark counts only
+   * - ``fsync_figure_all_noise``
+     - 100 runs, no lock, highest peak 5
+     - all offsets, dark counts only
+
+The figure benches send the frames of a run back to back. A run counts
+as found when it locks on the true offset and its frames accumulated
+plus its busy cycles, in whole frames of 10,067 cycles, come to 64 or
+less. The ``fsync_surface_*`` tests capture every score of a scan at
+the correlator's ports and compare it with ``scipy.signal.correlate`` on
+the same histogram, wrapped by the marker length. They cover both modes,
+frames shorter than the marker (LEN of 256 and 768 slots), a 17-slot
+marker and an empty one.
+
+The update queue of the histogram takes up to two finished words a cycle
+and the two pipes drain up to two, but only half a word a cycle when the
+words fall in one bank, because a single-port bank needs a read and a
+write for each. A queue that is full loses the update. Up to two are
+lost in a cycle, so a 16-bit counter holds the pulses owed and sends one
+per cycle on ``fs_hist_drop_pulse``. ``fsync_overflow`` sends 200
+records two a cycle into one bank and checks that the bins kept and the
+pulses add up to 200. When ENABLE is set again we zero the owed count
+and hold back the pulse of that cycle, because the register has already
+restarted its count. ``fsync_overflow`` then sends a second burst,
+checks that pulses keep coming after the cause would have been cleared,
+toggles ENABLE while 46 are owed and sees none after it. The W1C
+itself is in the CSR and is not in the unit bench.
+
+RATIO is one field for both modes, and its reset value suits
+pilot-aligned mode, so firmware writes 0x12 before it enables
+all-offsets mode. Adding a second field would change the register map
+that the CSR tests and the top-level model check, and we left it out.
+
+Decisions and settings
+~~~~~~~~~~~~~~~~~~~~~~
+
+A scan is never cut short by frame starts. The control decides a miss
+only in the test that follows a scan, so a scan that is still running
+when frame start FRAMES comes can still lock. With every word counted a
+pilot-aligned scan lasts 1.6 frames and an all-offsets one 26 frames,
+so at the figure settings the FRAMES-th frame start always comes in
+mid-scan. The ``fsync_dense_*`` tests put one count in every word, send
+frame starts every 10,067 cycles during the scan and check the scan
+time, the decision and that no clear comes before the test. The
+progress proof leaves the scan length to the harness and asserts that
+nothing is decided before the scan ends.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 34 22 44
+
+   * - Test
+     - Result
+     - Conditions
+   * - ``fsync_dense_pilot``
+     - 16,397 cycles, lock
+     - groups need 16,384, decision at frame start 64
+   * - ``fsync_dense_pilot_noise``
+     - 16,397 cycles, miss
+     - same, no marker hits
+   * - ``fsync_dense_all``
+     - 266,268 cycles, lock
+     - groups need 266,240, decision at frame start 83
+   * - ``fsync_dense_all_noise``
+     - 266,268 cycles, miss
+     - same, no marker hits
+
+The control takes the mode, ACCUMULATE, LEN and MARKER_LEN in its idle
+state, just before it requests the clear, and compares them with the
+inputs in every other state. A difference sends it back to idle, which
+stops the correlator, drops LOCKED and clears again, so one histogram
+never mixes two frame lengths or two modes. ``fsync_config`` makes each
+of the three changes during accumulation, during a scan and while
+tracking, then relocks at a new offset and checks the peak count
+against a model that holds only the records sent after the change.
+
+Tracking and light level
+~~~~~~~~~~~~~~~~~~~~~~~~
+
+At 0.1% detection per marker pulse a frame brings about 0.5 marker
+hits, so a window of 4 frames holds about 2. A marker hit never puts a
+neighbour ahead of offset 0, but a dark count inside the marker can
+lead by 2. The scaled threshold alone falls to one count once
+ACCUMULATE reaches MIN_PEAK x WINDOW, so at ACCUMULATE 63 one such dark
+count slipped the offset. We added a floor of 4 counts on the lead,
+which needs two such dark counts in one window.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 34 22 44
+
+   * - Test
+     - Result
+     - Conditions
+   * - ``fsync_track_figure``
+     - no slip in 500 windows
+     - WINDOW 4, ACCUMULATE 63, MIN_PEAK 12, 2,000 frames. The scaled
+       rule alone would have slipped in 6 windows. 56 windows were bad.
+   * - ``fsync_track_figure_w16``
+     - no slip in 250 windows
+     - WINDOW 16, 4,000 frames. 7 windows were bad.
+   * - ``fsync_slip_figure``
+     - 19 of 20 steps right, mean 16.4 frames to the slip, longest 55
+     - WINDOW 4, the marker steps by one slot 20 times. One step
+       slipped the wrong way (known failure).
+   * - ``fsync_slip_figure_w16``
+     - 20 of 20 steps right, mean 16.6 frames, longest 31
+     - WINDOW 16
+
+At WINDOW 4 about one window in nine has S0 <= 0 and is bad, so we
+expect BAD = 3 to drop lock about once in 700 windows (2,800 frames)
+with nothing wrong. A window of 4 frames also holds too few hits to
+tell the two neighbours apart reliably. In ``fsync_slip_figure`` one
+dark count gave the wrong neighbour a lead of 5 against 4, the offset
+moved the wrong way and was left two slots off, which tracking cannot
+correct. WINDOW 16 suits this light level better, and the time to a
+real slip is about the same because the floor needs two hits whose
+neighbour has weight -1 in one window.
+
+Equal leads on both sides used to slip to -1. At WINDOW 16 the first
+run of ``fsync_slip_figure_w16`` tied 4 against 4 after a +1 step and
+slipped the wrong way, so equal leads now give no slip and the next
+window decides.
+
+After a slip the control holds tracking off until the slot map applies
+the offset and the realignment frame start has passed. The frame between
+the deciding frame start and the realignment is still mapped under the
+old offset and never enters a window. ``fsync_slip_plus_w1``,
+``fsync_slip_minus_w1`` and the ``_w2`` pair step the marker three times
+by one slot and check one slip and one arm per step.
+
+Statistics
+----------
+
+Each data input has two banks of 256 x 32 bits, one live and one frozen,
+and a queue of 32 updates in front of them. A bin is read in one cycle
+and written in the next, so a queue drains one update every two cycles,
+plus a queued update on the same bin that joins the write. We take the
+bin's valid bit with the read and form the sum for the written entry
+alone and with a folded head of one or two counts, so the fold only
+picks among three sums at the end of the carry chain. An input that
+sends two records every cycle fills its queue in about 20 cycles. From
+then on the updates that do not fit are dropped and counted per
+interval, and ``stats_overflow`` checks that the bins and
+STATS_HIST_DROP add up to the count.
+
 DMA
 ---
 
@@ -174,6 +398,50 @@ page or the ring end. RING_WR advances only over whole records whose
 writes have all been acknowledged. A bus error stops new bursts, lets
 the outstanding ones finish and resumes at the failing record with a
 drop marker.
+
+The ring proof (``formal/dma_ring.sby``) runs the DMA with a 16-beat
+buffer, two bursts outstanding and rings of one to three 256-byte
+blocks, against a free subordinate and a host that frees only reported
+entries. Its property is that no W beat writes outside [RING_WR,
+RING_RD - 1). The buffer data is cut out, because the property never
+looks at it. The harness lemmas tie every position (admission, issue,
+completion, RING_WR) and every queue to the others, and the
+subordinate's AW queue, beat count and strobes to the DMA's issued
+bursts. The bounded task reaches 15 cycles from reset, about 13 of
+traffic, so it covers neither a full ring (32 words at least) nor a
+wrap. The 1-induction task found five counterexamples from unreachable
+states, each closed by a lemma, and then ran past its 10-minute limit
+without an answer, so the unbounded proof is still undecided. The same
+property runs in simulation as ``a_ring_write`` in the DMA checker.
+
+Proofs of the timing path
+-------------------------
+
+Two proofs cover the front of the block in SymbiYosys at small sizes
+(``make formal``).
+
+``formal/tdc_table.sby`` takes three inputs with 4-entry banks. The
+table banks, the register window, the fill and the swap sequencing are
+the design's own, and the histogram builds are modelled by their
+contract: addresses 0 to the last in order, with building held until
+the last write. pdr proves with no depth bound that an event enables the
+read of its active bank only, that the entry of the next cycle is the
+word that read returned and carries its bank whatever swap came between,
+that the active bank is never written once the fill is done, and that a
+bank holding part of a build is never active. The bank depth does not
+enter any of these, so 4 entries stand for 192.
+
+``formal/merge.sby`` takes three inputs, two lanes and 8-entry FIFOs and
+proves structure, order, no duplicate and no loss by k-induction of
+depth 2. Times are cut to 36 bits and the capture count stays below
+2^22, so every time stays below 2^34 u and the modular compares of the
+design agree with plain ones. The proof therefore holds for the first 2^22 cycles (about
+11 ms) after reset and leaves out the rest of a run: the wrap of the
+48-bit coarse count and of the 60-bit time, and any two times in flight
+2^34 u or more apart. Those are covered only in simulation
+(``merge_random_wrap``). The harness also keeps event times on a grid of
+512 u, steps the capture count by one every cycle (no time-base load),
+never holds ready low two cycles running and resets only at start-up.
 
 Rate budget
 -----------

@@ -112,7 +112,7 @@ First review
      - No change. The figure is measured in both modes and a shortfall
        in all-offsets mode is reported as a miss.
      - ``fsync_figure`` (pilot-aligned, met) and
-       ``fsync_figure_all`` (all offsets, a known miss)
+       ``fsync_figure_all`` (all offsets, met since the change in R9)
 
 Second review
 -------------
@@ -173,3 +173,200 @@ Second review
        word.
      - DMA unit ``dma_bus_error_split``; top-level
        ``top_slverr_frame_start``
+   * - R7
+     - SKEW3 lowered from 8191 to -8192 while input 3 had events in its
+       merge FIFO put its next event 5,802 u before the one queued
+       ahead of it, and the FIFO sent them out in that order.
+     - high
+     - A SKEW write is taken only while the input is idle (CH_STAT),
+       otherwise PSLVERR. The capture bound already uses the most
+       negative skew, so re-enabling needs no wait.
+     - TDC unit ``tdc_skew_change``; merge checker ``a_input_order``
+   * - R8
+     - One input at DEAD_TIME = 2 sending two records every cycle fills
+       its residual-histogram queue (32 entries, one bin every two
+       cycles) after about 20 cycles. The next updates overwrote queued
+       ones, seen only by an assertion, and the same held for the
+       frame-sync slot histogram.
+     - medium
+     - A full queue drops the update on purpose. STATS_HIST_DROP counts
+       stats losses per snapshot interval, FS_HIST_DROP counts frame-sync
+       losses, and both set the HIST_DROP cause.
+     - stats ``stats_overflow``; CSR ``csr_hist_drop``; fsync
+       ``fsync_overflow``
+   * - R9
+     - All-offsets acquisition at 0.1% detection per marker pulse and
+       10^-5 dark counts per slot found 2 of 100 offsets by frame 64.
+       The dense scan took 266,240 cycles with the histogram frozen,
+       which left 37 frames to count, and RATIO = 0x20 suits 256
+       offsets, not 65,536.
+     - high
+     - The histogram keeps an occupancy bit per word and the scan reads
+       only marked words, so a sparse all-offsets scan takes 65,536
+       cycles and acquisition counts 57 frames. All-offsets mode runs
+       the contrast test at RATIO = 0x12.
+     - fsync ``fsync_figure_all``, ``fsync_figure_all_noise``,
+       ``fsync_surface_all``, ``fsync_surface_wrap``
+   * - R10
+     - Eight detections tied with the first pilot left the merge over the
+       four lane cycles ahead of it. The slot map held epoch 0 only from
+       the cycle just before the pilot's, so six of them were recorded
+       uncovered in the last slot of frame 0 instead of slot 0 of epoch 0.
+     - medium
+     - The lanes compare a detection that found no epoch with epoch 0
+       again four cycles later, which covers ties up to five lane cycles
+       ahead of the pilot. A tie pushed further out by merge holds keeps
+       the uncovered mapping, as the specification states.
+     - slot-map ``slot_first_tie``
+   * - R11
+     - Pilot-aligned at ACCUMULATE 63 and FRAMES 64 with every word
+       counted, the scan needs 16,414 cycles but frame start 64 comes
+       after about 10,070. All offsets at ACCUMULATE 57 does the same
+       above about 24% of words counted. The specification did not say
+       whether the miss waits for the scan, and a restart as written
+       would clear the histogram under every scan.
+     - high
+     - Specification only. The control already decided the miss in the
+       test after the scan, and a pass wins. The specification now says
+       so, states when a failed scan rescans and bounds the last scan
+       at FRAMES + ACCUMULATE - 1 frame starts plus the scan time.
+     - fsync ``fsync_dense_pilot``, ``fsync_dense_pilot_noise``,
+       ``fsync_dense_all``, ``fsync_dense_all_noise``; progress proof
+       ``formal/fsync_progress.sby`` (scan length free, new covers)
+   * - R12
+     - At ACCUMULATE 57 or 63, MIN_PEAK 12 and WINDOW 4 the scaled
+       threshold is one count. One marker hit and one dark count give
+       S0 = 0 and a neighbour sum of 2, a false slip in about 0.65% of
+       windows at the figure light level.
+     - high
+     - A slip also needs a lead of at least 4 counts, and equal leads
+       on both sides no longer slip (a tie went to -1). At WINDOW 4 a
+       real one-slot step can still slip the wrong way, because the
+       window holds about 2 hits. WINDOW 16 is advised at this light
+       level.
+     - fsync ``fsync_track_figure`` (2,000 frames, WINDOW 4),
+       ``fsync_track_figure_w16``, ``fsync_slip_figure_w16``;
+       ``fsync_slip_figure`` (WINDOW 4) is a known failure
+   * - R13
+     - WINDOW 1, d = 1000, marker now at 1001. If frame F+1, still
+       mapped at 1000, counted towards the window after the arm, the
+       realignment would arm 1002.
+     - high
+     - Specification only. Tracking was already held off from the
+       window's end until the realignment frame start. The
+       specification now says that tracking restarts there and that the
+       records in between belong to no window.
+     - fsync ``fsync_slip_plus_w1``, ``fsync_slip_minus_w1``,
+       ``fsync_slip_plus_w2``, ``fsync_slip_minus_w2``
+   * - R14
+     - 200 losses by cycle 100 and ENABLE toggled at cycles 110 and
+       112. About 88 owed pulses then counted into the new search, and
+       whether HIST_DROP follows each pulse was unstated.
+     - medium
+     - The owed count is zeroed when ENABLE is set again and the pulse
+       of that cycle is held back. Each pulse sets the cause, so a W1C
+       while pulses are owed is followed by a new set. Both are in the
+       specification.
+     - fsync ``fsync_overflow`` (unit bench, the W1C is modelled)
+   * - R15
+     - ALL_OFFSETS set during a pilot-aligned scan changed the window
+       step mid-scan, and a LEN commit during accumulation mixed two
+       frame lengths in one histogram.
+     - medium
+     - The mode, ACCUMULATE, LEN and MARKER_LEN are taken at the clear,
+       and a change restarts acquisition with no cause. MIN_PEAK and
+       RATIO are read at the scan end and FS_TRACK at each window end.
+       MARKER is read live and firmware writes it with ENABLE clear.
+     - fsync ``fsync_config``
+   * - R16
+     - The specification said the slot in frame is held after a RESTART
+       but not at what. With LEN = 65,536 and d = 1,000 and a last
+       record at s = 65,036, uncovered records (m = LEN - 1) read
+       s = 64,535 by the frame rule, and new records at m = 0 to 999
+       fell below 65,036 within frame F. The realign flag and the frame
+       number after an armed offset taken at the RESTART were unstated.
+     - high
+     - Specification only. The slot map already kept the frame number,
+       numbered the frame in progress up to the first m = d of the new
+       epochs with a slot in frame that never falls below the last one,
+       and took an armed offset with no frame-start record and no
+       realign flag. The specification now states this with the example.
+     - slot-map ``slot_restart_floor_0``, ``slot_restart_floor_1000``,
+       ``slot_restart_floor_arm``; top-level ``top_frame_sync_relock``
+   * - R17
+     - Ties with the first pilot were covered only when the merge was
+       not held in between, and when the slot map holds was unstated.
+       Two held cycles between eight tied detections and the pilot put
+       the first pair six cycles ahead, recorded uncovered.
+     - medium
+     - Specification only. The window is stated in clock cycles (five
+       between a tie and the pilot leaving the merge), and so are the
+       holds: single cycles while frame starts or an offset search have
+       put the output behind, which before epoch 0 only an offset armed
+       just before the pilot or a restart can cause.
+     - slot-map ``slot_first_tie``, ``slot_first_tie_gap1``,
+       ``slot_first_tie_gap2``
+   * - R18
+     - The driver sequence on Poisson light spread evenly over the slot,
+       with the whole-slot gate of reset. Every detection gave the
+       servo a residual, the batch means carried no restoring force, and
+       the photon offset A walked the grid 17 to 31 ps off the pilot
+       (25 ps RMS against the 5 ps of the tracking figure).
+     - high
+     - A whole-slot gate gives no residuals, so the photon-aided
+       correction runs only with a gate narrower than the slot.
+     - top-level ``top_tracking_poisson``; slot-map ``slot_flags``,
+       ``slot_random_1``
+   * - R19
+     - The driver sequence exactly as firmware issues it never writes
+       TEMPLATE0..3, whose reset value was 0, so every correlator output
+       was 0, no peak reached MIN_PEAK and acquisition failed from reset.
+     - high
+     - The template resets to a pilot pulse (taps 6 to 10 of 4, 32, 64,
+       32, 4 on a floor of -12), the template that the acquisition
+       figures use.
+     - top-level ``top_driver_sequence`` (writes no template); CSR
+       ``csr_reset_values``
+   * - R20
+     - A strobe at port cycle p on an idle input and a SKEW write with
+       its setup phase in p + 2: the specification allowed both PSLVERR
+       and acceptance, and did not say when IDLE rises again.
+     - medium
+     - A hit counts against IDLE from the cycle after it is taken (p + 3)
+       until the cycle after it leaves its merge FIFO, and a transfer
+       sees IDLE of the cycle before its setup phase. Setups in p + 1 to
+       p + 3 are taken with that hit at the new skew.
+     - TDC unit ``tdc_skew_edge`` (setups p + 1 to p + 6, writes and
+       CH_STAT reads); CSR ``csr_skew_guard``
+   * - R21
+     - A winner in the first coarse pass leaves the final pass's epochs
+       about 7,500 pilot periods behind. The NCO steps at most every
+       fourth cycle, 16 periods a leap, so the epochs lag for about
+       1,875 cycles, and the pilot events of that time (about 60 of the
+       980 in a dwell at 20 ppm) are binned some 300 bins off.
+     - medium
+     - No change. Those events fall away from the peak and add to the
+       background, and the final pass's frequency and position come from
+       the rest. The architecture notes now give the true catch-up time.
+     - acquisition ``acq_full_m20``, ``acq_full_p20`` (winner in pass 0
+       at -20 ppm, in pass 5 at +20 ppm)
+   * - R22
+     - Only records had a stated snapshot interval. A slip or loss of
+       lock in the take cycle, a slip counted at its decision or at the
+       realignment a frame later, and the take cycle of a held SNAPSHOT
+       were unstated.
+     - medium
+     - Specification only. A slip counts when frame sync decides it, a
+       loss of lock at its LOCK_LOST cause, and one in the take cycle or
+       later belongs to the next interval, like records. A held SNAPSHOT
+       is taken in the first cycle in which no drain or RESID_DATA read
+       runs.
+     - top-level ``top_statistics``, ``top_frame_sync`` (STATS_SLIPS);
+       stats ``stats_all``
+   * - R23
+     - The PREADY rule named only TBL_DATA as waiting, but a RESID_DATA
+       read right after SNAPSHOT waits up to about 70 cycles for the
+       drain.
+     - low
+     - Specification only. RESID_DATA is named beside TBL_DATA.
+     - top-level ``top_statistics`` (reads RESID_DATA with wait states)

@@ -184,10 +184,11 @@ Latency of the timing path
 A hit reaches the merge nine cycles after its port cycle, four in the
 front end and five in the lookup. CH_EN and TABLES_READY are sampled two
 cycles after the port cycle. The code that travels with an event is the
-ones count N, not the table address. A write to SKEW or DEAD_TIME while
-events flow applies from some event of each input within a few cycles,
-and which event is first is free, so firmware changes them while the
-inputs are disabled.
+ones count N, not the table address. A write to DEAD_TIME while events
+flow applies from some event of each input within a few cycles, and
+which event is first is free, so firmware changes it while the inputs
+are disabled. SKEW is written only while its input is idle (see
+`Changing a skew`_).
 
 Calibration tables
 ~~~~~~~~~~~~~~~~~~
@@ -279,6 +280,42 @@ every input is disabled, restarts W from the new count.
 Each input has a FIFO in the merge. When an event arrives at a full FIFO
 it is dropped, counted in OVF_COUNT and the MERGE_OVERFLOW cause is set.
 
+Changing a skew
+~~~~~~~~~~~~~~~
+
+A FIFO in the merge cannot reorder, so all events of one input that are
+in flight must carry the same skew. A SKEW write is therefore taken only
+while CH_STAT.IDLE of that input is set, which means that none of its
+events is left in the front end, the lookup or its merge FIFO. Otherwise
+the write gets PSLVERR and the skew is unchanged.
+
+A hit is taken in the cycle in which CH_EN is sampled, two cycles after
+its port cycle. It counts against IDLE from the next cycle and stops
+counting in the cycle after it leaves its merge FIFO. A transfer
+sees IDLE as it was in the cycle before its setup phase, for a CH_STAT
+read and for the decision on a SKEW write alike, and every hit taken
+from that cycle on is timed with the new skew. For example, take an
+idle, enabled input with a strobe at port cycle p. A SKEW write whose
+setup phase is in p + 1, p + 2 or p + 3 is taken and that hit is timed
+with the new skew. One whose setup phase is in p + 4 or later is refused
+until the event has left the merge, and a CH_STAT read reads IDLE clear
+over the same cycles.
+
+An enabled input can leave IDLE at any hit, so firmware clears its CH_EN
+bit, polls CH_STAT until IDLE is set, writes SKEW and sets CH_EN again.
+Other inputs keep running. IDLE rises once the last event of the input
+has left the merge, which takes longer while the lanes are held. A write
+that finds an enabled input idle is taken too. The dead-time mask then
+compares the next event with the last one accepted before the change,
+modulo 2^60, so an event that a lowered skew puts before it is accepted
+with gap 65535.
+
+No wait is needed before the input is enabled again. The capture bound
+B uses the most negative skew the register allows, not the skews in
+use, so every event taken after the change is at or after B, and
+everything the merge has emitted was before an earlier B. A lowered
+skew thus never puts an event below an emitted event or below W.
+
 Epochs
 ------
 
@@ -295,19 +332,52 @@ and reciprocal stay in use as a pair, and E_{k+1} = E_k + 256 times the
 period of epoch k. No epoch is published before the first reciprocal
 exists, and pilot events before it are ignored.
 
-Open-loop mode
-~~~~~~~~~~~~~~
+Servo modes
+~~~~~~~~~~~
 
-This build runs the servo in open-loop mode. The first pilot event
-(input 8) after reset or SERVO_CTRL.RESTART gives epoch 0 at its own
-time, fraction 0, pilot index 0. Every later epoch adds 256 x SLOT_PERIOD
-in 60.22 fixed point, modulo 2^60, so the epoch wraps with the coarse
-count and never saturates. Epoch k+1 is published when W reaches
-E_k + 128 x T_s, which is long before any event can need it. The servo
-state reads OPEN_LOOP once epoch 0 exists and IDLE before. The DCO word
-is (SLOT_PERIOD - 0x9D495183) >>> DCO_SHIFT, saturated to signed 24
-bits, with a strobe at each epoch. Later pilot events do not steer the
-epochs in this mode.
+The servo runs the epochs in one of two modes. Open loop steps them by
+SLOT_PERIOD alone, and closed loop steers them from the pilot with the
+loop described below. SERVO_CTRL.CLOSED_LOOP selects the mode. The
+servo takes it at every RESTART and in every cycle in which neither mode
+has started, so a write while epochs run waits for the next RESTART.
+After reset the mode is open loop.
+
+An acquisition hand-off switches to closed loop at once, whatever
+CLOSED_LOOP holds, so the driver sequence locks without writing it. The
+servo stays in closed loop until a RESTART takes CLOSED_LOOP again. A
+hand-off in the same cycle as a RESTART is dropped.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 16 34 26 24
+
+   * - Mode
+     - LOCK_STAT.STATE
+     - PILOT_LOCK, LOCK_FREQ, LOCK_PHASE
+     - DCO word from
+   * - open loop
+     - IDLE, then OPEN_LOOP from epoch 0
+     - 0
+     - SLOT_PERIOD
+   * - closed loop
+     - IDLE, then PULL_IN, LOCKED, HOLDOVER or COAST
+     - the loop's lock, FREQ_PPB and PHASE_FS
+     - SLOT_PERIOD until the loop starts, then the loop period F
+
+In either mode the DCO word is (P - 0x9D495183) >>> DCO_SHIFT for the
+period P of the table, saturated to signed 24 bits. ``dco_strobe`` is
+high for one cycle in the cycle after each epoch is published, with
+that epoch's word on ``dco_word``.
+
+Open loop
+~~~~~~~~~
+
+The first pilot event (input 8) after reset or SERVO_CTRL.RESTART gives
+epoch 0 at its own time, fraction 0, pilot index 0. Every later epoch
+adds 256 x SLOT_PERIOD in 60.22 fixed point, modulo 2^60, so the epoch
+wraps with the coarse count and never saturates. Epoch k+1 is published
+when W reaches E_k + 128 x T_s, which is long before any event can need
+it. Later pilot events do not steer the epochs in this mode.
 
 Pilot acquisition
 ~~~~~~~~~~~~~~~~~
@@ -346,19 +416,15 @@ SLOT_PERIOD x drift / D, where D is the watermark time between the two
 positions. The epoch is the winner's interpolated pilot position, with
 the parabolic interpolation (r - l) / (2 (2c - l - r)) clamped to half a
 bin. DONE, the ACQ_DONE cause and the hand-off come in one cycle.
-ACQ_FREQ reads the frequency in ppb and ACQ_PHASE the low 32 bits of the
-epoch. ABORT drops BUSY at once with no hand-off. With S = 25 and
+ACQ_FREQ reads the hypothesis in ppb (positive for a pilot period longer
+than SLOT_PERIOD) and ACQ_PHASE the low 32 bits of the epoch. ABORT drops BUSY at once with no hand-off. With S = 25 and
 DWELL_US = 100 the whole acquisition takes about 0.86 ms.
 
 Closed loop
 ~~~~~~~~~~~
 
-With SERVO_CTRL.CLOSED_LOOP set the servo steers the epochs from the
-pilot. The mode is taken at RESTART and whenever no epochs run, and an
-acquisition hand-off always switches to closed loop, so the driver
-sequence locks without writing CLOSED_LOOP. The loop
-starts from the first pilot at SLOT_PERIOD in state PULL_IN, like open
-loop, or from an acquisition hand-off at any time. A hand-off sets the
+The loop starts from the first pilot at SLOT_PERIOD in state PULL_IN,
+like open loop, or from an acquisition hand-off at any time. A hand-off sets the
 period to the handed-over period and the epoch to the handed-over
 epoch, restarts the epochs at the slot map like RESTART, and then
 advances the epoch one pilot period every six cycles, without
@@ -427,11 +493,42 @@ cleared on RESTART and at a new pull-in. Keeping A apart from phi stops
 the integrator from cancelling the photon term and winding phi up.
 
 The epochs carry the last exact period and reciprocal pair, which lags
-F by one or two updates. The DCO word comes from F[63:32] as in open
-loop. FREQ_PPB is ((SLOT_PERIOD << 32) - F) >>> 16 times R x 61035 >> 65,
+F by one or two updates. The DCO word comes from F[63:32]. FREQ_PPB is ((SLOT_PERIOD << 32) - F) >>> 16 times R x 61035 >> 65,
 positive when the slot rate is faster than SLOT_PERIOD says. PHASE_FS is
 the last applied e x 40690 >> 22, and the epoch's phase error is
 e >>> 16 in fine units.
+
+Tracking accuracy
+~~~~~~~~~~~~~~~~~
+
+Once PILOT_LOCK is set, the slot and phase of a detection record place
+that detection's own timestamp t on the transmitter's slot grid as a
+noiseless pilot would give it. Slot 0 of pilot period k lies at the
+undisturbed pilot edge of period k plus the pilot input's D_0 and SKEW8,
+and a slot is 1/256 of the pilot period. Take the record's position
+p = 4096 x (LEN x frame + slot) + phase in 1/4096 slot and the grid
+position g of t. For every record after lock, p - g - 4096 x 256 x K
+must stay within 25 ps plus one phase step (0.1 ps), and its RMS over the
+run within 5 ps, where K is one whole number of pilot periods for the
+whole locked run, because the epoch count starts wherever the hand-off
+left it. These are the tracking figures of the product brief. The
+photon-aided correction moves the grid until the in-gate light is
+centred on the gate centre, so the bound holds for light that arrives at
+that phase of its slots. Light spread evenly over the slot gives A no
+restoring force, and A then wanders by about 3.6 ps RMS per
+PHOTON_COUNT = 1,024 photons.
+
+We hold a record to its own timestamp and not to the photon's true edge,
+because the TDC error of one detection is not a tracking error. Against
+the true edge the error also contains the timestamp's own error: half
+the widest tap (up to about 13 ps on a 1.4 P line with taps of +/-40 %),
+the table's counting error of 2048 / sqrt(H) u RMS at mid-line (1.3 ps
+for H = 2^20, 10 ps for H = 2^14), and D_0[i] - D_0[8] where SKEW does
+not remove it (up to one tap, about 26 ps). A detection near a slot edge
+can therefore land in the slot next to its true edge's slot. Pilot
+jitter reaches the grid only through the loop. At BW_HZ = 1000 the loop's
+noise bandwidth is about 3.3 kHz, so 30 ps RMS of pilot jitter leaves
+30 ps x sqrt(2 x 3.3 kHz x 102.4 ns), about 0.8 ps RMS.
 
 Slot mapping
 ------------
@@ -453,6 +550,29 @@ can see. That is an event before epoch 0, or one whose dt does not fit
 in 18 bits. It gets m = 256 x ((k - 1) mod LEN/256) + 255 for
 the epoch k it was compared with, or m = LEN - 1 when there is no epoch
 yet, phase 0 and the servo-unlocked flag.
+
+An event at exactly E_0 belongs to slot 0 of epoch 0, with phase 0. Equal
+times go by input number, so detections tied with the first pilot come
+ahead of it in the merged stream and reach the slot map before epoch 0
+exists. The slot map therefore compares a detection that found no epoch
+with epoch 0 once more, four cycles later. A tied detection that leaves
+the merge at most five clock cycles before the pilot is covered, and its
+stream cycle counts as mapped with epoch 0 for the servo state of a
+frame-start record. One that leaves six or more cycles before it gets
+the uncovered mapping with no epoch. The same holds for the first epoch
+after every restart of the epochs.
+
+The merge sends two events per cycle while it has eligible ones, and
+tied events are eligible together, so the eight data inputs leave at
+most four cycles before the pilot. Only a hold by the slot map stretches
+this. The slot map holds the merge for single cycles, never two in a
+row, while its output is behind the stream: each frame-start record puts
+it one cycle behind and each offset search (an arm from OFFSET_ARM or
+frame sync) three, and each held cycle makes up one. A tie is therefore
+left uncovered only when the merge is held twice or more between it and
+the pilot. No frame starts are placed before epoch 0, so that takes an
+offset search shortly before the pilot, or frame starts of the old
+epochs still being made up after a restart.
 
 The slot in frame is s = (m - d) mod LEN, where d < LEN is the frame
 offset in effect. The flags of a detection record are:
@@ -478,7 +598,12 @@ Pilot events make no record. Every out-of-gate detection also goes to
 the calibration as a background sample, and every covered in-gate
 detection gives the servo a residual, the phase minus the gate centre
 GATE_START + ((GATE_END - GATE_START) mod 4096) / 2, as a signed 12-bit
-number. Background samples and residuals are not gated by RUN.
+number. Background samples and residuals are not gated by RUN. A
+whole-slot gate (GATE_START = GATE_END) gives no residuals, so the
+photon-aided correction only runs with a gate narrower than the slot.
+We chose this because light spread over the whole slot has no phase
+mean to track, and A would random-walk by about 3.6 ps per 1,024
+photons.
 
 Frames
 ------
@@ -499,6 +624,19 @@ start, and several boundaries in a row give several frame starts.
 With d = 1,000 and LEN = 65,536, a detection at m = 999 is the last slot
 of its frame (s = 65,535), and one at m = 1,000 starts the next frame
 with s = 0.
+
+A restart of the epochs (SERVO_CTRL.RESTART or an acquisition hand-off)
+places no frame-start record and keeps the frame number F. An armed
+offset becomes d at that point, and the next frame start does not carry
+the realign flag. The frame in progress then ends at the first m = d of
+the new epochs, where frame F + 1 starts. Until then a record's slot in
+frame is the larger of (m - d) mod LEN and the slot in frame of the
+record before it, so slot numbers never decrease. Uncovered records in
+this stretch have m = LEN - 1 as above. For example, with d = 1,000 and
+LEN = 65,536, after a last record at m = 500 (s = 65,036) the uncovered
+records and the new records at m = 0 to 500 get s = 65,036, those at
+m = 501 to 999 get s = 65,037 to 65,535, and m = 1,000 starts frame
+F + 1 with s = 0.
 
 Configuration commit
 ~~~~~~~~~~~~~~~~~~~~
@@ -701,7 +839,8 @@ applies per byte, also to the W1C bits, and a command bit acts only when
 its byte strobe is set. An unmapped or misaligned address gets PSLVERR.
 PREADY is high in the first cycle in which PENABLE is high, so a
 transfer takes two cycles, except for TBL_DATA, which waits for the
-table. A transfer that the requester holds through a reset is served
+table, and RESID_DATA, which waits until the frozen histogram bank has
+drained (up to about 70 cycles after a SNAPSHOT). A transfer that the requester holds through a reset is served
 after it with one wait state, so PREADY rises in the second cycle after
 the reset ends. A transfer whose setup phase starts in the first cycle
 after reset has no wait state. COUNT_HI and FRAME_NUM_HI read 0 until their low half has been
@@ -736,11 +875,11 @@ error state, and a write to its RESP bits is ignored.
      -
    * - 0x010
      - IRQ_CAUSE
-     - W1C, [14:0] causes (see `Interrupts`_)
+     - W1C, [15:0] causes (see `Interrupts`_)
      - 0
    * - 0x014
      - IRQ_MASK
-     - [14:0] enables
+     - [15:0] enables
      - 0
    * - 0x018
      - CH_EN
@@ -774,9 +913,15 @@ error state, and a write to its RESP bits is ignored.
      - CNT_CTRL
      - [0] CLEAR (SC), clears OVF_COUNT and DT_DROP
      -
+   * - 0x038
+     - CH_STAT
+     - RO, [8:0] IDLE, set while no event of input i is left in the front
+       end, the lookup or the merge FIFO
+     - 0x1FF
    * - 0x040 + 4i
      - SKEW0..8
-     - [13:0] signed skew of input i, read sign-extended
+     - [13:0] signed skew of input i, read sign-extended. A write while
+       IDLE[i] is clear gets PSLVERR and changes nothing.
      - 0
    * - 0x080 + 4i
      - OVF_COUNT0..8
@@ -828,11 +973,16 @@ error state, and a write to its RESP bits is ignored.
      - 0x30, 16
    * - 0x210 + 4j
      - TEMPLATE0..3
-     - four signed 8-bit taps, tap 4j + b in bits [8b+7:8b]
-     - 0
+     - four signed 8-bit taps, tap 4j + b in bits [8b+7:8b]. The reset
+       taps are -12 but for taps 6 to 10 (4, 32, 64, 32, 4), a pilot
+       pulse on a negative floor, so the driver sequence acquires
+       without writing them.
+     - 0xF4F4F4F4, 0x2004F4F4, 0xF4042040, 0xF4F4F4F4
    * - 0x220
      - ACQ_FREQ
-     - RO, signed frequency found, ppb
+     - RO, signed hypothesis found, ppb: the offset of the pilot's slot
+       period from SLOT_PERIOD, positive for a longer period, so it has
+       the opposite sign of FREQ_PPB in LOCK_FREQ
      -
    * - 0x224
      - ACQ_PHASE
@@ -944,6 +1094,11 @@ error state, and a write to its RESP bits is ignored.
      - FS_PEAK
      - RO. [15:0] offset, [31:16] count
      -
+   * - 0x514
+     - FS_HIST_DROP
+     - RO, slot-histogram updates lost since reset or since ENABLE was
+       last set from 0, saturating
+     - 0
    * - 0x580 + 4i
      - MARKER0..31
      - bit j of word i is marker slot 32i + j
@@ -978,6 +1133,11 @@ error state, and a write to its RESP bits is ignored.
      - RO, count of the frozen histogram bank at RESID_ADDR. A read steps
        BIN (255 wraps to 0) and waits until the bank has drained.
      -
+   * - 0x6D0
+     - STATS_HIST_DROP
+     - RO, records of that interval missing from the residual histograms,
+       saturating
+     - 0
    * - 0x700
      - RING_BASE_LO
      - [31:8] base address bits 31:8
@@ -1122,6 +1282,10 @@ is registered, so it follows the registers by one cycle.
    * - 14
      - SNAPSHOT
      - a stats snapshot is ready
+   * - 15
+     - HIST_DROP
+     - a histogram update was lost, in stats (STATS_HIST_DROP) or in
+       frame sync (FS_HIST_DROP)
 
 Frame sync
 ----------
@@ -1141,28 +1305,106 @@ offset is
    score(d) = sum_{j < MARKER_LEN} h[(d + j) mod LEN] x w_j
 
 with w_j = +1 where marker bit j is set and -1 elsewhere. Pilot-aligned
-mode tests the LEN/256 offsets that are multiples of 256 in
-(LEN/256) x ceil(MARKER_LEN/16) cycles, 16,384 at full size. All-offsets
-mode tests every offset in (LEN/16) x floor((MARKER_LEN + 30)/16) cycles,
-266,240 at full size. The peak is the highest score (the lowest offset
-on a tie) and the second peak the best score not within one slot of it,
-taken as 0 when negative. The test passes when peak >= MIN_PEAK and
-16 x peak >= RATIO x second. FS_PEAK shows the peak of every scan.
+mode tests the LEN/256 offsets that are multiples of 256, and
+all-offsets mode tests every offset. The peak is the highest score (the
+lowest offset on a tie) and the second peak the best score not within
+one slot of it, taken as 0 when negative. The test passes when peak >=
+MIN_PEAK and 16 x peak >= RATIO x second. FS_PEAK shows the peak of
+every scan.
+
+A scan reads only the 16-bin words of the histogram that hold a count.
+It scores the offsets in groups, 16 offsets 16g to 16g + 15 over all
+offsets and the single offset 256i pilot-aligned. The time of a group
+depends on the number n of counted words among the words it needs, as
+below. From its start to its last result a scan takes the sum over its
+groups and at most 30 cycles more to start and finish.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 20 40 40
+
+   * - Mode
+     - Cycles per group
+     - Full size (LEN = 65,536, MARKER_LEN = 1,024)
+   * - pilot-aligned
+     - max(2, n) over ceil(MARKER_LEN/16) words
+     - 512 with sparse counts, 16,384 with every word counted
+   * - all offsets
+     - max(16, n) over floor((MARKER_LEN + 30)/16) words
+     - 65,536 (6.5 frames) while no group sees more than 16 counted
+       words, 266,240 with every word counted
+
+RATIO should suit the number of offsets tested, because over all
+offsets the best false offset comes much closer to the true peak than
+over the 256 pilot-aligned ones. The architecture notes give the
+settings that meet the frame-sync figure in each mode.
 
 A pass arms d at the slot map (see `Frame offsets`_), sets LOCKED and the
-FRAME_LOCK cause. A failed scan keeps accumulating. Once FRAMES frame
-starts have passed since the clear with no pass, the FRAME_MISS cause is
-set and acquisition starts over, so a decision comes within FRAMES +
-ACCUMULATE - 1 accumulated frames. FS_STAT.BUSY is high during the clear
-and the scan. Clearing ENABLE stops at once and clears LOCKED.
+FRAME_LOCK cause. A scan runs to its end and is tested before anything
+else is decided, unless ENABLE is cleared or one of the settings below
+changes. Frame starts that come during the scan count
+towards FRAMES but add nothing to the histogram. When the test fails,
+the number of frame starts since the clear decides what follows:
 
-Once the armed offset is applied, tracking sums the marker weights of
-each frame's records at offsets -1, 0 and +1 of the slot in frame, over
-WINDOW frames. With T = MIN_PEAK x WINDOW, a neighbour sum n causes a
-slip when n > S0 and (n - S0) x ACCUMULATE >= T (the larger lead wins,
-and a tie goes to -1). The slip arms d - 1 or d + 1 and sets the SLIP
-cause. A window without a slip is bad when S0 x ACCUMULATE < T, and BAD
-consecutive bad windows drop LOCKED and start a new acquisition.
+- Below FRAMES, records count again on the same histogram from the
+  cycle after the test, and the next scan starts at the ACCUMULATE-th
+  frame start after it.
+- At FRAMES or more, the FRAME_MISS cause is set and acquisition starts
+  over with a clear.
+
+The last scan of an acquisition therefore starts at most FRAMES +
+ACCUMULATE - 1 frame starts after the clear, and its decision follows
+within the scan time above. Every decision falls within FRAMES frames
+when ACCUMULATE plus the longest scan in frames is at most FRAMES. For
+example, pilot-aligned at ACCUMULATE 63 and FRAMES 64 with every word
+counted, frame start 64 comes about 10,070 cycles into a scan of 16,414
+cycles, and the test of that scan then locks or misses. A dense
+all-offsets scan at ACCUMULATE 57 ends about 19 frames after frame start
+64. FS_STAT.BUSY is high during the clear and the scan. Clearing ENABLE
+stops at once and clears LOCKED.
+
+The mode (ALL_OFFSETS), ACCUMULATE, LEN and MARKER_LEN are taken when
+the clear starts. While ENABLE is set, a change of any of them, by a
+write to FS_CTRL or by a FRAME_CFG commit at a frame start, stops a
+running scan, clears LOCKED and starts acquisition over with a clear.
+It sets no cause. MIN_PEAK and RATIO are read once per scan, in the
+cycle after its last result. WINDOW, BAD and MIN_PEAK are read at each
+window end, and a window that has already run WINDOW frames ends at the
+next frame start. The MARKER registers are read as they are, by the scan
+and by tracking, so firmware writes them while ENABLE is clear. A MARKER
+write while ENABLE is set starts nothing over, and the scan or window in
+progress may then use old bits for some offsets and new bits for others.
+
+Tracking starts at the realignment frame start, the first one under the
+applied offset. It sums the marker weights of each frame's records at
+offsets -1, 0 and +1 of the slot in frame, over WINDOW frames. With T =
+MIN_PEAK x WINDOW, a neighbour sum n causes a slip when n - S0 >= 4 and
+(n - S0) x ACCUMULATE >= T. The larger lead wins, and equal leads on
+both sides give no slip, because they show no direction.
+The floor of 4 counts matters when ACCUMULATE is large, because the
+scaled term then allows a lead of one count, and one dark count can lead
+by 2. For example, one marker hit with w_s = w_{s+1} = +1
+and one dark count with w_j = -1 and w_{j+1} = +1 give S0 = 0 and a
+neighbour sum of 2, which does not slip. The slip arms d - 1 or d + 1
+and sets the SLIP cause. The arm is asserted 6 cycles after the cycle in
+which the record interface carries the frame start that closes the
+window. Tracking then waits for the slot map to apply the new offset and
+starts again at the realignment frame start. The records in between are
+still mapped under the old offset and belong to no window, so every
+slip gives exactly one realignment. A window without a slip is bad when
+S0 x ACCUMULATE < T, and BAD consecutive bad windows drop LOCKED and
+start a new acquisition.
+
+A histogram update that frame sync cannot apply is lost, never applied
+late. Every lost update adds one to FS_HIST_DROP and sets the HIST_DROP
+cause. Up to two updates can be lost in a cycle and they are counted one
+per cycle, so a burst of losses reaches FS_HIST_DROP over as many cycles
+as it lost updates. Each of these counts sets the cause, so a write
+that clears HIST_DROP while counts are still owed sees it set again by
+the next one. FS_HIST_DROP restarts from 0 when a write sets ENABLE from
+0, because that write starts a new search on a cleared histogram. Counts
+still owed to the stopped search are then dropped. They neither reach
+FS_HIST_DROP nor set the cause.
 
 Statistics
 ----------
@@ -1180,8 +1422,28 @@ and later belong to the next interval. The registers show the copy two
 cycles later, the histogram banks swap at once and the new bank reads as
 empty. Updates still queued for the old bank drain into it, and the
 SNAPSHOT cause is set when they have (3 to about 70 cycles). A SNAPSHOT
-during a drain or during a RESID_DATA read is held until that ends, and
-several held commands merge into one. Counts saturate at 2^32 - 1.
+during a drain or during a RESID_DATA read is held until that ends and
+is taken in the first cycle in which neither runs, and several held
+commands merge into one. Counts saturate at 2^32 - 1. A slip counts in
+the cycle in which frame sync decides it and raises SLIP, not at the
+realignment, and a loss of lock in the cycle of its LOCK_LOST cause.
+Like records, one in the take cycle or later belongs to the next
+interval.
+
+The histogram updates of each input wait in a queue of 32 entries, which
+applies one bin every two cycles. Two records of one input on one bin in
+one cycle make one entry, and a queued entry for the bin being written is
+added in the same write. An input that sends more than one record every
+two cycles for long enough (a dead time of 2 allows it) fills its queue.
+When the queue of an input is full at the start of a cycle, that cycle's
+records of the input are left out of its histogram. With one entry free
+and two needed, the lane-0 record is kept. The records left out still
+count in STATS_COUNT and STATS_GATED. STATS_HIST_DROP counts them in the
+interval of their records and they set the HIST_DROP cause. So in every
+interval the bins of all inputs add up to the sum of STATS_COUNT0..7
+less STATS_HIST_DROP, unless a count saturated. For example, an input
+that sends two records in every cycle for 400 cycles gets about 230 of
+its 800 records into its bins, and STATS_HIST_DROP shows the rest.
 
 Where requests meet
 -------------------
@@ -1196,6 +1458,24 @@ Where requests meet
      - the cause stays set
    * - CNT_CTRL.CLEAR in the cycle of an increment
      - the counter reads 0 afterwards
+   * - a write that sets FS_CTRL.ENABLE from 0 in the cycle of a
+       frame-sync histogram loss
+     - FS_HIST_DROP reads 0 afterwards, and the HIST_DROP cause is set
+   * - a write that sets FS_CTRL.ENABLE from 0 while frame-sync loss
+       counts are still owed
+     - the owed counts are dropped, and FS_HIST_DROP reads 0
+   * - frame start FRAMES of an acquisition during its scan
+     - the scan ends and is tested. A pass locks and a failure is the
+       miss.
+   * - a change of ALL_OFFSETS, ACCUMULATE, LEN or MARKER_LEN while
+       FS_CTRL.ENABLE is set
+     - a running scan is dropped, LOCKED clears and acquisition starts
+       over with a clear, with no cause set
+   * - a MARKER write while FS_CTRL.ENABLE is set
+     - taken at once by the scan and by tracking, with no restart
+   * - SNAPSHOT in the cycle of a stats histogram loss
+     - the loss counts in the interval of its record, like the record
+       itself in STATS_COUNT
    * - a write to a shadowed register in the slot map's commit cycle
      - the commit takes the values written up to the cycle before, and
        the new value is taken at the next frame start
@@ -1217,10 +1497,11 @@ Where requests meet
    * - OFFSET_ARM while an offset is armed
      - the newer offset replaces the armed one
    * - SERVO_CTRL.RESTART while running
-     - epochs are dropped and an armed offset takes effect. Events are
-       uncovered (m = LEN - 1, slot in frame held) until the next pilot
-       gives a new epoch 0. The frame number continues, and the next
-       frame starts at the first m = d after the new epoch 0.
+     - epochs are dropped and an armed offset takes effect, with no
+       frame-start record. Events are uncovered (m = LEN - 1) until the
+       next pilot gives a new epoch 0. The frame number continues, and
+       the next frame starts at the first m = d after the new epoch 0.
+       "Frames" gives the slot in frame until then.
    * - reset in mid-traffic
      - every outstanding AXI write is abandoned, records in flight are
        lost, and the tables are refilled with the linear table

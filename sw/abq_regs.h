@@ -45,7 +45,7 @@
 /* Interrupt causes, in IRQ_CAUSE (write 1 to clear) and IRQ_MASK */
 #define ABQ_IRQ_CAUSE 0x010u
 #define ABQ_IRQ_MASK 0x014u
-#define ABQ_IRQ_CAUSE_ALL_MASK 0x00007FFFu
+#define ABQ_IRQ_CAUSE_ALL_MASK 0x0000FFFFu
 #define ABQ_IRQ_CAUSE_RING_SHIFT 0u
 #define ABQ_IRQ_CAUSE_RING_MASK 0x00000001u
 #define ABQ_IRQ_CAUSE_DMA_ERROR_SHIFT 1u
@@ -76,6 +76,8 @@
 #define ABQ_IRQ_CAUSE_SLIP_MASK 0x00002000u
 #define ABQ_IRQ_CAUSE_SNAPSHOT_SHIFT 14u
 #define ABQ_IRQ_CAUSE_SNAPSHOT_MASK 0x00004000u
+#define ABQ_IRQ_CAUSE_HIST_DROP_SHIFT 15u
+#define ABQ_IRQ_CAUSE_HIST_DROP_MASK 0x00008000u
 
 /* Inputs and time base */
 #define ABQ_CH_EN 0x018u
@@ -106,6 +108,11 @@
 #define ABQ_CNT_CTRL 0x034u
 #define ABQ_CNT_CTRL_CLEAR_SHIFT 0u
 #define ABQ_CNT_CTRL_CLEAR_MASK 0x00000001u
+
+/* An input is idle when none of its events is left in the block; SKEW is written only then */
+#define ABQ_CH_STAT 0x038u
+#define ABQ_CH_STAT_IDLE_SHIFT 0u
+#define ABQ_CH_STAT_IDLE_MASK 0x000001FFu
 
 /* Per input i = 0..8 */
 #define ABQ_SKEW(i) (0x040u + 4u * (unsigned)(i))
@@ -311,9 +318,28 @@
 #define ABQ_FS_PEAK_COUNT_SHIFT 16u
 #define ABQ_FS_PEAK_COUNT_MASK 0xFFFF0000u
 
+/* Slot-histogram updates lost, saturating, cleared when ENABLE is set from 0 */
+#define ABQ_FS_HIST_DROP 0x514u
+
 /* Word i = 0..31, bit j is marker slot 32i + j */
 #define ABQ_MARKER(i) (0x580u + 4u * (unsigned)(i))
 #define ABQ_MARKER_WORDS 32u
+
+/* Statistics of the last snapshot's interval, all saturating */
+#define ABQ_STATS_CTRL 0x600u
+#define ABQ_STATS_CTRL_SNAPSHOT_SHIFT 0u
+#define ABQ_STATS_CTRL_SNAPSHOT_MASK 0x00000001u
+#define ABQ_STATS_COUNT(i) (0x640u + 4u * (unsigned)(i))
+#define ABQ_STATS_GATED(i) (0x680u + 4u * (unsigned)(i))
+#define ABQ_STATS_SLIPS 0x6C0u
+#define ABQ_STATS_LOCK_LOSS 0x6C4u
+#define ABQ_RESID_ADDR 0x6C8u
+#define ABQ_RESID_ADDR_BIN_SHIFT 0u
+#define ABQ_RESID_ADDR_BIN_MASK 0x000000FFu
+#define ABQ_RESID_ADDR_INPUT_SHIFT 8u
+#define ABQ_RESID_ADDR_INPUT_MASK 0x00000700u
+#define ABQ_RESID_DATA 0x6CCu
+#define ABQ_STATS_HIST_DROP 0x6D0u
 
 /* DMA and host ring (base, size, writeback address and DMA_CTRL need RUN = 0 and an idle DMA) */
 #define ABQ_RING_BASE_LO 0x700u
