@@ -4,13 +4,14 @@
 // subordinate's view of AW and W (burst addresses and lengths, beats sent, strobes), so that an
 // unbounded engine has an invariant to start from.
 module abq_dma_formal #(
-    parameter int unsigned MAX_BURSTS = 2
+    parameter int unsigned MAX_BURSTS = 2,
+    parameter int unsigned BUFFER_BEATS = 4,
+    parameter int unsigned BLOCK_BYTES = 32
 ) (
     input logic clk,
 
     // Records
     input logic [1:0] rec_valid,
-    input logic [1:0][63:0] rec_word,
     input logic rec_frame_start,
 
     // Firmware
@@ -24,7 +25,7 @@ module abq_dma_formal #(
 
     // Host
     input logic host_move,
-    input logic [6:0] host_target,
+    input logic [3:0] host_target,
 
     // AXI subordinate
     input logic awready,
@@ -33,8 +34,11 @@ module abq_dma_formal #(
     input logic [1:0] bresp
 );
 
-  localparam int unsigned BUFFER_BEATS = 16;
-  localparam int unsigned OFFSET_W = 10;
+  localparam int unsigned BLOCK_WORDS = BLOCK_BYTES / 8;
+  localparam int unsigned BLOCK_WORD_W = $clog2(BLOCK_WORDS);
+  localparam int unsigned BLOCK_BYTE_W = $clog2(BLOCK_BYTES);
+  localparam int unsigned BLOCK_BEATS = BLOCK_BYTES / 16;
+  localparam int unsigned OFFSET_W = BLOCK_BYTE_W + 2;
   localparam int unsigned POS_W = OFFSET_W - 3;
   localparam logic [39:0] RING_BASE = 40'h12_3456_7800;
   localparam logic [39:0] WB_BASE = 40'h12_3456_9000;
@@ -57,7 +61,7 @@ module abq_dma_formal #(
     if (!rst_n) size_blocks <= size_choice == 2'd0 ? 2'd1 : size_choice;
   end
 
-  assign size_words = {size_blocks, 5'b00000};
+  assign size_words = {size_blocks, BLOCK_WORD_W'(0)};
 
   abq_record_if rec ();
   abq_dma_ctl_if ctl ();
@@ -66,7 +70,8 @@ module abq_dma_formal #(
   abq_dma #(
       .BUFFER_BEATS(BUFFER_BEATS),
       .MAX_BURSTS(MAX_BURSTS),
-      .OFFSET_W(OFFSET_W)
+      .OFFSET_W(OFFSET_W),
+      .BLOCK_BYTES(BLOCK_BYTES)
   ) u_dma (
       .clk  (clk),
       .rst_n(rst_n),
@@ -76,7 +81,8 @@ module abq_dma_formal #(
   );
 
   assign rec.valid = rec_valid;
-  assign rec.word = rec_word;
+  // No record data: the property never reads it
+  assign rec.word = '0;
   assign rec.frame_start = rec_frame_start;
   assign rec.mapped_slot = '0;
 
@@ -109,9 +115,8 @@ module abq_dma_formal #(
 
   assign ctl.run = run;
   assign ctl.ring_base = RING_BASE;
-  assign ctl.ring_size = 32'({size_blocks, 8'h00});
+  assign ctl.ring_size = 32'({size_blocks, BLOCK_BYTE_W'(0)});
   assign ctl.ring_rd = 32'({host_rd, 3'b000});
-  assign ctl.ring_rd_write = host_step;
   assign ctl.wb_enable = wb_enable;
   assign ctl.wb_addr = {WB_BASE[39:4], wb_upper, 3'b000};
   assign ctl.irq_count = irq_count;
@@ -221,9 +226,9 @@ module abq_dma_formal #(
   // Lemmas over the DMA's own state, proved with the property. Words from RING_WR onwards:
   // completed, awaiting B, prefetched (ending at the issue position), queued, being formed
   // (ending at the admission position), and the admission position short of RING_RD - 1.
-  localparam int unsigned CREDITS = BUFFER_BEATS / 16 + MAX_BURSTS;
+  localparam int unsigned CREDITS = BUFFER_BEATS / BLOCK_BEATS + MAX_BURSTS;
   localparam int unsigned ISSUED_PTR_W = MAX_BURSTS > 1 ? $clog2(MAX_BURSTS) : 1;
-  localparam int unsigned SUM_W = 10;
+  localparam int unsigned SUM_W = 8;
 
   typedef logic [SUM_W-1:0] sum_t;
 
@@ -246,14 +251,15 @@ module abq_dma_formal #(
   endfunction
 
   function automatic logic well_formed(input abq_dma_pkg::burst_t burst);
-    return burst.words != '0 && burst.words <= 6'd32
+    return burst.words != '0 && burst.words <= 6'(BLOCK_WORDS)
         && 6'(burst.beats) == (6'(burst.low_skip) + burst.words + 6'd1) >> 1
         && burst.high_skip == ((6'(burst.low_skip) + burst.words) % 6'd2 == 6'd1);
   endfunction
 
   // A burst starts on the half its first beat skips to, and stays inside its block
   function automatic logic placed(input abq_dma_pkg::burst_t burst, input logic [POS_W-1:0] start);
-    return start[0] == burst.low_skip && 6'(start[4:0]) + burst.words <= 6'd32;
+    return start[0] == burst.low_skip
+        && 6'(start[BLOCK_WORD_W-1:0]) + burst.words <= 6'(BLOCK_WORDS);
   endfunction
 
   logic configured;
@@ -300,7 +306,7 @@ module abq_dma_formal #(
   int wb_count;
   logic newest_last;
 
-  assign configured = u_dma.size_blocks == 22'(size_blocks) && size_blocks != '0;
+  assign configured = u_dma.size_blocks == size_blocks && size_blocks != '0;
   assign wr = write_pos;
   assign complete = u_dma.u_report.complete;
   assign complete_raw = u_dma.u_report.complete_raw;
@@ -407,8 +413,9 @@ module abq_dma_formal #(
     open_words = u_dma.u_admit.open_burst.valid ? sum_t'(u_dma.u_admit.open_burst.words) : '0;
     if (u_dma.u_admit.open_burst.valid) begin
       start = ring_sub(admit_pos, open_words, size_words);
-      if (open_words == '0 || open_words > 10'd31 || start[0] != u_dma.u_admit.open_burst.low_skip
-          || 6'(start[4:0]) + 6'(open_words) > 6'd31
+      if (open_words == '0 || open_words > sum_t'(BLOCK_WORDS - 1)
+          || start[0] != u_dma.u_admit.open_burst.low_skip
+          || 6'(start[BLOCK_WORD_W-1:0]) + 6'(open_words) > 6'(BLOCK_WORDS - 1)
           || 6'(u_dma.u_admit.open_burst.beats)
              != (6'(u_dma.u_admit.open_burst.low_skip) + 6'(open_words) + 6'd1) >> 1) begin
         lemma_fail[5] = 1'b1;
@@ -422,12 +429,12 @@ module abq_dma_formal #(
     if (host_rd >= size_words || admit_pos >= size_words || issue_pos >= size_words
         || wr >= size_words || complete >= size_words || complete_raw >= size_words
         || (!u_dma.restart
-            && u_dma.u_admit.last_block != (u_dma.u_admit.pos_block == 22'(size_blocks) - 1'b1))) begin
+            && u_dma.u_admit.last_block != (u_dma.u_admit.pos_block == size_blocks - 1'b1))) begin
       lemma_fail[7] = 1'b1;
     end
 
     // The ring is taken once, from the state above
-    if (u_dma.base_blocks != RING_BASE[39:8]
+    if (u_dma.base_blocks != RING_BASE[39:BLOCK_BYTE_W]
         || (u_dma.restart && (host_rd != '0 || admit_pos != '0 || issue_pos != '0 || wr != '0
                               || complete != '0 || complete_raw != '0 || report_state != 2'd0
                               || u_dma.u_report.split_pending || u_dma.u_axi.desc_count != '0
@@ -698,13 +705,21 @@ module abq_dma_formal #(
       if (w_fire && half_written[half] && half_in_ring[half] && !half_free[half]) ring_safe = 1'b0;
     end
     if (aw_waiting > 3'(MAX_BURSTS)) ring_safe = 1'b0;
-    if (axi.awvalid && {1'b0, axi.awaddr[7:4]} + axi.awlen[4:0] >= 5'd16) ring_safe = 1'b0;
+    if (axi.awvalid && int'(axi.awaddr[BLOCK_BYTE_W-1:4]) + int'(axi.awlen) >= BLOCK_BEATS) begin
+      ring_safe = 1'b0;
+    end
   end
 
+  // The lemmas join the property only where an unbounded engine needs them; a bounded run of the
+  // property alone goes deeper.
   always_comb begin
     if (rst_n) begin
+`ifdef RING_LEMMAS
       assert (ring_safe && lemma_fail[16:11] == '0 && (configured ? lemma_fail == '0 && chain_ok
               && pipeline_ok && w_engine_ok && issue_safe : unconfigured_ok));
+`else
+      assert (ring_safe);
+`endif
     end
   end
 

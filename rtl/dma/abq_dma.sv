@@ -1,6 +1,7 @@
 // Record DMA: writes the record stream into the host ring over AXI4 and reports RING_WR.
 // Admission assigns every word a ring entry and a buffer slot, the packer writes whole beats,
-// full 256-byte blocks (or flushed parts) leave as bursts, and completion moves RING_WR.
+// full blocks (or flushed parts) leave as bursts, and completion moves RING_WR. Blocks are
+// 256 bytes unless set smaller; burst fields are sized for 256.
 //
 // The buffer is two single-port banks, even beats and odd beats. The packer writes up to two
 // consecutive beats a cycle and always wins its bank, so records never wait; the W engine reads
@@ -11,7 +12,8 @@ module abq_dma
 #(
     parameter int unsigned BUFFER_BEATS = abq_pkg::DMA_BUFFER_BEATS,
     parameter int unsigned MAX_BURSTS = abq_pkg::MAX_BURSTS,
-    parameter int unsigned OFFSET_W = 32
+    parameter int unsigned OFFSET_W = 32,
+    parameter int unsigned BLOCK_BYTES = RING_BLOCK_BYTES
 ) (
     input logic clk,
     input logic rst_n,
@@ -20,9 +22,13 @@ module abq_dma
     abq_axi_wr_if.manager axi
 );
 
+  localparam int unsigned BLOCK_WORDS = BLOCK_BYTES / WORD_BYTES;
+  localparam int unsigned BLOCK_WORD_W = $clog2(BLOCK_WORDS);
+  localparam int unsigned BLOCK_BYTE_W = $clog2(BLOCK_BYTES);
+  localparam int unsigned BLOCK_BEATS = BLOCK_BYTES / (abq_pkg::AXI_DATA_W / 8);
   localparam int unsigned POS_W = OFFSET_W - $clog2(WORD_BYTES);
   localparam int unsigned BLOCK_INDEX_W = POS_W - BLOCK_WORD_W;
-  localparam int unsigned CREDITS = BUFFER_BEATS / abq_pkg::BURST_BEATS + MAX_BURSTS;
+  localparam int unsigned CREDITS = BUFFER_BEATS / BLOCK_BEATS + MAX_BURSTS;
   localparam int unsigned SLOT_INDEX_W = $clog2(BUFFER_BEATS);
   localparam int unsigned ROW_W = SLOT_INDEX_W - 1;
   localparam int unsigned BANK_DEPTH = BUFFER_BEATS / 2;
@@ -101,7 +107,8 @@ module abq_dma
   abq_dma_admit #(
       .BUFFER_BEATS(BUFFER_BEATS),
       .CREDITS(CREDITS),
-      .POS_W(POS_W)
+      .POS_W(POS_W),
+      .BLOCK_BYTES(BLOCK_BYTES)
   ) u_admit (
       .clk(clk),
       .rst_n(rst_n),

@@ -9,6 +9,9 @@ module abq_dma_admit
     parameter int unsigned BUFFER_BEATS = 512,
     parameter int unsigned CREDITS = 48,
     parameter int unsigned POS_W = 29,
+    parameter int unsigned BLOCK_BYTES = RING_BLOCK_BYTES,
+    localparam int unsigned BLOCK_WORDS = BLOCK_BYTES / WORD_BYTES,
+    localparam int unsigned BLOCK_WORD_W = $clog2(BLOCK_WORDS),
     localparam int unsigned SLOT_INDEX_W = $clog2(BUFFER_BEATS),
     localparam int unsigned BLOCK_INDEX_W = POS_W - BLOCK_WORD_W
 ) (
@@ -247,7 +250,7 @@ module abq_dma_admit
     drop_reasons[abq_pkg::DROP_BUS_ERROR] = drops_bus != 2'd0;
   end
 
-  // Bursts: close at the end of each 256-byte block, or on a flush
+  // Bursts: close at the end of each block, or on a flush
   logic [BLOCK_WORD_W-1:0] word_offset[3];
   logic [2:0] word_odd;
   open_burst_t open_next;

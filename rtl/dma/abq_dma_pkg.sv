@@ -2,15 +2,13 @@
 package abq_dma_pkg;
   import abq_pkg::*;
 
-  // Ring geometry in 8-byte words
+  // Ring geometry in 8-byte words. The block size is the default of the DMA's parameter, and
+  // burst fields are sized for it, so a smaller block fits them too.
   localparam int unsigned WORD_BYTES = REC_W / 8;
-  localparam int unsigned BLOCK_BYTES = 256;
-  localparam int unsigned BLOCK_WORDS = BLOCK_BYTES / WORD_BYTES;
-  localparam int unsigned BLOCK_WORD_W = $clog2(BLOCK_WORDS);
-  localparam int unsigned BLOCK_BYTE_W = $clog2(BLOCK_BYTES);
+  localparam int unsigned RING_BLOCK_BYTES = 256;
 
   // Field widths
-  localparam int unsigned BURST_WORDS_W = $clog2(BLOCK_WORDS + 1);
+  localparam int unsigned BURST_WORDS_W = $clog2(RING_BLOCK_BYTES / WORD_BYTES + 1);
   localparam int unsigned BURST_BEATS_W = $clog2(BURST_BEATS + 1);
   localparam int unsigned MARKER_DEPTH = 4;
   localparam int unsigned MARKER_COUNT_W = $clog2(MARKER_DEPTH + 1);
@@ -27,7 +25,7 @@ package abq_dma_pkg;
   localparam logic [3:0] AXI_CACHE_MODIFIABLE = 4'b0011;
   localparam logic [1:0] AXI_RESP_OKAY = 2'b00;
 
-  // One burst of one 256-byte block, as formed by admission
+  // One burst of one block, as formed by admission
   typedef struct packed {
     logic [BURST_WORDS_W-1:0] words;
     logic [BURST_BEATS_W-1:0] beats;
