@@ -440,6 +440,20 @@ module tb_abq_dma;
     end
   endtask
 
+  // For the firmware's clear of DMA_ERR to release the error state
+  task automatic wait_released(input string what);
+    int count;
+    count = 0;
+    while (ctl.error) begin
+      @(negedge clk);
+      count++;
+      if (count > IDLE_BOUND) begin
+        fail($sformatf("%s: DMA_ERR not released after %0d cycles", what, IDLE_BOUND));
+        return;
+      end
+    end
+  endtask
+
   task automatic wait_accounted(input int bound);
     int count;
     count = 0;
@@ -570,10 +584,15 @@ module tb_abq_dma;
           u_mem.fail_resp = 2'($urandom_range(3, 2));
         end
         3: begin
-          // A new ring, taken while stopped and idle
+          // A new ring, taken while stopped and idle. Only outside the error state does RUN = 0
+          // report everything before IDLE: in it the DMA is idle with completed records still
+          // unreported until the clear of DMA_ERR releases it, and IDLE lags that by a cycle.
           source_on = 1'b0;
           run = 1'b0;
           wait_idle("before a new ring");
+          wait_released("before a new ring");
+          cycles(2);
+          wait_idle("before a new ring, after the error state");
           while (host_wake) cycles(1);
           for (longint unsigned entry = 0; entry < ring_words(); entry++) begin
             u_mem.forget_word(entry_addr(entry));
