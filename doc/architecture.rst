@@ -399,20 +399,25 @@ writes have all been acknowledged. A bus error stops new bursts, lets
 the outstanding ones finish and resumes at the failing record with a
 drop marker.
 
-The ring proof (``formal/dma_ring.sby``) runs the DMA with a 16-beat
-buffer, two bursts outstanding and rings of one to three 256-byte
+The ring proof (``formal/dma_ring.sby``) runs the DMA with 32-byte
+blocks (the block size is a parameter of the DMA, 256 bytes by default),
+a 4-beat buffer, two bursts outstanding and rings of one to three
 blocks, against a free subordinate and a host that frees only reported
 entries. Its property is that no W beat writes outside [RING_WR,
-RING_RD - 1). The buffer data is cut out, because the property never
-looks at it. The harness lemmas tie every position (admission, issue,
-completion, RING_WR) and every queue to the others, and the
-subordinate's AW queue, beat count and strobes to the DMA's issued
-bursts. The bounded task reaches 15 cycles from reset, about 13 of
-traffic, so it covers neither a full ring (32 words at least) nor a
-wrap. The 1-induction task found five counterexamples from unreachable
-states, each closed by a lemma, and then ran past its 10-minute limit
-without an answer, so the unbounded proof is still undecided. The same
-property runs in simulation as ``a_ring_write`` in the DMA checker.
+RING_RD - 1). Records carry no data and the buffer banks are cut out,
+because the property never looks at data. The admission clock and the
+age counters are cut too, so bursts may be flushed and reports made at
+any time. The model is mapped to gates so that the unread bits fall
+away (about 450 flops). The bounded task passes 22 cycles from reset in
+three minutes, but a one-block ring needs more than 28 cycles to fill
+and wrap, so it covers neither. The unbounded task runs abc pdr with
+the harness lemmas, which tie every position and queue to the others
+and the subordinate's AW queue, beat count and strobes to the DMA's
+issued bursts. It reaches frame 13 at its 5-minute limit (frame 19 in 7
+minutes without one), so the unbounded proof is still undecided. It is
+left out of ``make formal`` and runs alone under ``make formal-ring``,
+where it fails. The same property runs in every DMA and top-level
+simulation as ``a_ring_write`` in the DMA checker.
 
 Proofs of the timing path
 -------------------------
