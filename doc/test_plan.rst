@@ -158,8 +158,10 @@ The proofs run with ``make formal``. Each file gives its size and depth.
        valid for the first 2^22 cycles after reset
    * - formal/dma_ring.sby
      - the ring never writes past the host read pointer
-     - 16-beat buffer, two bursts, rings of one to three blocks; bounded
-       to 15 cycles, and the unbounded task has not concluded
+     - 32-byte blocks, 4-beat buffer, two bursts, rings of one to three
+       blocks; bounded to 22 cycles (no full ring or wrap), and the
+       unbounded task does not conclude, so it runs apart under
+       ``make formal-ring`` and fails there
    * - formal/tdc_table.sby
      - every event uses one whole table
      - three inputs, 4-entry banks; unbounded (PDR)
