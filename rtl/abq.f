@@ -39,6 +39,7 @@ merge/abq_merge_order.sv
 merge/abq_merge_select.sv
 merge/abq_merge.sv
 servo/abq_recip.sv
+servo/abq_pilot_tap.sv
 servo/abq_epoch_gen.sv
 servo/abq_servo_sat.sv
 servo/abq_servo_mul.sv

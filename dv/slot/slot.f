@@ -9,6 +9,7 @@
 ../../rtl/if/abq_residual_if.sv
 ../../rtl/if/abq_acq_handoff_if.sv
 ../../rtl/servo/abq_recip.sv
+../../rtl/servo/abq_pilot_tap.sv
 ../../rtl/servo/abq_epoch_gen.sv
 ../../rtl/servo/abq_servo_sat.sv
 ../../rtl/servo/abq_servo_mul.sv

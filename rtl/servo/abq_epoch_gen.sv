@@ -10,8 +10,12 @@ module abq_epoch_gen (
     input logic clk,
     input logic rst_n,
 
-    abq_lane_if.monitor lanes,
-    abq_epoch_if.servo  epoch,
+    abq_epoch_if.servo epoch,
+
+    // Pilot tap
+    input logic           pilot_seen,
+    input abq_pkg::time_t pilot_time,
+    input abq_pkg::time_t watermark_late,
 
     input logic                                restart,
     input logic                                recip_valid,
@@ -38,11 +42,6 @@ module abq_epoch_gen (
 
   typedef logic [FIXED_W-1:0] fixed_t;
 
-  logic [LANES-1:0] pilot;
-  logic pilot_seen;
-  time_t pilot_time;
-  time_t watermark;
-  time_t watermark_late;
   fixed_t current;
   fixed_t next_epoch;
   time_t half_point;
@@ -56,24 +55,6 @@ module abq_epoch_gen (
   logic take_next;
   logic signed [PERIOD_W:0] dco_shifted;
   logic signed [DCO_W-1:0] dco_next;
-
-  // Pilot events and the watermark, registered
-  always_comb begin
-    for (int lane = 0; lane < LANES; lane++) begin
-      pilot[lane] = lanes.valid[lane] && lanes.lane[lane].input_id == INPUT_W'(PILOT_INPUT);
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      pilot_seen <= 1'b0;
-    end else begin
-      pilot_seen <= |pilot;
-    end
-    pilot_time <= pilot[0] ? lanes.lane[0].time_stamp : lanes.lane[1].time_stamp;
-    watermark <= lanes.watermark;
-    watermark_late <= watermark;
-  end
 
   // Publish decisions
   assign take_first = state == SERVO_IDLE && recip_valid && pilot_seen && !restart;

@@ -118,11 +118,29 @@ module abq_servo #(
     end
   end
 
+  // Pilot events for both modes
+  logic [LANES-1:0] pilot;
+  logic pilot_seen;
+  time_t pilot_time;
+  time_t watermark_late;
+
+  abq_pilot_tap u_pilot_tap (
+      .clk           (clk),
+      .rst_n         (rst_n),
+      .lanes         (lanes),
+      .pilot         (pilot),
+      .pilot_seen    (pilot_seen),
+      .pilot_time    (pilot_time),
+      .watermark_late(watermark_late)
+  );
+
   abq_epoch_gen u_epoch_gen (
-      .clk        (clk),
-      .rst_n      (rst_n),
-      .lanes      (lanes),
-      .epoch      (open_epoch),
+      .clk           (clk),
+      .rst_n         (rst_n),
+      .epoch         (open_epoch),
+      .pilot_seen    (pilot_seen),
+      .pilot_time    (pilot_time),
+      .watermark_late(watermark_late),
       .restart    (ctl.restart || closed_mode),
       .recip_valid(pair_valid),
       .period     (period_work),
@@ -169,6 +187,10 @@ module abq_servo #(
       .clk              (clk),
       .rst_n            (rst_n),
       .lanes            (lanes),
+      .pilot            (pilot),
+      .pilot_seen       (pilot_seen),
+      .pilot_time       (pilot_time),
+      .watermark_late   (watermark_late),
       .handoff          (handoff),
       .epoch            (loop_epoch),
       .enable           (closed_mode || handoff.valid),

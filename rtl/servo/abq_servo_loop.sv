@@ -14,6 +14,12 @@ module abq_servo_loop #(
     input logic rst_n,
 
     abq_lane_if.monitor      lanes,
+
+    // Pilot tap
+    input logic           [abq_pkg::LANES-1:0] pilot,
+    input logic                                pilot_seen,
+    input abq_pkg::time_t                      pilot_time,
+    input abq_pkg::time_t                      watermark_late,
     abq_acq_handoff_if.servo handoff,
     abq_epoch_if.servo       epoch,
 
@@ -110,11 +116,6 @@ module abq_servo_loop #(
   logic [2:0] settle;
 
   // Watermark and first pilot
-  logic [LANES-1:0] pilot;
-  logic pilot_seen;
-  time_t pilot_time;
-  time_t watermark;
-  time_t watermark_late;
   logic crossed;
   logic behind;
   logic take_first;
@@ -188,22 +189,8 @@ module abq_servo_loop #(
   assign e_top_carry = e_mid_carry || e_low_carry && e_mid == '1;
   assign loop_period = freq[ACC_W-1-:PERIOD_W];
 
-  // Pilot events, the watermark and the first-pilot start
-  always_comb begin
-    for (int lane = 0; lane < LANES; lane++) begin
-      pilot[lane] = lanes.valid[lane] && lanes.lane[lane].input_id == INPUT_W'(PILOT_INPUT);
-    end
-  end
-
+  // Watermark against the region, and the first-pilot start
   always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      pilot_seen <= 1'b0;
-    end else begin
-      pilot_seen <= |pilot;
-    end
-    pilot_time <= pilot[0] ? lanes.lane[0].time_stamp : lanes.lane[1].time_stamp;
-    watermark <= lanes.watermark;
-    watermark_late <= watermark;
     crossed <= !time_before(watermark_late, ref_end);
     behind <= !time_before(watermark_late, ref_begin);
   end

@@ -1,0 +1,35 @@
+// Pilot events and the watermark off the lanes, registered once for the
+// open-loop generator and the loop
+module abq_pilot_tap (
+    input logic clk,
+    input logic rst_n,
+
+    abq_lane_if.monitor lanes,
+
+    output logic           [abq_pkg::LANES-1:0] pilot,
+    output logic                                pilot_seen,
+    output abq_pkg::time_t                      pilot_time,
+    output abq_pkg::time_t                      watermark_late
+);
+  import abq_pkg::*;
+
+  time_t watermark;
+
+  always_comb begin
+    for (int lane = 0; lane < LANES; lane++) begin
+      pilot[lane] = lanes.valid[lane] && lanes.lane[lane].input_id == INPUT_W'(PILOT_INPUT);
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      pilot_seen <= 1'b0;
+    end else begin
+      pilot_seen <= |pilot;
+    end
+    pilot_time <= pilot[0] ? lanes.lane[0].time_stamp : lanes.lane[1].time_stamp;
+    watermark <= lanes.watermark;
+    watermark_late <= watermark;
+  end
+
+endmodule
