@@ -146,7 +146,7 @@ coverage:
 	$(coverage_command)
 
 # The calibration alone needs 2^20 pilot edges, about 107 ms of simulated time.
-# The runs of dv/top/long.list take about 20 minutes.
+# The two runs of dv/top/long.list took 403 s and 111 s here.
 driver-sequence:
 	$(TEST_RUNNER) --out $(BUILD)/driver-sequence --jobs 1 --timeout 14400 --sim $(SIM) \
 	  dv/top/long.list

@@ -31,24 +31,30 @@ with the tests that cover them. Firmware uses
 - Nine front ends with two-flop capture, a bubble-tolerant ones count
   over 192 taps and the 48-bit coarse count with preload.
 - Two calibration table banks per input with hitless swap, per-input
-  skew and the dead-time mask on full-resolution times.
+  skew and the dead-time mask on full-resolution times. A skew is taken
+  only while its input is idle (CH_STAT), so no input's events leave out
+  of order.
 - Code-density calibration runs with 192-bin histograms, a one-pass
   table build, span detection and background recalibration.
 - A merge of nine streams onto two lanes in global time order, with a
   watermark and counted overflow.
 - Pilot acquisition over +/-25 ppm in seven coarse passes and a final
   pass that measures the frequency from phase drift, with a 16-tap
-  correlator and parabolic interpolation.
+  correlator (its reset template is a pilot pulse) and parabolic
+  interpolation.
 - A type-2 servo with pull-in gear, lock detector, holdover, coasting,
-  photon-aided correction and the DCO word, or open-loop epochs from a
-  programmed slot period.
+  photon-aided correction under a narrow gate and the DCO word, or
+  open-loop epochs from a programmed slot period.
 - Slot mapping on two lanes, frame numbering, frame-start records,
   armed offsets with realignment and configuration committed at the
   frame start.
-- Frame sync with a 65,536-bin slot histogram, a 16-lane correlator in
-  pilot-aligned or all-offsets mode, slip correction and reacquisition.
+- Frame sync with a 65,536-bin slot histogram and an occupancy map, a
+  16-lane correlator that reads only the counted words, pilot-aligned or
+  all-offsets acquisition, slip correction and reacquisition.
 - Statistics: counts, gate efficiency, residual-phase histograms and an
-  atomic snapshot.
+  atomic snapshot. Histogram updates lost to a full queue, in stats or
+  frame sync, are counted (STATS_HIST_DROP, FS_HIST_DROP) and raise the
+  HIST_DROP cause.
 - The record DMA: admission against ring space, 16-beat bursts with up
   to 16 outstanding, moderated reporting with optional pointer
   writeback, drop markers and bus-error recovery without reset.
@@ -56,94 +62,149 @@ with the tests that cover them. Firmware uses
 ## Using it
 
 ```
-make lint test elab mutants     # what CI runs (.ci/run)
-make formal                     # SymbiYosys proofs
+make lint test elab coverage formal mutants   # what CI runs (.ci/run)
+make driver-sequence            # the driver sequence with 2^20 calibration hits, and 10 ms of tracking
 make synth                      # full-size synthesis and timing
-make pnr                        # place and route
+make pnr                        # layout, unit by unit
+make equiv                      # each laid-out unit against its RTL
+make gls                        # top_smoke on the synthesized block, from X
 ```
 
 `make test TESTS=<pattern>` runs a subset, and `SIM=verilator` runs the
 same tests in Verilator. [tools/README.rst](tools/README.rst) says which
-tool runs each step and its version. Test inputs that the project writes
-are in dv/tests/cases/, the reference model is dv/model/, and the
+tool runs each step and its version. [doc/test_plan.rst](doc/test_plan.rst)
+lists the tests, cover points and proofs. Test inputs that the project
+writes are in dv/tests/cases/, the reference model is dv/model/, and the
 deliberate test bugs of `make mutants` are listed in
 dv/mutants/mutants.tsv.
 
+The whole block is about 585,000 cells, far past the 40,000 at which the
+layout flow takes a block in one piece, so `make pnr` lays it out unit
+by unit: each unit of abq_top is synthesized and laid out as its own top
+with syn/config.mk and syn/abq_unit.sdc (384 MHz; data inputs arrive at
+50% of the period, minimum 5%, outputs are due at 50%, minimum 0, and
+`rst_n` keeps the block's 20% and 5%). syn/check_layout.py fails a unit
+on negative setup slack at the slow corner, negative hold slack at the
+fast corner, any router DRC, an unrouted net, or a report it cannot
+find or parse.
+
 ## Measured results
 
-Each figure but the last three comes from a test of `make test`, which
-prints it in the test's log under build/test/. `make coverage` runs the
-same 185 tests in Verilator, where they pass alike.
+Figures from `make test` are printed in each test's log under
+build/test/ (FIGURE lines, or check.log for top-level tests).
 
-| Figure | Target | Measured | Test |
+| Figure | Target | Measured | Where |
 |---|---|---|---|
 | records at 320 M detections/s for 2 ms, AXI accepting 60%, B up to 1 us, 2 us stalls | none lost, duplicated or reordered | 640,069 of 640,069, in order, 320.0 M records/s | `top_throughput` |
 | \|INL\| after 2^20 hits per input | 4 ps | 2.05 ps | `tdc_accuracy` |
 | RMS timestamp error against the quantization bound | within 1 ps | 5.36 ps against 5.00 ps | `tdc_accuracy` |
-| acquisition hand-off from cold, -20 to +20 ppm | within the 1.5 ms lock budget | 854 to 868 us, frequency error 4 to 23 ppb | `acq_full_*` |
-| servo lock after the hand-off or first pilot | | 113 to 141 us | `servo_tracking_*` |
-| slot-phase error over 10 ms, 30 ps RMS jitter, 1% missing pilots, BW 100 Hz / 1 kHz / 10 kHz | 5 ps RMS, 25 ps peak | 0.51 / 0.81 / 2.63 ps RMS, 2.98 / 2.85 / 9.95 ps peak | `servo_tracking_100`, `_1000`, `_10000` |
-| 200 us pilot dropout with noise pulses | no slot slip, lock held | no slip, lock held, noise counted | `servo_dropout` |
-| frame sync, pilot-aligned, 100 seeded acquisitions | 98 within 64 frames, no false lock | 100, no false lock | `fsync_figure` |
-| frame sync, all offsets, 100 seeded acquisitions | 98 within 64 frames, no false lock | 2, no false lock (a known miss) | `fsync_figure_all` |
-| mutants | 30, at most two waived | 28 killed, 2 waived as equivalent | `make mutants` |
-| line and branch coverage of the RTL | 90% each | 86.0% of lines, 83.7% of branches | `make coverage` |
-| synthesis at 384 MHz, slow corner | no negative slack | +70 ps by the router's timing, -77 ps by the synthesis estimate | `make synth` |
+| pilot lock from cold at the top (ACQ_CTRL START to PILOT_LOCK), -20 / 0 / +20 ppm | 1.5 ms | 1006.0 / 1004.1 / 1002.4 us | `top_lock_m20`, `top_lock_0`, `top_lock_p20` |
+| slot-phase error after lock at the top, against the true slot grid | 5 ps RMS, 25 ps peak | 0.48 to 1.35 ps RMS, 1.29 to 3.17 ps peak | `top_lock_*` |
+| slot-phase error over 10 ms at the top, 30 ps RMS jitter, 1% missing pilots, BW 1 kHz | 5 ps RMS, 25 ps peak | 0.87 ps RMS, 3.19 ps peak | `make driver-sequence` (`top_tracking_10ms`) |
+| slot-phase error over 10 ms on the loop bench, BW 100 Hz / 1 kHz / 10 kHz | 5 ps RMS, 25 ps peak | 0.51 / 0.81 / 2.63 ps RMS, 2.98 / 2.85 / 9.95 ps peak | `servo_tracking_100`, `_1000`, `_10000` |
+| 200 us pilot dropout at the top with RUN = 1 | no slot slip, lock held | lock held (LOCK_LOSS 0), no slip, 2.11 ps RMS after it | `top_pilot_dropout` |
+| the driver sequence from cold with 2^20 calibration hits per input | passes | passes: CAL DONE at cycle 41,645,689 (model 41,645,686), lock at 1003.8 us, 8,508 records checked, 1.68 ps RMS | `make driver-sequence` (`top_driver_sequence_full`, 403 s) |
+| acquisition hand-off on the unit, -20 / 0 / +20 ppm | | 854.9 / 853.0 / 851.5 us, frequency error -7 / +5 / +25 ppb | `acq_full_m20`, `acq_full_0`, `acq_full_p20` |
+| frame sync, pilot-aligned, 100 seeded acquisitions | 98 within 64 frames, no false lock | 100, no false lock; 100 noise-only runs never lock | `fsync_figure`, `fsync_figure_noise` |
+| frame sync, all offsets, 100 seeded acquisitions | 98 within 64 frames, no false lock | 100, no false lock; 100 noise-only runs never lock | `fsync_figure_all`, `fsync_figure_all_noise` |
+| frame-sync tracking at the figure light, 2,000 locked frames | no false slip | none (WINDOW 4), none in 4,000 frames (WINDOW 16) | `fsync_track_figure`, `fsync_track_figure_w16` |
+| correlator surfaces against `scipy.signal.correlate` | every score equal | equal, acquisition (2,048 scores a round) and frame sync | `acq_scan_surface`, `fsync_surface_*` |
+| synthesis at 384 MHz, slow corner, 15% (390.6 ps) held back on every path | every register path keeps 390 ps, every port meets its budget | 585,563 cells; worst register path 9.8 ps beyond the margin by the synthesis estimate and 313 ps by the router's timing; ports meet their budgets even with the margin held back (worst +45 ps) | `make synth` (6 min) |
+| gate-level test of the synthesized block, from X | passes, control outputs known after reset | `top_smoke` passes, no X on the control outputs | `make gls` (93 s, on the 585,563-cell netlist of `make synth`) |
+| layout at 384 MHz, unit by unit, slow and fast corners | every net routed, no DRC, no negative setup or hold slack | ten of eleven units meet: every net routed, no DRC, worst setup +75.0 ps (abq_pilot_acq), worst hold +9.4 ps (abq_servo); abq_tdc_cal misses setup by 68.6 ps | `make pnr` (table below) |
+| proofs (merge order, no loss or duplicate; one whole table per event; frame-sync progress; saturation) | decided | all four pass: merge by k-induction (36-bit times), tables unbounded, progress by k-induction of depth 4 at full size, saturation by k-induction of depth 4 | `make formal` |
+| proof that the ring never writes past the host read pointer | decided | undecided: bounded to 22 cycles (no full ring or wrap), abc pdr at frame 19 after 7 minutes | `make formal-ring` |
+| line and branch coverage of the RTL, and the cover points | 90% each, every cover point hit | 97.7% of lines (1038/1062), 97.7% of branches (1354/1386), 70 of 70 cover bins | `make coverage` |
+| mutants (deliberate test bugs) | 30, every one killed or at most two proved equivalent | 28 killed, 2 proved equivalent by Yosys and waived | `make mutants` |
+
+Layout figures, from `make pnr` (one `make pnr-unit UNIT=<unit>` each,
+ASAP7 at 384 MHz, setup at the slow corner WC and hold at the fast
+corner BC) and `make equiv`:
+
+| Unit | Cells | Setup slack WC | Hold slack BC | DRC, unrouted nets | Run | Equivalence |
+|---|---|---|---|---|---|---|
+| abq_timebase | 294 | +637.0 ps | +45.3 ps | 0, 0 | 276 s | proved |
+| abq_tdc_fe | 1,197 | +1056.4 ps | +18.0 ps | 0, 0 | 461 s | proved |
+| abq_csr | 11,916 | +586.0 ps | +39.7 ps | 0, 0 | 441 s | proved |
+| abq_slot_map | 18,224 | +502.4 ps | +10.3 ps | 0, 0 | 547 s | proved |
+| abq_dma | 22,990 | +170.1 ps | +18.9 ps | 0, 0 | 565 s | proved |
+| abq_servo | 30,044 | +172.4 ps | +9.4 ps | 0, 0 | 508 s | no answer (exit 2), twice |
+| abq_stats | 46,235 | +939.9 ps | +25.1 ps | 0, 0 | 534 s | proved |
+| abq_frame_sync | 75,812 | +142.2 ps | +13.9 ps | 0, 0 | 880 s | no answer (exit 2), twice |
+| abq_merge | 78,538 | +248.4 ps | +28.8 ps | 0, 0 | 884 s | proved |
+| abq_pilot_acq | 106,966 | +75.0 ps | +18.6 ps | 0, 0 | 596 s | not run |
+| abq_tdc_cal | 193,802 | -68.6 ps | +10.1 ps | 0, 0 | 1,089 s | not run |
+
+The first layout of abq_frame_sync missed setup by 58.5 ps on a path
+with no register from ENABLE to the loss pulse; the pulse now leaves
+from a flop and the second layout meets. The layouts ran on the RTL of
+the commits they record (build/units/<unit>.rtl.commit). The register
+file, slot map, DMA and servo have changed since only in small ways
+(unused interface members removed, a gate condition on the residuals,
+the block size made a parameter with the same default, the pilot tap
+shared), and were not laid out again.
 
 ## Known issues
 
-- All-offsets frame sync misses its figure: 2 of 100 acquisitions end
-  within 64 frames (`fsync_figure_all`, target 98). One full scan takes
-  26 frames, so only 37 frames of counts are left for the decision. The
-  design review expected this, and the test is listed as a known
-  failure.
-- `top_driver_sequence` follows the driver sequence exactly and fails.
-  Its calibration run asks for 2^20 hits per input, about 26 ms of
-  photons at 40 Mcps, which is far past a CI run, so CAL_STAT DONE never
-  rises in it. `top_driver_sequence_open_loop` runs the same sequence
-  without the two waits and passes.
-- Lock within 1.5 ms from cold is measured in two parts, acquisition
-  (`acq_full_*`) and servo lock after a hand-off (`servo_lock_handoff_*`),
-  not in one top-level run.
+- The ring proof (`formal/dma_ring.sby`, the ring never writes past the
+  host read pointer) does not decide. At 32-byte blocks, a 4-beat
+  buffer, two bursts outstanding and rings of one to three blocks, its
+  bounded task passes 22 cycles from reset, which reaches neither a full
+  ring nor a wrap, and abc pdr with the harness lemmas reaches frame 19
+  in 7 minutes without an answer (1-induction with yices gave none in 5).
+  It therefore runs apart under `make formal-ring`, where it fails, and
+  CI's `make formal` leaves it out. The same property runs as an
+  assertion in every DMA and top-level simulation.
+- `make pnr` fails on `abq_tdc_cal` (193,802 cells): setup misses by
+  68.6 ps at the slow corner on a path with no register, from a front
+  end's busy input to the register file's idle status output (the skew
+  guard), which the unit budgets give no time. It was laid out once; the
+  fix is to register that path without breaking the guard's fixed
+  latencies. The other ten units meet. Timing across unit borders is
+  checked by no layout, and the gap between the output minimum delay (0)
+  and the input minimum (5%) of syn/abq_unit.sdc leaves hold across a
+  border unchecked. Five units are past the 40,000 cells at which the
+  flow should take them at reduced sizes; they were laid out whole.
+- `make equiv` proved seven laid-out units equal to their RTL. The
+  checks of the servo and of frame sync ended without an answer (exit 2)
+  twice each, so they are unproved, and those of the acquisition and the
+  calibration unit were not run. Every proof ran the checker with
+  registers paired freely and no sign-off of clock crossings.
+- `fsync_slip_figure` fails: at the figure light level a tracking window
+  of 4 frames holds about 2 marker hits, and in one of 20 one-slot steps
+  a dark count gave the wrong neighbour the larger lead, so the offset
+  slipped the wrong way. With WINDOW 16 all 20 steps slip the right way
+  (`fsync_slip_figure_w16`), and the documents advise it.
+- `acq_short_p18p8` fails in Verilator only: a 10 us dwell gives the
+  final pass a frequency spread of about 190 ppb over draws of the pilot
+  jitter, so the bench's 250 ppb bound fails on about one draw in five.
+  The two simulators draw different jitter. The specification states no
+  short-dwell accuracy.
+- The merge proof holds by induction for the first 2^22 cycles after
+  reset, because it cuts times to 36 bits; doc/architecture.rst lists
+  what the cut leaves out (the 48 and 60-bit wraps, times 2^34 u or more
+  apart, time-base loads, ready low two cycles running, mid-run resets).
+  It takes about 9 minutes of CI's run.
+- CI aims at half an hour and took 32 minutes on 8 cores with a layout
+  running beside it, mostly the coverage run in Verilator (the top-level
+  bench runs about 5,000 cycles a second there) and the merge proof.
+- The stats residual histograms can lose updates in normal operation: at
+  DEAD_TIME = 2 one input can send a record every two cycles, which is
+  exactly the rate its queue drains. Every loss is counted
+  (STATS_HIST_DROP, HIST_DROP cause).
+- FS_TEST's reset RATIO (0x20) suits pilot-aligned mode. All-offsets
+  mode meets its figure at RATIO 0x12, which firmware must write.
+- A dense frame-sync histogram (dark counts near 10^-3 per slot) slows
+  the all-offsets scan back towards 266,240 cycles, and FRAMES must
+  then cover ACCUMULATE plus the scan, as the specification says.
+- A detection tied with the first pilot is covered by epoch 0 only
+  while at most one merge hold falls between them; the specification
+  states the window in clock cycles (`slot_first_tie_gap2`).
+- The DMA raises no RING cause for a pointer writeback whose response
+  returns in the error state, where the specification says the cause is
+  set when that write's B returns, and DMA_STAT.IDLE reads 1 for one
+  cycle when the error state is released with a report still pending.
 - The accuracy figures use 70,000 hits per input after the swap, with
-  bubbles off. The RMS figure uses 0.36 of the 1 ps allowed in Poppy and
-  0.77 ps in Verilator on the same seed.
-- The ring proof (`formal/dma_ring.sby`, a 16-beat buffer, two bursts
-  outstanding, rings of one to three 256-byte blocks) is not finished.
-  Its bounded task passes to depth 20, which covers about 12 cycles of
-  traffic and never reaches a full ring or a wrap. Its unbounded task
-  (abc pdr) timed out after 30 minutes, so `make formal` fails on it. The frame-sync progress proof is bounded
-  (depth 24), and the unbounded one did not converge in 10 minutes. The servo saturation proof passes.
-  `make formal` is not part of CI yet.
-- Coverage misses its target: 86.0% of RTL lines and 83.7% of branches
-  against 90% each (`make coverage`), with no exclusions yet. The test
-  plan's cover points are not written. Every unit now runs at the top
-  level, but coverage and formal are not yet part of CI: coverage misses
-  its figure, the ring proof has no decided result, and the full
-  coverage run takes about 17 minutes on 8 cores.
-- `make synth` takes the whole block to 537,518 cells (160,979 um^2,
-  with 51 macros). The router's timing of that netlist meets 2.604 ns
-  with +70 ps worst setup slack, but the synthesis tool's own estimate
-  shows one slot-map path (a 60-bit subtraction of the epoch) 77 ps
-  short. `make pnr` was last run on an earlier build of the block (front
-  ends, merge, slot map and DMA at 313,555 cells: +167 ps setup and
-  +10 ps hold slack after routing, no DRC), not on the full block, which
-  is past the 40,000 cells where the flow should be taken unit by unit.
-  The equivalence check and the gate-level test of the release list are
-  not set up.
-- The synthesis tool warns that the 192-entry table arrays can be read
-  past their end. The lookup and window never address beyond 191.
-- A skew lowered while its input has events in flight can put a later
-  event of that input before an earlier one, because a per-input FIFO
-  cannot reorder. The specification has firmware change skews with the
-  inputs disabled; the calibration unit does not yet refuse the
-  negative gap.
-- The merge proof (`formal/merge.sby`, structure, order, no duplicate
-  and no loss by induction at three inputs and 8-entry FIFOs) cuts times
-  to 36 bits and holds for the first 2^22 cycles after reset. It takes
-  about 10 minutes with five solvers and is not part of CI.
-- Histogram update queues in stats and frame sync drop an update only if
-  they overflow, which the tests never reach; only an assertion reports
-  it, with no counter.
-- A detection tied exactly with the first pilot's time but more than one
-  lane cycle ahead of it is left uncovered by epoch 0.
+  bubbles off. The RMS figure uses 0.36 of the 1 ps allowed.
+- Verilator counts no line inside a function that leaves by `return`, so
+  a few such lines stay counted as misses (doc/test_plan.rst lists them).
