@@ -162,18 +162,16 @@ module abq_fsync_hist
   logic [            1:0] drops_now;
   logic [  DROP_OWED_W:0] drops_total;
   logic [DROP_OWED_W-1:0] drops_owed;
-  logic                   drop_owed_pulse;
 
   assign drops_now   = push_count - push_taken;
   assign drops_total = (DROP_OWED_W + 1)'(drops_owed) + (DROP_OWED_W + 1)'(drops_now);
-  assign drop_pulse  = drop_owed_pulse;
 
   always_ff @(posedge clk) begin
     if (!rst_n || restart) begin
       drops_owed <= '0;
-      drop_owed_pulse <= 1'b0;
+      drop_pulse <= 1'b0;
     end else begin
-      drop_owed_pulse <= drops_total != '0;
+      drop_pulse <= drops_total != '0;
       if (drops_total > (DROP_OWED_W + 1)'({DROP_OWED_W{1'b1}})) begin
         drops_owed <= '1;
       end else if (drops_total != '0) begin
