@@ -9,6 +9,9 @@ import subprocess
 import sys
 from pathlib import Path
 
+sys.path.insert(0, str(Path(__file__).resolve().parent))
+from run_tests import filelist_sources  # noqa: E402
+
 # Cells of the layout with no logic: taps, fillers and decaps
 PHYSICAL_CELL = re.compile(r"^\s*(TAPCELL|FILLER|DECAP)\w*\s+\S+\s*\(\s*\)\s*;\s*$")
 
@@ -51,10 +54,7 @@ def main():
         if not args.filelist.is_file():
             print(f"{args.top}: error: no file list {args.filelist}")
             return 1
-        for line in args.filelist.read_text().splitlines():
-            line = re.sub(r"(//|#).*", "", line).strip()
-            if line and line[0] not in "+-":
-                sources.append(args.filelist.parent / line)
+        sources += filelist_sources(args.filelist)
     if not sources:
         print(f"{args.top}: error: no RTL sources")
         return 1

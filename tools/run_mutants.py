@@ -51,16 +51,6 @@ def read_waivers(path):
     return waivers
 
 
-def listed_files(tree):
-    """The shipped build's files, as rtl/abq.f names them."""
-    files = []
-    for raw in (tree / "rtl" / "abq.f").read_text().splitlines():
-        text = raw.split("//", 1)[0].split("#", 1)[0].strip()
-        if text and not text.startswith(("-", "+")):
-            files.append(str(tree / "rtl" / text))
-    return files
-
-
 def prove_equivalent(root, copy, row, out_dir, timeout):
     """Prove the mutated module equal to the original, register by register.
 
@@ -74,7 +64,8 @@ def prove_equivalent(root, copy, row, out_dir, timeout):
     read = "read_slang --allow-toplevel-iface-ports --ignore-assertions -Wno-error=range-oob"
     lines = []
     for name, tree in (("gold", root), ("gate", copy)):
-        lines += [f"{read} --top {module} " + " ".join(listed_files(tree)),
+        sources = run_tests.filelist_sources(tree / "rtl" / "abq.f")
+        lines += [f"{read} --top {module} " + " ".join(str(source) for source in sources),
                   f"prep -top {module}", f"rename {module} {name}", f"design -stash {name}"]
     lines += ["design -copy-from gold -as gold gold", "design -copy-from gate -as gate gate",
               "equiv_make gold gate equiv", "hierarchy -top equiv", "async2sync",

@@ -84,6 +84,17 @@ def parse_lists(root, lists=None):
     return tests
 
 
+def filelist_sources(path):
+    """The source files a .f list names, relative to its folder; options and
+    nested lists (lines starting with - or +) are skipped."""
+    sources = []
+    for raw in Path(path).read_text().splitlines():
+        text = re.sub(r"(//|#).*", "", raw).strip()
+        if text and text[0] not in "+-":
+            sources.append(Path(path).parent / text)
+    return sources
+
+
 def read_known_failures(root):
     known = {}
     path = root / "dv" / "known_failures.txt"
