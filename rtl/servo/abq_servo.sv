@@ -141,16 +141,16 @@ module abq_servo #(
       .pilot_seen    (pilot_seen),
       .pilot_time    (pilot_time),
       .watermark_late(watermark_late),
-      .restart    (ctl.restart || closed_mode),
-      .recip_valid(pair_valid),
-      .period     (period_work),
-      .recip      (recip_work),
-      .dco_error  (dco_error),
-      .dco_shift  (ctl.dco_shift),
-      .state      (open_state),
-      .dco_word   (open_dco_word),
-      .dco_strobe (open_dco_strobe),
-      .epoch_count(open_count)
+      .restart       (ctl.restart || closed_mode),
+      .recip_valid   (pair_valid),
+      .period        (period_work),
+      .recip         (recip_work),
+      .dco_error     (dco_error),
+      .dco_shift     (ctl.dco_shift),
+      .state         (open_state),
+      .dco_word      (open_dco_word),
+      .dco_strobe    (open_dco_strobe),
+      .epoch_count   (open_count)
   );
 
   // Closed loop

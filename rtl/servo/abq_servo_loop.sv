@@ -14,14 +14,14 @@ module abq_servo_loop #(
     input logic rst_n,
 
     abq_lane_if.monitor      lanes,
+    abq_acq_handoff_if.servo handoff,
+    abq_epoch_if.servo       epoch,
 
     // Pilot tap
     input logic           [abq_pkg::LANES-1:0] pilot,
     input logic                                pilot_seen,
     input abq_pkg::time_t                      pilot_time,
     input abq_pkg::time_t                      watermark_late,
-    abq_acq_handoff_if.servo handoff,
-    abq_epoch_if.servo       epoch,
 
     input logic                                enable,
     input logic                                restart,
@@ -192,7 +192,7 @@ module abq_servo_loop #(
   // Watermark against the region, and the first-pilot start
   always_ff @(posedge clk) begin
     crossed <= !time_before(watermark_late, ref_end);
-    behind <= !time_before(watermark_late, ref_begin);
+    behind  <= !time_before(watermark_late, ref_begin);
   end
 
   assign take_handoff = enable && !restart && handoff.valid;
