@@ -5,13 +5,14 @@ create_clock -name clk -period $clk_period [get_ports clk]
 
 # Port budgets
 # A path between two units is split at the port: the sending unit has the
-# first half of the period and the receiving unit the second. The minimum
-# delays are those of the block's own constraints (inputs 5% of the period,
-# outputs 0), so hold across a unit border is not covered by either side.
+# first half of the period and the receiving unit the second. For hold the
+# receiving unit assumes data changes no earlier than 5% of the period after
+# the edge, so the sending unit must hold its outputs that long (a negative
+# minimum output delay).
 set in_max [expr {0.50 * $clk_period}]
 set in_min [expr {0.05 * $clk_period}]
 set out_max [expr {0.50 * $clk_period}]
-set out_min [expr {0.00 * $clk_period}]
+set out_min [expr {-0.05 * $clk_period}]
 
 set data_inputs [all_inputs -no_clocks]
 set data_outputs [all_outputs]
