@@ -5,14 +5,15 @@ create_clock -name clk -period $clk_period [get_ports clk]
 
 # Port budgets
 # A path between two units is split at the port: the sending unit has the
-# first half of the period and the receiving unit the second. For hold the
-# receiving unit assumes data changes no earlier than 5% of the period after
-# the edge, so the sending unit must hold its outputs that long (a negative
-# minimum output delay).
+# first half of the period and the receiving unit the second. For hold, a
+# border gets 2% of the period (52 ps): the receiving unit assumes no data
+# change earlier than that after the edge, and the sending unit holds its
+# outputs at least that long (a negative minimum output delay). The block's
+# own 5% would take a hold buffer on nearly every output of a small unit.
 set in_max [expr {0.50 * $clk_period}]
-set in_min [expr {0.05 * $clk_period}]
+set in_min [expr {0.02 * $clk_period}]
 set out_max [expr {0.50 * $clk_period}]
-set out_min [expr {-0.05 * $clk_period}]
+set out_min [expr {-0.02 * $clk_period}]
 
 set data_inputs [all_inputs -no_clocks]
 set data_outputs [all_outputs]
