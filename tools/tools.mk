@@ -49,15 +49,19 @@ unit_pnr_command = $(MAKE) -f tools/flow.mk $(call unit_vars,$(1)) \
 # Equivalence of a unit's routed netlist against its RTL, by run_equiv.py;
 # only exit 0 of the checker passes. EQUIV_RESET=rst_n=0 names the reset,
 # for units whose registers the checker can only pair after a reset.
+# EQUIV_UNSET=chosen_after_reset lets the checker pick what unreset data
+# registers hold once the reset ends, which the pass line then names.
 EQUIV_BUDGET ?= 1800
 EQUIV_RESET ?=
+EQUIV_UNSET ?= fixed
+EQUIV_THREADS ?= 2
 EQUIV_LIBS = $(shell $(MAKE) -s -f tools/flow.mk $(FLOW_VARS) WORK_HOME=$(UNIT_WORK) print-WC_NLDM_LIB_FILES | sed -n 's/^WC_NLDM_LIB_FILES: //p')
 equiv_unit_command = python3 tools/run_equiv.py --top $(1) \
   --netlist $(call unit_dir,$(1),results)/6_final.v --stages $(UNIT_WORK)/$(1).stages \
   $(addprefix --lib ,$(EQUIV_LIBS)) $(addprefix --blackbox ,$(MACRO_NAMES)) \
   $(addprefix --model ,$(wildcard $(call unit_rtl,$(1))/models/*.sv)) \
-  $(if $(EQUIV_RESET),--reset $(EQUIV_RESET)) \
-  --budget $(EQUIV_BUDGET) --out $(UNIT_WORK)/equiv/$(1) \
+  $(if $(EQUIV_RESET),--reset $(EQUIV_RESET) --unset-registers $(EQUIV_UNSET)) \
+  --budget $(EQUIV_BUDGET) --threads $(EQUIV_THREADS) --out $(UNIT_WORK)/equiv/$(1) \
   --filelist $(call unit_rtl,$(1))/$(notdir $(FILELIST))
 
 # Gate-level test: the synthesized block in the top-level bench, with the
