@@ -557,7 +557,8 @@ module abq_dma_admit
     pack_desc <= desc;
   end
 
-  assign busy = in_valid != '0 || open_burst.valid || slot_open || pack_beat_valid != '0
-      || pack_desc_valid || marker_push;
+  // Records at the port and a marker about to go in count too, because IDLE is registered
+  assign busy = rec_valid != '0 || in_valid != '0 || marker_try || open_burst.valid || slot_open
+      || pack_beat_valid != '0 || pack_desc_valid || marker_push;
 
 endmodule

@@ -252,19 +252,19 @@ module abq_dma_report
         wb_request <= 1'b0;
       end
 
+      // The writeback's B sets RING whatever its response and whatever the state. A failing
+      // one has already sent us to the error state, but RING_WR and its records are complete.
       if (b_event && b_entry.writeback) begin
         wb_busy <= 1'b0;
-        ring_pulse <= state == STATE_RUN && b_good;
+        ring_pulse <= 1'b1;
       end
 
-      if (state == STATE_RUN && b_bad) wb_request <= 1'b0;
-
-      // The good region before the failing record is reported once the error is cleared
+      // The good region before the failing record is reported once the error is cleared, and a
+      // writeback that had no AW yet stays requested until then
       if (discard) begin
         complete_raw <= complete;
         split_pending <= 1'b0;
         records_done <= records_admitted;
-        wb_busy <= 1'b0;
       end
     end
   end
@@ -277,9 +277,14 @@ module abq_dma_report
     end
   end
 
-  // Words waiting for a report do not keep the error state busy
-  assign busy = (state == STATE_RUN && unreported != '0) || wb_busy || wb_request
-      || state == STATE_COLLECT || state == STATE_GATHER || credit_release || marker_release != '0
-      || jump || loss_valid;
+  // Words and a writeback waiting for the release do not keep the error state busy. The release
+  // cycle counts as busy, so the registered IDLE never shows the cycle between.
+  logic releasing;
+  logic owed;
+
+  assign releasing = state == STATE_HALT && halt_count == '0 && (release_pending || error_clear);
+  assign owed = unreported != '0 || wb_busy || wb_request;
+  assign busy = (state == STATE_RUN && owed) || releasing || state == STATE_COLLECT
+      || state == STATE_GATHER || credit_release || marker_release != '0 || jump || loss_valid;
 
 endmodule
