@@ -192,6 +192,7 @@ module tb_abq_dma;
   longint unsigned ring_drop_pulses;
   longint unsigned buffer_drop_pulses;
   longint unsigned error_pulses;
+  longint unsigned pulses_in_error;
   longint unsigned words_consumed;
 
   function automatic bit read_entry(input longint unsigned entry, output logic [63:0] word);
@@ -276,6 +277,7 @@ module tb_abq_dma;
 
   // Completion model: entries whose burst had an OKAY B, in ring order from RING_WR
   bit report_checks;
+  bit report_count_checks;
   longint unsigned complete_ahead;
   longint unsigned last_ring_wr;
   longint unsigned late_cycles;
@@ -359,9 +361,11 @@ module tb_abq_dma;
     end else begin
       if (ctl.ring_pulse) begin
         ring_pulses++;
+        if (ctl.error) pulses_in_error++;
         host_wake = 1'b1;
         host_wait = $urandom_range(host_delay_max);
-        if (wb_enable) begin
+        // A writeback whose own B failed may have left the old pointer in memory
+        if (wb_enable && !u_mem.watch_last_error) begin
           logic [63:0] pointer;
           if (!u_mem.read_word({wb_addr[39:3], 3'b000}, pointer)) begin
             fail("writeback: no pointer in memory at the interrupt");
@@ -385,6 +389,84 @@ module tb_abq_dma;
             host_wait = $urandom_range(host_delay_max);
           end
         end
+      end
+    end
+  end
+
+  // IDLE against the work the DMA still owes: a record at its input, completed words not
+  // reported, a pointer writeback, and with RUN = 1 the bus-error marker
+  bit idle_checks;
+  bit record_presented;
+  bit wb_owed;
+  bit marker_owed;
+  bit error_before;
+  int unsigned run_age;
+  int unsigned config_age;
+  logic [31:0] owed_last_wr;
+  logic [39:0] owed_last_base;
+  int unsigned owed_last_bytes;
+  longint unsigned idle_violations;
+
+  function automatic bit completed_unreported();
+    longint unsigned entry;
+    logic [63:0] word;
+    if (ring_words() == 0 || config_age < 8) return 1'b0;
+    entry = longint'(ctl.ring_wr) / 8;
+    if (!u_mem.complete.exists(entry_addr(entry))) return 1'b0;
+    // The first word of a frame start whose second word failed is not reportable
+    if (u_mem.read_word(entry_addr(entry), word) && is_frame_first(word)
+        && !u_mem.complete.exists(entry_addr((entry + 1) % ring_words()))) begin
+      return 1'b0;
+    end
+    return 1'b1;
+  endfunction
+
+  always @(posedge clk) begin
+    record_presented = rec.valid != '0;
+    if (!rst_n) begin
+      wb_owed = 1'b0;
+      marker_owed = 1'b0;
+      error_before = 1'b0;
+      run_age = 0;
+      config_age = 0;
+    end else begin
+      if (ring_base != owed_last_base || ring_bytes != owed_last_bytes) config_age = 0;
+      else if (config_age < 16) config_age++;
+      if (ctl.ring_pulse || config_age < 8) wb_owed = 1'b0;
+      if (ctl.ring_wr != owed_last_wr && wb_enable && config_age >= 8) wb_owed = 1'b1;
+      if (ctl.error_pulse) marker_owed = 1'b1;
+      if (axi.wvalid && axi.wready && !ctl.error) begin
+        for (int half = 0; half < 2; half++) begin
+          logic [63:0] word;
+          word = axi.wdata[64*half+:64];
+          if (axi.wstrb[8*half] && word[63:60] == REC_CODE_DROP && word[56+DROP_BUS_ERROR]) begin
+            marker_owed = 1'b0;
+          end
+        end
+      end
+      if (error_before && !ctl.error) u_mem.hold_complete = 1'b0;
+      error_before = ctl.error;
+      run_age = !run ? 0 : run_age < 16 ? run_age + 1 : run_age;
+    end
+    owed_last_wr = ctl.ring_wr;
+    owed_last_base = ring_base;
+    owed_last_bytes = ring_bytes;
+  end
+
+  task automatic idle_violation(input string text);
+    idle_violations++;
+    fail(text);
+  endtask
+
+  always @(negedge clk) begin
+    if (idle_checks && rst_n && ctl.idle && !ctl.error) begin
+      if (record_presented) idle_violation("IDLE set in the cycle after a record arrived");
+      if (wb_owed) idle_violation("IDLE set with a pointer writeback owed");
+      if (marker_owed && run && run_age >= 4)
+        idle_violation("IDLE set with RUN = 1 and the bus-error marker not written");
+      if (completed_unreported()) begin
+        idle_violation($sformatf("IDLE set with the word at RING_WR %0d complete and not reported",
+                                 ctl.ring_wr / 8));
       end
     end
   end
@@ -500,6 +582,12 @@ module tb_abq_dma;
     if ((ctl.drop_buffer != 0) != (buffer_drop_pulses != 0))
       fail("BUFFER_DROP pulses do not match DROP_BUFFER");
     if (longint'(ctl.ring_wr) / 8 != host_rd) fail("host did not reach RING_WR");
+    if (report_count_checks && reports != ring_pulses)
+      fail($sformatf("%0d reports moved RING_WR, %0d RING interrupts", reports, ring_pulses));
+    if (wb_enable && ring_pulses != u_mem.watch_responses) begin
+      fail($sformatf("%0d RING interrupts, %0d writeback responses", ring_pulses,
+                     u_mem.watch_responses));
+    end
   endtask
 
   task automatic configure(input int unsigned bytes);
@@ -519,6 +607,8 @@ module tb_abq_dma;
     host_delay_max = 20;
     host_partial = 1'b1;
     report_checks = 1'b1;
+    report_count_checks = 1'b1;
+    idle_checks = 1'b1;
     min_report_words = '1;
     u_mem.aw_ready_percent = 100;
     u_mem.w_ready_percent = 100;
@@ -528,6 +618,7 @@ module tb_abq_dma;
 
   // The ring is taken while RUN = 0 and idle, a few cycles after reset
   task automatic start();
+    u_mem.watch_addr = {wb_addr[39:3], 3'b000};
     reset_dut(5);
     cycles(12);
     run = 1'b1;
@@ -554,6 +645,7 @@ module tb_abq_dma;
     lane_permille = $urandom_range(1000, 100);
     frame_permille = pick('{0, 20, 200});
     report_checks = 1'b0;
+    report_count_checks = 1'b0;
     auto_clear = 1'b1;
     clear_delay_max = pick('{0, 5, 200});
     $display(
@@ -584,14 +676,13 @@ module tb_abq_dma;
           u_mem.fail_resp = 2'($urandom_range(3, 2));
         end
         3: begin
-          // A new ring, taken while stopped and idle. Only outside the error state does RUN = 0
-          // report everything before IDLE: in it the DMA is idle with completed records still
-          // unreported until the clear of DMA_ERR releases it, and IDLE lags that by a cycle.
+          // A new ring, taken while stopped and idle. In the error state the DMA is idle with
+          // completed records still unreported, so we wait for the release and then for the
+          // report that follows it.
           source_on = 1'b0;
           run = 1'b0;
           wait_idle("before a new ring");
           wait_released("before a new ring");
-          cycles(2);
           wait_idle("before a new ring, after the error state");
           while (host_wake) cycles(1);
           for (longint unsigned entry = 0; entry < ring_words(); entry++) begin
@@ -981,6 +1072,7 @@ module tb_abq_dma;
       while (!axi.awvalid) cycles(1);
     end
     run = 1'b0;
+    report_count_checks = 1'b0;
     reset_dut(3);
     for (longint unsigned entry = 0; entry < ring_words(); entry++)
       u_mem.forget_word(entry_addr(entry));
@@ -995,6 +1087,168 @@ module tb_abq_dma;
     cycles(5000);
     finish_traffic();
     if (marker_count == 0) fail("records in the first cycles after reset were not marked");
+  endtask
+
+  // Bursts of n words at the full rate, without frame starts
+  task automatic send_block_words(input int words);
+    repeat (words) directed.push_back(make_record(1'b0));
+    lane_permille = 1000;
+    frame_permille = 0;
+    directed_only = 1'b1;
+    source_on = 1'b1;
+  endtask
+
+  task automatic wait_error(input int bound);
+    int count;
+    count = 0;
+    while (error_pulses == 0 && count < bound) begin
+      cycles(1);
+      count++;
+    end
+    if (error_pulses == 0) fail("no error after SLVERR");
+  endtask
+
+  // A report's writeback is issued, then an earlier data burst fails, so the writeback's B
+  // comes back in the error state and must still set the RING cause
+  task automatic test_wb_error_state();
+    longint unsigned watch_before;
+    configure(4096);
+    wb_enable = 1'b1;
+    wb_addr = 40'h0F_0000_2000;
+    irq_count = 32;
+    irq_timeout = '1;
+    report_checks = 1'b0;
+    u_mem.b_latency_min = 100;
+    u_mem.b_latency_max = 100;
+    u_mem.fail_addr.push_back(ring_base + 256);
+    start();
+    send_block_words(200);
+    wait_error(5000);
+    watch_before = u_mem.watch_responses;
+    cycles(400);
+    if (!ctl.error || !ctl.idle) fail("not idle in the error state with every B back");
+    if (u_mem.watch_responses == watch_before)
+      fail("case not reached: no writeback response in the error state");
+    if (pulses_in_error == 0) fail("no RING interrupt for the writeback B in the error state");
+    clear_error();
+    finish_traffic();
+    $display("wb_error_state: %0d RING interrupts, %0d in the error state, %0d writebacks",
+             ring_pulses, pulses_in_error, u_mem.watch_responses);
+  endtask
+
+  // The writeback's own B is SLVERR: RING and DMA_ERROR are both set, ERR_ADDR is WB_ADDR
+  task automatic test_wb_own_error();
+    configure(4096);
+    wb_enable = 1'b1;
+    wb_addr = 40'h0F_0000_2008;
+    irq_count = 32;
+    irq_timeout = '1;
+    report_checks = 1'b0;
+    u_mem.b_latency_min = 20;
+    u_mem.b_latency_max = 20;
+    u_mem.fail_addr.push_back({wb_addr[39:3], 3'b000});
+    start();
+    send_block_words(200);
+    wait_error(5000);
+    cycles(300);
+    if (!ctl.error || ctl.error_resp != RESP_SLVERR || ctl.error_addr != {wb_addr[39:3], 3'b000}) begin
+      fail($sformatf("DMA_ERR %0d resp %0d ERR_ADDR %h", ctl.error, ctl.error_resp, ctl.error_addr
+           ));
+    end
+    if (u_mem.watch_errors != 1) fail($sformatf("%0d failed writebacks", u_mem.watch_errors));
+    if (pulses_in_error != 1)
+      fail($sformatf("%0d RING interrupts in the error state, expected 1", pulses_in_error));
+    if (ring_pulses != u_mem.watch_responses) begin
+      fail($sformatf("%0d RING interrupts for %0d writeback responses", ring_pulses,
+                     u_mem.watch_responses));
+    end
+    clear_error();
+    finish_traffic();
+    if (bus_markers != 1) fail($sformatf("%0d bus-error markers", bus_markers));
+  endtask
+
+  // A report is made while AW is held by a stalled burst, and an earlier burst fails before the
+  // writeback can go out: the writeback is owed and goes out after the release
+  task automatic test_wb_deferred();
+    longint unsigned reported_wr;
+    configure(4096);
+    wb_enable = 1'b1;
+    wb_addr = 40'h0F_0000_2000;
+    irq_count = 32;
+    irq_timeout = '1;
+    report_checks = 1'b0;
+    u_mem.b_latency_min = 60;
+    u_mem.b_latency_max = 60;
+    u_mem.fail_addr.push_back(ring_base + 256);
+    start();
+    send_block_words(160);
+    while (u_mem.aw_count < 2 && cycle < 5000) cycles(1);
+    u_mem.aw_ready_percent = 0;
+    wait_error(5000);
+    if (u_mem.aw_count != 2 || ctl.ring_wr == 0 || u_mem.watch_responses != 0) begin
+      fail($sformatf("case not reached: %0d AWs, RING_WR %0d, %0d writebacks at the error",
+                     u_mem.aw_count, ctl.ring_wr, u_mem.watch_responses));
+    end
+    reported_wr = ctl.ring_wr;
+    cycles(100);
+    u_mem.aw_ready_percent = 100;
+    cycles(300);
+    if (!ctl.error || !ctl.idle) fail("not idle in the error state with every B back");
+    clear_error();
+    wait_released("deferred writeback");
+    cycles(200);
+    if (u_mem.watch_responses == 0) fail("the owed writeback was not written after the release");
+    finish_traffic();
+    $display("wb_deferred: RING_WR %0d at the error, %0d reports, %0d RING interrupts",
+             reported_wr / 8, reports, ring_pulses);
+  endtask
+
+  // Completed words wait for a report (or only the drop marker does) when DMA_ERR is cleared
+  // with RUN = 1, and IDLE must stay clear from the release on
+  task automatic test_idle_release(input bit words_waiting);
+    configure(4096);
+    irq_count = words_waiting ? 16'hFFFF : 16'd1;
+    irq_timeout = '1;
+    report_checks = 1'b0;
+    u_mem.b_latency_min = 30;
+    u_mem.b_latency_max = 30;
+    u_mem.fail_addr.push_back(ring_base + 3 * 256);
+    start();
+    send_block_words(200);
+    wait_error(5000);
+    cycles(300);
+    if (!ctl.error || !ctl.idle) fail("not idle in the error state with every B back");
+    if (words_waiting && ctl.ring_wr != 0) fail("words reported before the release");
+    if (!words_waiting && ctl.ring_wr != 3 * 256 / 8 * 8)
+      fail($sformatf("RING_WR %0d before the release, expected %0d", ctl.ring_wr / 8, 96));
+    clear_error();
+    for (int step = 0; step < 40; step++) cycles(1);
+    finish_traffic();
+    $display("idle_release: %0d IDLE violations", idle_violations);
+  endtask
+
+  // Single records reach an idle DMA, with RUN = 1 and just after RUN = 0
+  task automatic test_idle_record();
+    configure(4096);
+    irq_count = 1;
+    irq_timeout = 20;
+    start();
+    cycles(50);
+    for (int round = 0; round < 6; round++) begin
+      wait_idle("between records");
+      cycles(10);
+      if (round % 2 == 1) run = 1'b0;
+      directed.push_back(make_record(1'b0));
+      lane_permille = 1000;
+      directed_only = 1'b1;
+      source_on = 1'b1;
+      while (directed.size() != 0 || held_valid) cycles(1);
+      source_on = 1'b0;
+      cycles(100);
+      run = 1'b1;
+    end
+    finish_traffic();
+    $display("idle_record: %0d IDLE violations", idle_violations);
   endtask
 
   initial begin
@@ -1018,6 +1272,7 @@ module tb_abq_dma;
     marker_reasons_seen = '0;
     auto_clear = 1'b0;
     host_restart = 1'b0;
+    idle_checks = 1'b0;
     if (!$value$plusargs("test=%s", test_name)) test_name = "pack";
     if (!$value$plusargs("max_cycles=%d", max_cycles)) max_cycles = 400000;
     case (test_name)
@@ -1035,6 +1290,12 @@ module tb_abq_dma;
       "mean_rate": test_rate(0, 60000, 1'b1, 1'b0);
       "reset": test_reset();
       "random": test_random(8);
+      "wb_error_state": test_wb_error_state();
+      "wb_own_error": test_wb_own_error();
+      "wb_deferred": test_wb_deferred();
+      "idle_release_words": test_idle_release(1'b1);
+      "idle_release_marker": test_idle_release(1'b0);
+      "idle_record": test_idle_record();
       default: $fatal(1, "unknown test %s", test_name);
     endcase
     if (!wb_enable && u_mem.mem.exists({24'h0, wb_addr[39:3], 3'b000})) begin

@@ -33,6 +33,11 @@ module tb_abq_dma_mem (
   bit write_failed_data = 1'b0;
   logic [39:0] fail_addr[$];
   logic [1:0] fail_resp = 2'b10;
+  logic [39:0] watch_addr = '1;
+
+  // Between a failing B and the release of the error state no burst counts as complete, because
+  // the DMA discards them all
+  bit hold_complete = 1'b0;
 
   // Memory, one 64-bit entry per 8-byte address; an entry exists once written
   logic [63:0] mem[longint unsigned];
@@ -48,6 +53,9 @@ module tb_abq_dma_mem (
   longint unsigned strobe_low_only;
   longint unsigned strobe_high_only;
   longint unsigned first_cycle_handshakes;
+  longint unsigned watch_responses;
+  longint unsigned watch_errors;
+  bit watch_last_error;
 
   aw_s aw_q[$];
   w_s w_q[$];
@@ -117,6 +125,7 @@ module tb_abq_dma_mem (
       axi.bid <= '0;
       last_due = 0;
       after_reset = 1'b1;
+      hold_complete = 1'b0;
     end else begin
       cycle++;
       if (after_reset && (axi.awvalid || axi.wvalid) && (axi.awready || axi.wready)) begin
@@ -138,8 +147,17 @@ module tb_abq_dma_mem (
         b_s done;
         done = b_q.pop_front();
         b_count++;
-        if (done.resp != 2'b00) error_count++;
-        else foreach (done.words[i]) complete[done.words[i]] = 1'b1;
+        if (done.resp != 2'b00) begin
+          error_count++;
+          hold_complete = 1'b1;
+        end else if (!hold_complete) begin
+          foreach (done.words[i]) complete[done.words[i]] = 1'b1;
+        end
+        if (done.addr == watch_addr) begin
+          watch_responses++;
+          watch_last_error = done.resp != 2'b00;
+          if (watch_last_error) watch_errors++;
+        end
       end
       if (!axi.bvalid || axi.bready) begin
         if (b_q.size() != 0 && b_q[0].due <= cycle) begin
