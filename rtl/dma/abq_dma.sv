@@ -48,7 +48,8 @@ module abq_dma
   assign config_change = ctl.ring_base[abq_pkg::AXI_ADDR_W-1:BLOCK_BYTE_W] != base_blocks
       || ctl.ring_size[OFFSET_W-1:BLOCK_BYTE_W] != size_blocks;
 
-  // Positions restart at 0 the cycle after a new ring is taken
+  // Positions restart at 0 the cycle after a new ring is taken. A ring written in the error state
+  // waits for the release, so the words completed in the old ring are reported there first.
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       base_blocks <= '0;
@@ -56,7 +57,7 @@ module abq_dma
       restart <= 1'b0;
     end else begin
       restart <= 1'b0;
-      if (config_change && !ctl.run && idle && !restart) begin
+      if (config_change && !ctl.run && idle && !error && !restart) begin
         base_blocks <= ctl.ring_base[abq_pkg::AXI_ADDR_W-1:BLOCK_BYTE_W];
         size_blocks <= ctl.ring_size[OFFSET_W-1:BLOCK_BYTE_W];
         restart <= 1'b1;

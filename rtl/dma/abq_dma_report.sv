@@ -149,8 +149,10 @@ module abq_dma_report
 
   // Error state
   logic discard;
+  logic releasing;
 
   assign discard = state == STATE_GATHER && marker_count == '0;
+  assign releasing = state == STATE_HALT && halt_count == '0 && (release_pending || error_clear);
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -259,6 +261,13 @@ module abq_dma_report
         ring_pulse <= 1'b1;
       end
 
+      // WB_EN can be cleared in the error state, and the owed writeback is then a plain report
+      if (releasing && !wb_enable && wb_request) begin
+        wb_busy <= 1'b0;
+        wb_request <= 1'b0;
+        ring_pulse <= 1'b1;
+      end
+
       // The good region before the failing record is reported once the error is cleared, and a
       // writeback that had no AW yet stays requested until then
       if (discard) begin
@@ -279,10 +288,8 @@ module abq_dma_report
 
   // Words and a writeback waiting for the release do not keep the error state busy. The release
   // cycle counts as busy, so the registered IDLE never shows the cycle between.
-  logic releasing;
   logic owed;
 
-  assign releasing = state == STATE_HALT && halt_count == '0 && (release_pending || error_clear);
   assign owed = unreported != '0 || wb_busy || wb_request;
   assign busy = (state == STATE_RUN && owed) || releasing || state == STATE_COLLECT
       || state == STATE_GATHER || credit_release || marker_release != '0 || jump || loss_valid;
