@@ -1168,8 +1168,9 @@ module tb_abq_dma;
   endtask
 
   // A report is made while AW is held by a stalled burst, and an earlier burst fails before the
-  // writeback can go out: the writeback is owed and goes out after the release
-  task automatic test_wb_deferred();
+  // writeback can go out: the writeback is owed and goes out after the release. With WB_EN
+  // cleared in the error state it turns into a RING interrupt at the release and no write.
+  task automatic test_wb_deferred(input bit disable_wb);
     longint unsigned reported_wr;
     configure(4096);
     wb_enable = 1'b1;
@@ -1194,10 +1195,22 @@ module tb_abq_dma;
     u_mem.aw_ready_percent = 100;
     cycles(300);
     if (!ctl.error || !ctl.idle) fail("not idle in the error state with every B back");
+    if (disable_wb) begin
+      run = 1'b0;
+      cycles(2);
+      wb_enable = 1'b0;
+      cycles(2);
+    end
     clear_error();
     wait_released("deferred writeback");
     cycles(200);
-    if (u_mem.watch_responses == 0) fail("the owed writeback was not written after the release");
+    if (!disable_wb && u_mem.watch_responses == 0)
+      fail("the owed writeback was not written after the release");
+    if (disable_wb && (u_mem.watch_responses != 0 || ring_pulses != 1)) begin
+      fail($sformatf("WB_EN cleared: %0d writebacks, %0d RING interrupts", u_mem.watch_responses,
+                     ring_pulses));
+    end
+    run = 1'b1;
     finish_traffic();
     $display("wb_deferred: RING_WR %0d at the error, %0d reports, %0d RING interrupts",
              reported_wr / 8, reports, ring_pulses);
@@ -1251,6 +1264,54 @@ module tb_abq_dma;
     $display("idle_record: %0d IDLE violations", idle_violations);
   endtask
 
+  // A new ring written while the DMA idles in the error state with completed words unreported.
+  // The old ring gets its report after the release, then the new ring starts with the marker.
+  task automatic test_ring_change_error();
+    longint unsigned pulses_before;
+    longint unsigned max_wr;
+    logic [63:0] word;
+    configure(4096);
+    irq_count = 16'hFFFF;
+    irq_timeout = '1;
+    report_checks = 1'b0;
+    host_on = 1'b0;
+    u_mem.b_latency_min = 30;
+    u_mem.b_latency_max = 30;
+    u_mem.fail_addr.push_back(ring_base + 3 * 256);
+    start();
+    send_block_words(200);
+    wait_error(5000);
+    while (directed.size() != 0 || held_valid) cycles(1);
+    source_on = 1'b0;
+    run = 1'b0;
+    wait_idle("error state with RUN = 0");
+    if (!ctl.error || ctl.ring_wr != 0) fail($sformatf("RING_WR %0d in the error state", ctl.ring_wr));
+    pulses_before = ring_pulses;
+    ring_base = ring_base + 40'h10_0000;
+    cycles(20);
+    if (!ctl.error || ctl.ring_wr != 0) fail("the ring changed in the error state");
+    clear_error();
+    max_wr = 0;
+    for (int step = 0; step < 200; step++) begin
+      cycles(1);
+      if (ctl.ring_wr > max_wr) max_wr = ctl.ring_wr;
+    end
+    if (max_wr != 3 * 256 || ring_pulses != pulses_before + 1) begin
+      fail($sformatf("old ring reported to %0d with %0d interrupts, expected %0d and 1", max_wr,
+                     ring_pulses - pulses_before, 3 * 256));
+    end
+    if (ctl.ring_wr != 0 || !ctl.idle) fail("the new ring was not taken after the report");
+    run = 1'b1;
+    cycles(200);
+    run = 1'b0;
+    wait_idle("new ring");
+    if (!u_mem.read_word(entry_addr(0), word) || word[63:60] != REC_CODE_DROP
+        || !word[56+DROP_BUS_ERROR]) begin
+      fail($sformatf("new ring entry 0 holds %h, expected the bus-error marker", word));
+    end
+    expected.delete();
+  endtask
+
   initial begin
     rst_n = 1'b0;
     errors = 0;
@@ -1292,10 +1353,12 @@ module tb_abq_dma;
       "random": test_random(8);
       "wb_error_state": test_wb_error_state();
       "wb_own_error": test_wb_own_error();
-      "wb_deferred": test_wb_deferred();
+      "wb_deferred": test_wb_deferred(1'b0);
+      "wb_deferred_disable": test_wb_deferred(1'b1);
       "idle_release_words": test_idle_release(1'b1);
       "idle_release_marker": test_idle_release(1'b0);
       "idle_record": test_idle_record();
+      "ring_change_error": test_ring_change_error();
       default: $fatal(1, "unknown test %s", test_name);
     endcase
     if (!wb_enable && u_mem.mem.exists({24'h0, wb_addr[39:3], 3'b000})) begin
