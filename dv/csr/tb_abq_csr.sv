@@ -1617,6 +1617,65 @@ module tb_abq_csr;
       end
     endtask
 
+    // Exact cycle of the skew guard at the unit's ports. The calibration's
+    // busy bits arrive already registered and count in the setup cycle, and
+    // the merge's pending bits count in the cycle before it. Each bit is set
+    // for one cycle only, before the setup (bit 0) or in it (bit 1).
+    task skew_window(int input_id, logic [1:0] busy_at, logic [1:0] pending_at, logic want_busy,
+                     string what);
+      logic [APB_ADDR_W-1:0] addr;
+      int index;
+      logic [31:0] value;
+      logic [31:0] rdata;
+      logic slverr;
+      int waits;
+      addr = 16'h040 + 16'(4 * input_id);
+      index = find_reg(addr);
+      value = $urandom;
+
+      for (int access = 0; access < 2; access++) begin
+        tdc.input_busy[input_id] = busy_at[0];
+        merge.pending[input_id] = pending_at[0];
+        idle(1);
+        tdc.input_busy[input_id] = busy_at[1];
+        merge.pending[input_id] = pending_at[1];
+        fork
+          begin
+            @(negedge bench.clk);
+            tdc.input_busy = '0;
+            merge.pending = '0;
+          end
+        join_none
+        checks++;
+        if (access == 0) begin
+          apb_transfer(1'b0, 16'h038, '0, 4'h0, rdata, slverr, waits);
+          expect_equal($sformatf("CH_STAT, %s", what), rdata,
+                       32'h1FF & ~(32'(want_busy) << input_id));
+        end else begin
+          apb_transfer(1'b1, addr, value, 4'hF, rdata, slverr, waits);
+          expect_equal($sformatf("SKEW PSLVERR, %s", what), 32'(slverr), 32'(want_busy));
+          if (!want_busy) mirror[addr] = value & regs[index].mask;
+        end
+        idle(1);
+      end
+      read_expect(addr, stored_image(index), $sformatf("SKEW, %s", what));
+      expect_equal($sformatf("skew at the unit, %s", what), 32'(tdc.skew[input_id]),
+                   32'(mirror[addr][13:0]));
+    endtask
+
+    task test_skew_timing();
+      int input_id;
+      $display("test skew_timing");
+      apply_reset(2);
+      repeat (4) begin
+        input_id = $urandom_range(0, NUM_INPUTS - 1);
+        skew_window(input_id, 2'b10, 2'b00, 1'b1, "calibration busy in the setup cycle");
+        skew_window(input_id, 2'b01, 2'b00, 1'b0, "calibration busy the cycle before");
+        skew_window(input_id, 2'b00, 2'b01, 1'b1, "merge pending the cycle before");
+        skew_window(input_id, 2'b00, 2'b10, 1'b0, "merge pending in the setup cycle");
+      end
+    endtask
+
     // Histogram drop counters and their cause
     task fs_drop_pulses(int count);
       repeat (count) begin
@@ -1856,6 +1915,7 @@ module tb_abq_csr;
       if (selected("stats")) test_stats();
       if (selected("hist_drop")) test_hist_drop();
       if (selected("skew_guard")) test_skew_guard();
+      if (selected("skew_timing")) test_skew_timing();
       if (selected("random")) test_random();
 
       idle(4);

@@ -24,6 +24,8 @@ module abq_tdc_cal_chk #(
     input logic [abq_pkg::NUM_INPUTS-1:0] timed_valid,
     input abq_pkg::timed_event_t [abq_pkg::NUM_INPUTS-1:0] timed_event,
     input logic [abq_pkg::NUM_INPUTS-1:0] dead_time_drop,
+    input logic [abq_pkg::NUM_INPUTS-1:0] front_busy,
+    input logic [abq_pkg::NUM_INPUTS-1:0] input_busy,
     input logic window_request,
     input logic window_ack,
     input logic window_error,
@@ -240,6 +242,19 @@ module abq_tdc_cal_chk #(
                      timed_valid[i] || dead_time_drop[i]
                      |=> !(timed_valid[i] || dead_time_drop[i]));
 
+    // Skew guard: an event anywhere in the front end or the lookup keeps
+    // its input busy in the next cycle
+    a_busy_front :
+    assert property (@(posedge clk) disable iff (!rst_n)
+                     front_busy[i] || event_valid[i] |=> input_busy[i]);
+
+    a_busy_lookup :
+    assert property (@(posedge clk) disable iff (!rst_n)
+                     event_valid[i] |=> input_busy[i] [* LOOKUP_LATENCY]);
+
+    a_busy_output :
+    assert property (@(posedge clk) disable iff (!rst_n) timed_valid[i] |=> input_busy[i]);
+
     a_output_from_event :
     assert property (@(posedge clk) disable iff (!rst_n)
                      timed_valid[i] || dead_time_drop[i] |-> $past(
@@ -274,6 +289,8 @@ bind abq_tdc_cal abq_tdc_cal_chk #(
     .timed_valid      (timed_valid),
     .timed_event      (timed_event),
     .dead_time_drop   (dead_time_drop),
+    .front_busy       (front_busy),
+    .input_busy       (input_busy),
     .window_request   (window_request),
     .window_ack       (window_ack),
     .window_error     (window_error),

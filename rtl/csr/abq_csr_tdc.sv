@@ -56,6 +56,7 @@ module abq_csr_tdc (
   logic [INPUT_W-1:0] table_input;
   logic [NUM_INPUTS-1:0][COUNTER_W-1:0] overflow_count;
   logic [NUM_INPUTS-1:0][COUNTER_W-1:0] dead_time_count;
+  logic [NUM_INPUTS-1:0] merge_pending;
   logic [NUM_INPUTS-1:0] idle;
 
   // Commands
@@ -199,14 +200,18 @@ module abq_csr_tdc (
   // The status is one cycle old when a SKEW write is decoded and the write
   // lands one cycle later. A hit taken in either of those two cycles reaches
   // the skew adder after the write, so every event of an input that is still
-  // in the merge FIFO or the lookup has seen one skew.
+  // in the merge FIFO or the lookup has seen one skew. The calibration sends
+  // its busy bits already registered, so we register only the merge's bits
+  // and keep both one cycle old.
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      idle <= ALL_INPUTS;
+      merge_pending <= '0;
     end else begin
-      idle <= ~(tdc.input_busy | merge.pending);
+      merge_pending <= merge.pending;
     end
   end
+
+  assign idle = ~(tdc.input_busy | merge_pending);
 
   // Time-base high half, latched by a COUNT_LO read
   always_ff @(posedge clk) begin

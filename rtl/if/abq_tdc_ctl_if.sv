@@ -14,6 +14,8 @@ interface abq_tdc_ctl_if;
   logic signed [NUM_INPUTS-1:0][SKEW_W-1:0] skew;
   logic [DEAD_TIME_W-1:0] dead_time;
   logic [NUM_INPUTS-1:0] dead_time_drop;
+
+  // Events in flight as of the cycle before, from a register of the calibration
   logic [NUM_INPUTS-1:0] input_busy;
 
   // Calibration run and tables

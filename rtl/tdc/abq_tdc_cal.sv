@@ -88,6 +88,7 @@ module abq_tdc_cal (
   logic [NUM_INPUTS-1:0] dead_time_drop;
   logic [NUM_INPUTS-1:0] lookup_busy;
   logic [NUM_INPUTS-1:0] front_busy;
+  logic [NUM_INPUTS-1:0] input_busy;
 
   // Raw events
   for (genvar i = 0; i < NUM_INPUTS; i++) begin : g_raw
@@ -226,11 +227,23 @@ module abq_tdc_cal (
   assign capture_coarse = capture_delay[CAPTURE_DELAY-1];
   assign timed.capture_coarse = capture_coarse;
   assign ctl.dead_time_drop = dead_time_drop;
-  assign ctl.input_busy = front_busy | event_valid | lookup_busy;
+  assign ctl.input_busy = input_busy;
   assign ctl.tables_ready = tables_ready;
   assign ctl.active_bank = active_bank;
   assign ctl.table_ack = window_ack;
   assign ctl.table_error = window_error;
+
+  // Events in flight, for the skew guard. The bits are registered here and
+  // not in the register file, so that no path runs from a front end through
+  // this unit to the register file. The register file delays the merge's
+  // pending bits by the same cycle before it combines the two.
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      input_busy <= '0;
+    end else begin
+      input_busy <= front_busy | event_valid | lookup_busy;
+    end
+  end
 
   // Run and swap sequencing
   abq_tdc_build_ctl #(
