@@ -18,7 +18,7 @@ module tb_abq_stats #(
   localparam int unsigned QUEUE_DEPTH = 32;
   localparam int unsigned BINS = 256;
   localparam int unsigned BURST_CREDIT = 24;
-  localparam int unsigned DRAIN_BOUND = 2 * QUEUE_DEPTH + 8;
+  localparam int unsigned DRAIN_BOUND = QUEUE_DEPTH + 8;
   localparam longint unsigned COUNT_MAX = (64'd1 << COUNT_W) - 1;
 
   logic clk = 1'b0;
@@ -60,6 +60,8 @@ module tb_abq_stats #(
   int pulse_percent;
   logic [NUM_DATA_INPUTS-1:0] input_mask;
   int flood_input;
+  int paced_input;
+  logic same_bin_on;
   int drop_pulses_seen;
   logic [7:0] hot_bins[4];
   int credit[NUM_DATA_INPUTS];
@@ -77,6 +79,10 @@ module tb_abq_stats #(
   longint unsigned frozen_hist[NUM_DATA_INPUTS][BINS];
   longint unsigned records_sent;
   longint unsigned collisions_sent;
+  int takes_on_repeated_bin;
+  logic [LANES-1:0] last_hit;
+  int last_hit_input[LANES];
+  int last_hit_bin[LANES];
 
   // Bench state
   int errors;
@@ -131,7 +137,9 @@ module tb_abq_stats #(
   // of the answer); a request in the same cycle goes first.
   always @(posedge clk) begin
     logic take;
+    logic repeated;
     cycle++;
+    repeated = 1'b0;
     if (!rst_n) begin
       model_reset();
       model_pending = 1'b0;
@@ -184,7 +192,21 @@ module tb_abq_stats #(
           live_count[input_id] = saturate(live_count[input_id] + 1);
           if (rec.word[lane][59]) live_gated[input_id] = saturate(live_gated[input_id] + 1);
           live_hist[input_id][bin] = saturate(live_hist[input_id][bin] + 1);
+          for (int earlier = 0; earlier < LANES; earlier++) begin
+            if (last_hit[earlier] && last_hit_input[earlier] == input_id
+                && last_hit_bin[earlier] == bin) begin
+              repeated = 1'b1;
+            end
+          end
         end
+      end
+      if (take && repeated) takes_on_repeated_bin++;
+
+      // Bins hit in this cycle, for the next one
+      for (int lane = 0; lane < LANES; lane++) begin
+        last_hit[lane] = rec.valid[lane] && !rec.frame_start && rec.word[lane][63:60] < 4'd8;
+        last_hit_input[lane] = int'(rec.word[lane][62:60]);
+        last_hit_bin[lane] = int'(rec.word[lane][55:48]);
       end
       if (slip_pulse) live_slips = saturate(live_slips + 1);
       if (lock_lost_pulse) live_lock_losses = saturate(live_lock_losses + 1);
@@ -249,6 +271,15 @@ module tb_abq_stats #(
     end
     if (!traffic_on) return;
 
+    if (paced_input >= 0) begin
+      drive_paced();
+      return;
+    end
+    if (same_bin_on) begin
+      drive_same_bin();
+      return;
+    end
+
     // Both lanes of one input on two bins every cycle
     if (flood_input >= 0) begin
       bin = 8'($urandom);
@@ -307,6 +338,84 @@ module tb_abq_stats #(
       rec.word[1] = detection_word(second, pick_bin());
       records_sent++;
     end
+  endtask
+
+  // One input at DEAD_TIME = 2: a record every second cycle, and in some of
+  // those cycles a second record on lane 1, as when the merge lets out one
+  // it held back
+  logic paced_phase;
+  int   paced_pairs;
+
+  task drive_paced();
+    paced_phase = !paced_phase;
+    if (!paced_phase) return;
+    rec.valid   = 2'b01;
+    rec.word[0] = detection_word(paced_input, pick_bin());
+    records_sent++;
+    if ($urandom_range(0, 99) < pair_percent) begin
+      rec.valid   = 2'b11;
+      rec.word[1] = detection_word(paced_input, pick_bin());
+      paced_pairs++;
+      records_sent++;
+    end
+  endtask
+
+  // Runs of records on a few bins, at most one queue entry per input and
+  // cycle. Kinds: one bin every cycle, same-bin pairs every cycle, two bins
+  // in turn, two inputs on one bin, a random choice of two bins with gaps,
+  // and three bins in turn.
+  localparam int unsigned SAME_BIN_KINDS = 6;
+
+  int same_kind;
+  int same_left;
+  int same_step;
+  int same_input;
+  int same_other;
+  logic [7:0] same_bins[3];
+
+  task drive_same_bin();
+    logic [7:0] bin;
+    logic pair;
+    if (same_left == 0) begin
+      same_kind = $urandom_range(0, SAME_BIN_KINDS - 1);
+      same_left = $urandom_range(4, 40);
+      same_step = 0;
+      same_input = $urandom_range(0, NUM_DATA_INPUTS - 1);
+      same_other = (same_input + $urandom_range(1, NUM_DATA_INPUTS - 1)) % NUM_DATA_INPUTS;
+      same_bins[0] = hot_bins[$urandom_range(0, 3)];
+      same_bins[1] = same_bins[0] ^ 8'($urandom_range(1, 255));
+      same_bins[2] = same_bins[1] ^ 8'($urandom_range(1, 255));
+      if (same_bins[2] == same_bins[0]) same_bins[2] = same_bins[0] + 8'd1;
+    end
+    same_left--;
+    same_step++;
+    pair = $urandom_range(0, 1) == 1;
+    case (same_kind)
+      0: bin = same_bins[0];
+      1: begin
+        bin  = same_bins[0];
+        pair = 1'b1;
+      end
+      2: bin = same_bins[same_step%2];
+      3: begin
+        bin = same_bins[0];
+        rec.valid = 2'b11;
+        rec.word[0] = detection_word(same_input, bin);
+        rec.word[1] = detection_word(same_other, bin);
+        records_sent += 2;
+        return;
+      end
+      4: begin
+        if ($urandom_range(0, 4) == 0) return;
+        bin = same_bins[$urandom_range(0, 1)];
+      end
+      default: bin = same_bins[same_step%3];
+    endcase
+    rec.valid   = pair ? 2'b11 : 2'b01;
+    rec.word[0] = detection_word(same_input, bin);
+    rec.word[1] = detection_word(same_input, bin);
+    records_sent += pair ? 2 : 1;
+    if (pair) collisions_sent++;
   endtask
 
   always @(negedge clk) drive_cycle();
@@ -569,6 +678,75 @@ module tb_abq_stats #(
     traffic_on = 1'b0;
   endtask
 
+  // One input at DEAD_TIME = 2 for 4,000 cycles, with a second record in one
+  // of its cycles in ten. No update may be lost, and every bin must match.
+  task test_paced();
+    $display("test paced");
+    traffic_defaults();
+    hot_percent = 0;
+    pair_percent = 10;
+    paced_input = $urandom_range(0, NUM_DATA_INPUTS - 1);
+    paced_pairs = 0;
+    drop_pulses_seen = 0;
+    traffic_on = 1'b1;
+    idle(4000);
+    traffic_on = 1'b0;
+    idle(DRAIN_BOUND);
+    snapshot();
+    wait_pulses();
+    check_registers("after the paced burst");
+    expect_equal("STATS_HIST_DROP after the paced burst", ctl.hist_drops, 0);
+    expect_equal("drop pulses in the paced burst", drop_pulses_seen, 0);
+    check_all_bins();
+    checks++;
+    if (paced_pairs < 150) fail($sformatf("only %0d paired records sent", paced_pairs));
+    $display("input %0d: %0d records, %0d pairs", paced_input, snap_count[paced_input],
+             paced_pairs);
+    paced_input = -1;
+  endtask
+
+  // Runs on one bin, on two or three bins in turn, and on one bin from two
+  // inputs, with snapshots taken in the middle of them, some held while the
+  // last one drains
+  task test_same_bin();
+    $display("test same_bin");
+    traffic_defaults();
+    hot_bins[0] = 8'd0;
+    hot_bins[1] = 8'd255;
+    same_left   = 0;
+    same_bin_on = 1'b1;
+    traffic_on  = 1'b1;
+    for (int r = 0; r < 16; r++) begin
+      idle($urandom_range(30, 200));
+      snapshot();
+      if (r % 4 == 3) begin
+        idle($urandom_range(0, 3));
+        snapshot();
+      end
+      wait_pulses();
+      check_registers($sformatf("in same-bin round %0d", r));
+      for (int i = 0; i < NUM_DATA_INPUTS; i++) begin
+        for (int k = 0; k < 4; k++) begin
+          check_bin(i, hot_bins[k]);
+          check_bin(i, hot_bins[k] ^ 8'd1);
+        end
+      end
+      if (r % 4 == 1) traffic_defaults();
+    end
+    traffic_on  = 1'b0;
+    same_bin_on = 1'b0;
+    idle(DRAIN_BOUND);
+    snapshot();
+    wait_pulses();
+    check_registers("after the same-bin runs");
+    check_all_bins();
+    checks++;
+    if (takes_on_repeated_bin < 8) begin
+      fail($sformatf("%0d snapshots on a bin hit the cycle before", takes_on_repeated_bin));
+    end
+    $display("%0d snapshots on a bin hit the cycle before", takes_on_repeated_bin);
+  endtask
+
   // Every record of an interval is in its bins or in STATS_HIST_DROP
   task check_interval_sum(string when);
     longint unsigned value;
@@ -579,41 +757,41 @@ module tb_abq_stats #(
       read_bin(flood_input, b, value, expected);
       bin_sum += value;
     end
-    expect_equal({"bins plus STATS_HIST_DROP against the count ", when},
-                 bin_sum + ctl.hist_drops, snap_count[flood_input]);
+    expect_equal({"bins plus STATS_HIST_DROP against the count ", when}, bin_sum + ctl.hist_drops,
+                 snap_count[flood_input]);
     for (int i = 0; i < NUM_DATA_INPUTS; i++) begin
       expect_equal($sformatf("STATS_COUNT%0d %s", i, when), ctl.count[i], snap_count[i]);
     end
   endtask
 
-  // Two records of one input every cycle fill its queue, which drains one
-  // bin every two cycles. A snapshot under the flood splits the losses.
+  // Two records of one input on two bins every cycle. From an empty queue
+  // the first 31 cycles fill it, and from then on every cycle loses its
+  // lane-1 record. A snapshot under the flood splits the losses.
   task test_overflow();
     longint unsigned first_drops;
     longint unsigned second_drops;
     $display("test overflow");
+    idle(DRAIN_BOUND);
+    snapshot();
+    wait_pulses();
     traffic_defaults();
     flood_input = $urandom_range(0, NUM_DATA_INPUTS - 1);
-    traffic_on = 1'b1;
+    traffic_on  = 1'b1;
     idle(400);
     snapshot();
     idle(300);
     traffic_on = 1'b0;
     wait_pulses();
-    checks++;
-    if (ctl.hist_drops < 400) begin
-      fail($sformatf("STATS_HIST_DROP %0d after 400 flooded cycles", ctl.hist_drops));
-    end
     first_drops = ctl.hist_drops;
+    expect_equal("STATS_HIST_DROP of the first flooded interval", first_drops,
+                 snap_count[flood_input] / 2 - (QUEUE_DEPTH - 1));
     check_interval_sum("in the first flooded interval");
     idle(DRAIN_BOUND);
     snapshot();
     wait_pulses();
-    checks++;
-    if (ctl.hist_drops < 200) begin
-      fail($sformatf("STATS_HIST_DROP %0d after 300 flooded cycles", ctl.hist_drops));
-    end
     second_drops = ctl.hist_drops;
+    expect_equal("STATS_HIST_DROP of the second flooded interval", second_drops,
+                 snap_count[flood_input] / 2);
     check_interval_sum("in the second flooded interval");
     expect_equal("drop pulses seen", drop_pulses_seen > 0, 1);
 
@@ -645,6 +823,13 @@ module tb_abq_stats #(
     collisions_sent = 0;
     traffic_on = 1'b0;
     flood_input = -1;
+    paced_input = -1;
+    same_bin_on = 1'b0;
+    paced_phase = 1'b0;
+    paced_pairs = 0;
+    same_left = 0;
+    takes_on_repeated_bin = 0;
+    last_hit = '0;
     drop_pulses_seen = 0;
     for (int i = 0; i < NUM_DATA_INPUTS; i++) credit[i] = 0;
     traffic_defaults();
@@ -663,6 +848,8 @@ module tb_abq_stats #(
     if (selected("saturation")) test_saturation();
     if (selected("reset_mid")) test_reset_mid();
     if (selected("overflow")) test_overflow();
+    if (selected("paced")) test_paced();
+    if (selected("same_bin")) test_same_bin();
 
     idle(4);
     if (checks == 0) fail($sformatf("no check ran for test %s", test_name));

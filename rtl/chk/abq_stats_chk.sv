@@ -6,7 +6,7 @@ module abq_stats_chk #(
     input logic clk,
     input logic rst_n,
 
-    input logic [abq_pkg::NUM_DATA_INPUTS-1:0][1:0] drop_records,
+    input logic [abq_pkg::NUM_DATA_INPUTS-1:0] drop_record,
     input logic [abq_pkg::NUM_DATA_INPUTS-1:0] frozen_pending,
 
     // Snapshot
@@ -49,17 +49,10 @@ module abq_stats_chk #(
     previous_gated_live <= gated_live;
   end
 
-  logic [3:0] drop_sum;
-
-  always_comb begin
-    drop_sum = '0;
-    for (int i = 0; i < NUM_DATA_INPUTS; i++) drop_sum = drop_sum + 4'(drop_records[i]);
-  end
-
-  // Lost updates fit the two-bit step of the drop counter
-  drops_within_lanes :
-  assert property (@(posedge clk) disable iff (!rst_n) drop_sum <= 4'd2)
-  else $error("stats: %0d histogram drops in one cycle", drop_sum);
+  // Lost updates fit the one-bit step of the drop counter
+  one_drop_per_cycle :
+  assert property (@(posedge clk) disable iff (!rst_n) $onehot0(drop_record))
+  else $error("stats: histogram drops on several inputs in one cycle");
 
   for (genvar i = 0; i < NUM_DATA_INPUTS; i++) begin : g_input
     gated_within_count :
@@ -123,7 +116,7 @@ bind abq_stats abq_stats_chk #(
 ) u_abq_stats_chk (
     .clk(clk),
     .rst_n(rst_n),
-    .drop_records(drop_records),
+    .drop_record(drop_record),
     .frozen_pending(frozen_pending),
     .take(take),
     .take_q(take_q),

@@ -58,8 +58,8 @@ module abq_stats #(
   logic [COUNT_W-1:0] lock_losses_snap;
 
   // Histogram updates lost to a full queue
-  logic [NUM_DATA_INPUTS-1:0][1:0] drop_records;
-  logic [1:0] drop_step;
+  logic [NUM_DATA_INPUTS-1:0] drop_record;
+  logic drop_step;
   logic [COUNT_W-1:0] drops_live;
   logic [COUNT_W-1:0] drops_total;
   logic [COUNT_W-1:0] drops_snap;
@@ -206,23 +206,15 @@ module abq_stats #(
         .window_bank   (!active_bank),
         .window_bin    (window_bin),
         .window_data   (window_data[i]),
-        .drop_records  (drop_records[i])
+        .drop_record   (drop_record[i])
     );
   end
 
-  // Lost updates. Both lanes carry at most two records a cycle, so the sum
-  // over the inputs fits the step. The drops arrive a cycle late: those in
-  // the cycle of take_q still belong to the interval being copied.
-  always_comb begin
-    logic [3:0] sum;
-    sum = '0;
-    for (int i = 0; i < NUM_DATA_INPUTS; i++) begin
-      sum = sum + 4'(drop_records[i]);
-    end
-    drop_step = sum[1:0];
-  end
-
-  assign drops_total = add_saturate(drops_live, drop_step);
+  // Lost updates. Only an input with a record on each lane can lose one, so
+  // no more than one is lost in a cycle. The drops arrive a cycle late:
+  // those in the cycle of take_q still belong to the interval being copied.
+  assign drop_step   = |drop_record;
+  assign drops_total = add_saturate(drops_live, {1'b0, drop_step});
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -230,7 +222,7 @@ module abq_stats #(
       drops_snap <= '0;
       drop_pulse <= 1'b0;
     end else begin
-      drop_pulse <= drop_step != 2'd0;
+      drop_pulse <= drop_step;
       if (take_q) begin
         drops_snap <= drops_total;
         drops_live <= '0;

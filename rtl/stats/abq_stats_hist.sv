@@ -1,12 +1,11 @@
 // Residual-phase histogram of one data input, two banks of 256 bins
 //
-// Bin updates wait in a short queue and are applied by read-modify-write,
-// one update every two cycles: the bin is read in one cycle and written in
-// the next. Each bin of each bank has a valid bit, so a bank is cleared in
-// one cycle by dropping its valid bits, and a bin read while its bit is low
-// counts as 0. An update that finds the queue full is dropped and reported
-// on drop_records. The frozen bank is read through the window once the
-// queue holds no more updates for it.
+// Bin updates wait in a short queue and leave it one per cycle into a
+// three-stage read-modify-write: the bin is read, its count is formed in the
+// next cycle and written in the one after. A read does not see the two
+// updates still ahead of it, so we compare against them at the read and
+// forward their counts in place of the RAM word. Each bin of each bank has a
+// valid bit, so a bank is cleared in one cycle by dropping its valid bits.
 module abq_stats_hist #(
     parameter int unsigned DEPTH   = 32,
     parameter int unsigned COUNT_W = 32
@@ -31,8 +30,8 @@ module abq_stats_hist #(
     input  logic [ 7:0] window_bin,
     output logic [31:0] window_data,
 
-    // Records whose update was dropped, one cycle late
-    output logic [1:0] drop_records
+    // A record whose update was dropped, one cycle late
+    output logic drop_record
 );
   import abq_pkg::*;
 
@@ -42,10 +41,6 @@ module abq_stats_hist #(
   localparam int unsigned BANKS = 2;
   localparam int unsigned INDEX_W = $clog2(DEPTH);
   localparam int unsigned LEVEL_W = $clog2(DEPTH + 1);
-  localparam int unsigned STEP_W = 3;
-  localparam int unsigned LOW_W = 3;
-  localparam int unsigned UPPER_W = COUNT_W - LOW_W;
-  localparam logic [COUNT_W:0] COUNT_MAX = {1'b0, {COUNT_W{1'b1}}};
 
   typedef struct packed {
     logic [BIN_W-1:0] bin;
@@ -59,36 +54,34 @@ module abq_stats_hist #(
   logic [INDEX_W-1:0] read_index;
   logic [INDEX_W-1:0] write_index;
   logic [LEVEL_W-1:0] level;
+  logic full;
   logic [1:0] offer_count;
   logic [1:0] push_count;
-  logic [LEVEL_W:0] room;
-  logic [1:0] dropped;
+  logic dropped;
   entry_t push_first;
   entry_t push_second;
   logic pop;
   entry_t head;
-  logic head_valid;
 
   // Read-modify-write
-  logic write_valid;
-  entry_t write_entry;
-  logic fold;
-  logic [STEP_W-1:0] base_step;
   logic [BANKS-1:0][BINS-1:0] bin_valid;
-  logic stored_valid;
-  logic [COUNT_W-1:0] stored;
-  logic [UPPER_W-1:0] upper;
-  logic [UPPER_W-1:0] upper_next;
-  logic upper_full;
-  logic [2:0][LOW_W:0] low_sum;
-  logic [2:0][COUNT_W-1:0] saturated;
-  logic [COUNT_W-1:0] updated;
+  logic add_valid;
+  entry_t add_entry;
+  logic add_stored_valid;
+  logic add_from_write;
+  logic add_from_written;
+  logic [COUNT_W-1:0] add_base;
+  logic [COUNT_W:0] add_sum;
+  logic write_valid;
+  logic [BIN_W-1:0] write_bin;
+  logic write_bank;
+  logic [COUNT_W-1:0] write_count;
+  logic [COUNT_W-1:0] written_count;
 
   // RAM ports
-  logic [BANKS-1:0] ram_enable;
+  logic [BANKS-1:0] ram_read;
+  logic [BANKS-1:0][BIN_W-1:0] ram_read_addr;
   logic [BANKS-1:0] ram_write;
-  logic [BANKS-1:0][BIN_W-1:0] ram_addr;
-  logic [BANKS-1:0][RAM_W-1:0] ram_wdata;
   logic [BANKS-1:0][RAM_W-1:0] ram_rdata;
   logic window_valid;
   logic window_bank_q;
@@ -116,43 +109,31 @@ module abq_stats_hist #(
     $error("abq_stats_hist: DEPTH must be a power of two");
   end
 
+  // The head leaves in every cycle in which the queue holds one, so a full
+  // queue still takes one entry. Only a second entry can be dropped.
+  assign pop  = level != '0;
   assign head = slots[read_index];
-  assign head_valid = level != '0;
-
-  // Entries that do not fit are dropped, the second one first. The room is
-  // taken before this cycle's pop to keep the pop out of the push path.
-  assign room = (LEVEL_W + 1)'(DEPTH) - (LEVEL_W + 1)'(level);
+  assign full = level == LEVEL_W'(DEPTH);
 
   always_comb begin
     push_count = offer_count;
-    dropped = 2'd0;
-    if (room == '0) begin
-      push_count = 2'd0;
-      if (offer_count == 2'd2 || (offer_count == 2'd1 && push_first.twice)) begin
-        dropped = 2'd2;
-      end else if (offer_count == 2'd1) begin
-        dropped = 2'd1;
-      end
-    end else if (room == (LEVEL_W + 1)'(1) && offer_count == 2'd2) begin
+    dropped = 1'b0;
+    if (full && offer_count == 2'd2) begin
       push_count = 2'd1;
-      dropped = 2'd1;
+      dropped = 1'b1;
     end
   end
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      drop_records <= 2'd0;
+      drop_record <= 1'b0;
     end else begin
-      drop_records <= dropped;
+      drop_record <= dropped;
     end
   end
 
-  // A read starts whenever no write is due. In the write cycle, a head on the
-  // same bin is folded into the write.
-  assign fold = write_valid && head_valid && head.bin == write_entry.bin
-      && head.bank == write_entry.bank;
-  assign pop = head_valid && (!write_valid || fold);
-
+  // A push into a full queue takes the slot its head leaves, so the set of
+  // its valid bit comes after the clear
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       read_index <= '0;
@@ -184,68 +165,58 @@ module abq_stats_hist #(
     end
   end
 
-  // Read stage to write stage
+  // Read stage. The RAM returns a bin as it was before the write of the same
+  // cycle, so the entries now in the add and write stages are missing from
+  // the word. Matches on them are taken here, one cycle ahead of their use.
   always_ff @(posedge clk) begin
     if (!rst_n) begin
+      add_valid   <= 1'b0;
       write_valid <= 1'b0;
     end else begin
-      write_valid <= pop && !write_valid;
+      add_valid   <= pop;
+      write_valid <= add_valid;
     end
   end
 
-  // The valid bit of the bin is taken with the read. Neither a write nor a
-  // clear can reach that bin before its write: no write shares the read
-  // cycle, and a clear only hits the new active bank, which holds no queued
-  // update when it is cleared.
   always_ff @(posedge clk) begin
-    if (pop && !write_valid) begin
-      write_entry  <= head;
-      stored_valid <= bin_valid[head.bank][head.bin];
+    if (pop) begin
+      add_entry <= head;
+      add_stored_valid <= bin_valid[head.bank][head.bin];
+      add_from_write <= add_valid && add_entry.bin == head.bin && add_entry.bank == head.bank;
+      add_from_written <= write_valid && write_bin == head.bin && write_bank == head.bank;
     end
   end
 
-  // Saturating sums of the written entry alone and with a folded head of one
-  // or two counts. All three are formed from the RAM data and the fold only
-  // selects among them, because the head compare would otherwise sit in
-  // front of the carry chain. A step of at most four only carries out of the
-  // low bits, and the upper bits take that carry through a prefix of ANDs
-  // rather than a ripple chain.
-  assign base_step = write_entry.twice ? STEP_W'(2) : STEP_W'(1);
-  assign upper = stored[COUNT_W-1:LOW_W];
-
-  for (genvar i = 0; i < UPPER_W; i++) begin : g_upper
-    if (i == 0) begin : g_first
-      assign upper_next[i] = !upper[i];
-    end else begin : g_rest
-      assign upper_next[i] = upper[i] ^ (&upper[i-1:0]);
-    end
-  end
-
-  assign upper_full = &upper;
-
+  // Add stage, with the newer forwarded count first
   always_comb begin
-    for (int k = 0; k < 3; k++) begin
-      low_sum[k] = {1'b0, stored[LOW_W-1:0]} + (LOW_W + 1)'(base_step) + (LOW_W + 1)'(k);
-      if (!low_sum[k][LOW_W]) saturated[k] = {upper, low_sum[k][LOW_W-1:0]};
-      else if (upper_full) saturated[k] = COUNT_MAX[COUNT_W-1:0];
-      else saturated[k] = {upper_next, low_sum[k][LOW_W-1:0]};
+    if (add_from_write) add_base = write_count;
+    else if (add_from_written) add_base = written_count;
+    else if (add_stored_valid) add_base = ram_rdata[add_entry.bank][COUNT_W-1:0];
+    else add_base = '0;
+  end
+
+  assign add_sum = {1'b0, add_base} + (add_entry.twice ? (COUNT_W + 1)'(2) : (COUNT_W + 1)'(1));
+
+  // Write stage
+  always_ff @(posedge clk) begin
+    if (add_valid) begin
+      write_bin   <= add_entry.bin;
+      write_bank  <= add_entry.bank;
+      write_count <= add_sum[COUNT_W] ? '1 : add_sum[COUNT_W-1:0];
+    end
+    if (write_valid) begin
+      written_count <= write_count;
     end
   end
 
-  assign stored = stored_valid ? ram_rdata[write_entry.bank][COUNT_W-1:0] : '0;
-  always_comb begin
-    if (!fold) updated = saturated[0];
-    else if (head.twice) updated = saturated[2];
-    else updated = saturated[1];
-  end
-
-  // Valid bits
+  // Valid bits. A clear only hits the new active bank, which owes no update
+  // when it is cleared.
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       bin_valid <= '0;
     end else begin
       if (write_valid) begin
-        bin_valid[write_entry.bank][write_entry.bin] <= 1'b1;
+        bin_valid[write_bank][write_bin] <= 1'b1;
       end
       if (clear) begin
         bin_valid[clear_bank] <= '0;
@@ -253,36 +224,30 @@ module abq_stats_hist #(
     end
   end
 
-  // Port of each bank: the update pipeline, or the window on the frozen bank
+  // Ports of each bank. The window reads the frozen bank only once it owes
+  // no update, so it never meets an update read on the same bank.
   always_comb begin
     for (int b = 0; b < BANKS; b++) begin
-      ram_enable[b] = 1'b0;
-      ram_write[b]  = 1'b0;
-      ram_addr[b]   = window_bin;
-      ram_wdata[b]  = RAM_W'(updated);
-      if (write_valid && write_entry.bank == 1'(b)) begin
-        ram_enable[b] = 1'b1;
-        ram_write[b]  = 1'b1;
-        ram_addr[b]   = write_entry.bin;
-      end else if (pop && !write_valid && head.bank == 1'(b)) begin
-        ram_enable[b] = 1'b1;
-        ram_addr[b]   = head.bin;
-      end else if (window_read && window_bank == 1'(b)) begin
-        ram_enable[b] = 1'b1;
+      ram_read[b] = (pop && head.bank == 1'(b)) || (window_read && window_bank == 1'(b));
+      ram_read_addr[b] = window_bin;
+      if (pop && head.bank == 1'(b)) begin
+        ram_read_addr[b] = head.bin;
       end
+      ram_write[b] = write_valid && write_bank == 1'(b);
     end
   end
 
   for (genvar b = 0; b < BANKS; b++) begin : g_bank
-    abq_ram_sp #(
+    abq_ram_1r1w #(
         .DEPTH(BINS),
         .WIDTH(RAM_W)
     ) u_ram (
         .clk  (clk),
-        .en   (ram_enable[b]),
         .we   (ram_write[b]),
-        .addr (ram_addr[b]),
-        .wdata(ram_wdata[b]),
+        .waddr(write_bin),
+        .wdata(RAM_W'(write_count)),
+        .re   (ram_read[b]),
+        .raddr(ram_read_addr[b]),
         .rdata(ram_rdata[b])
     );
   end
@@ -299,7 +264,8 @@ module abq_stats_hist #(
 
   // Updates still owed to the frozen bank
   always_comb begin
-    frozen_pending = write_valid && write_entry.bank != active_bank;
+    frozen_pending = (add_valid && add_entry.bank != active_bank)
+        || (write_valid && write_bank != active_bank);
     for (int k = 0; k < DEPTH; k++) begin
       if (slot_valid[k] && slots[k].bank != active_bank) begin
         frozen_pending = 1'b1;
