@@ -139,6 +139,13 @@ class Script:
         self.lines.append("poll_until %04x %08x %08x %d %s" % (address, _number(mask),
                                                                 _number(value), cycle, label))
 
+    def step_watch(self, name, cycles, label):
+        """Read one register back to back for some cycles and log every value."""
+        address = self.regmap.lookup(name)
+        self.lo += int(cycles)
+        self.hi += int(cycles) + (ACCESS_MAX if self.host_enabled else ACCESS_MAX_ALONE)
+        self.lines.append("watch %04x %d %s" % (address, int(cycles), label))
+
     def step_mark(self, label):
         self.lines.append("mark %s" % label)
 

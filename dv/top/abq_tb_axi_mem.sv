@@ -48,6 +48,8 @@ module abq_tb_axi_mem
     logic [1:0] resp;
     longint due;
     bit writeback;
+    logic [AXI_ADDR_W-1:0] address;
+    int beats;
   } response_t;
 
   // Behaviour set by the script
@@ -56,6 +58,9 @@ module abq_tb_axi_mem
   int stall_every = 0;
   int stall_len = 0;
   longint error_beat = -1;
+  int error_writeback = 0;
+  int error_under_writeback = 0;
+  bit log_bursts = 0;
 
   // Host memory, one 64-bit word per key (byte address / 8)
   logic [63:0] memory[longint unsigned];
@@ -77,6 +82,7 @@ module abq_tb_axi_mem
 
   // Previous cycle, for the stability checks
   logic aw_waiting = 1'b0;
+  longint aw_valid_since = -1;
   logic [AXI_ADDR_W+AXI_LEN_W+AXI_ID_W+12-1:0] aw_held = '0;
   logic w_waiting = 1'b0;
   logic [AXI_DATA_W+AXI_STRB_W:0] w_held = '0;
@@ -99,6 +105,9 @@ module abq_tb_axi_mem
       "stall_len": stall_len = int'(value);
       "error_at_beat": error_beat = value;
       "error_clear": error_beat = -1;
+      "error_writeback": error_writeback = int'(value);
+      "error_under_writeback": error_under_writeback = int'(value);
+      "log_bursts": log_bursts = value != 0;
       default: abq_tb_pkg::fail($sformatf("unknown axi key %s", key));
     endcase
   endtask
@@ -115,6 +124,24 @@ module abq_tb_axi_mem
 
   function automatic void forget_word(input logic [AXI_ADDR_W-1:0] address);
     memory.delete(longint'(address >> 3));
+  endfunction
+
+  // A ring burst whose response is still queued behind a writeback about to be answered
+  // fails late: its words leave memory and its queued response turns into SLVERR.
+  function automatic bit fail_queued_ring_burst();
+    for (int i = responses.size() - 1; i >= 0; i--) begin
+      if (i == 0 && bvalid === 1'b1) break;
+      if (!responses[i].writeback && responses[i].resp == RESP_OKAY) begin
+        responses[i].resp = RESP_SLVERR;
+        for (int b = 0; b < responses[i].beats * 2 - int'(responses[i].address[3]); b++) begin
+          forget_word(responses[i].address + 40'(8 * b));
+        end
+        abq_tb_pkg::seen($sformatf(
+                         "event axi_error %0d %010h", abq_tb_pkg::cycle, responses[i].address));
+        return 1;
+      end
+    end
+    return 0;
   endfunction
 
   function automatic void write_byte(input logic [AXI_ADDR_W-1:0] address, input logic [7:0] value);
@@ -175,6 +202,10 @@ module abq_tb_axi_mem
       for (int i = 0; i < burst.beats; i++) begin
         if (beats[i].number == error_beat) failing = 1;
       end
+      if (writeback && error_writeback > 0) begin
+        error_writeback--;
+        if (error_writeback == 0) failing = 1;
+      end
       for (int i = 0; i < burst.beats; i++) begin
         beat = beats.pop_front();
         if (beat.last !== (i == burst.beats - 1)) begin
@@ -221,6 +252,10 @@ module abq_tb_axi_mem
           if (beat.strobe[b] && !failing) write_byte(beat_address + 40'(b), beat.data[8*b+:8]);
         end
       end
+      // Armed once: the first writeback with a ring burst still queued ahead of it
+      if (writeback && error_under_writeback != 0 && fail_queued_ring_burst()) begin
+        error_under_writeback = 0;
+      end
       resp = failing ? RESP_SLVERR : RESP_OKAY;
       if (failing) begin
         error_beat = -1;
@@ -233,6 +268,8 @@ module abq_tb_axi_mem
       if (response.due < last_due) response.due = last_due;
       last_due = response.due;
       response.writeback = writeback;
+      response.address = burst.address;
+      response.beats = burst.beats;
       responses.push_back(response);
     end
   endfunction
@@ -294,6 +331,7 @@ module abq_tb_axi_mem
       end
 
       // Address channel
+      if (awvalid === 1'b1 && !aw_waiting) aw_valid_since = abq_tb_pkg::cycle;
       if (aw_waiting && (awvalid !== 1'b1 ||
                          aw_held != {awaddr, awlen, awid, awsize, awburst, awcache, awprot})) begin
         abq_tb_pkg::fail("the AW request changed or left before AWREADY");
@@ -308,6 +346,12 @@ module abq_tb_axi_mem
         check_address(burst, awsize, awburst, awcache, awprot);
         bursts.push_back(burst);
         burst_count++;
+        if (log_bursts) begin
+          abq_tb_pkg::seen(
+              $sformatf(
+              "event aw %0d %010h %0d %0d", abq_tb_pkg::cycle, awaddr, burst.beats, aw_valid_since
+              ));
+        end
         outstanding++;
         if (outstanding > MAX_BURSTS) begin
           abq_tb_pkg::fail($sformatf("%0d bursts outstanding", outstanding));
@@ -338,6 +382,15 @@ module abq_tb_axi_mem
           if (responses[0].writeback) begin
             abq_tb_pkg::wb_done_cycle = abq_tb_pkg::cycle;
             abq_tb_pkg::wb_done_count++;
+          end
+          if (log_bursts) begin
+            abq_tb_pkg::seen($sformatf(
+                             "event b %0d %0d %0d %010h",
+                             abq_tb_pkg::cycle,
+                             responses[0].resp,
+                             responses[0].writeback,
+                             responses[0].address
+                             ));
           end
           void'(responses.pop_front());
           outstanding--;

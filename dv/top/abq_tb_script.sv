@@ -50,6 +50,12 @@ module abq_tb_script
         return 1;
       end
       "mark": return count == 1;
+      "watch": begin
+        if (count != 3 || !numbers(words, 1, 1, 1) || !numbers(words, 2, 2, 0)) return 0;
+        void'(abq_tb_pkg::parse_number(words[2], 0, value));
+        cycle_bound += value;
+        return 1;
+      end
       "poll": begin
         if (count != 4 || !numbers(words, 1, 3, 1) || !numbers(words, 4, 4, 0)) return 0;
         void'(abq_tb_pkg::parse_number(words[4], 0, value));
@@ -252,6 +258,25 @@ module abq_tb_script
         wait_until(value, line_number);
       end
       "mark": abq_tb_pkg::seen($sformatf("event mark %s %0d", words[1], abq_tb_pkg::cycle));
+      // Back-to-back reads for some cycles, each logged with its setup cycle. The host
+      // still gets the bus between two reads when it asks for it.
+      "watch": begin
+        value = number(words[2], 0);
+        start = abq_tb_pkg::cycle;
+        while (abq_tb_pkg::cycle - start < value) begin
+          u_apb.read(APB_ADDR_W'(number(words[1], 1)), data, error);
+          if (error !== 1'b0) begin
+            abq_tb_pkg::fail($sformatf("%s: watch 0x%s got PSLVERR", where, words[1]));
+            break;
+          end
+          abq_tb_pkg::seen($sformatf(
+                           "event watch %s %0d %08h", words[3], abq_tb_pkg::cycle - 2, data));
+          if (u_host.busy) begin
+            @(posedge clk);
+            #2;
+          end
+        end
+      end
       "wait_cycle": wait_until(number(words[1], 0), line_number);
       "wait": repeat (number(words[1], 0)) @(posedge clk);
       "wait_irq": begin
