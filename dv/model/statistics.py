@@ -4,11 +4,13 @@ A snapshot splits the record stream in two, so the model keeps the stream and fi
 split point that explains every register read after a snapshot taken in mid-traffic.
 """
 
+import os
+
 import numpy as np
 
 import datapath
 import runs
-from checker import check as check_stream
+from checker import check as check_stream, read_meta
 from registers import RegisterMap
 
 DATA_INPUTS = 8
@@ -46,9 +48,22 @@ def expand_script(case):
     return steps, names
 
 
+def expand_trains(case):
+    """Placed hits at a fixed step and code, several inputs in the same cycles."""
+    hits = list(case.get("extra_hits", []))
+    for train in case.get("trains", []):
+        for cycle in range(int(train["first"]), int(train["last"]) + 1, int(train["step"])):
+            for index in train["inputs"]:
+                hits.append([cycle, int(index), {"code": int(train["code"])}])
+    return hits
+
+
 def generate(case, case_path, out_dir):
     case = dict(case)
     case["script"], names = expand_script(case)
+    if "trains" in case:
+        case["extra_hits"] = expand_trains(case)
+        del case["trains"]
     delays = runs.delays_of(case)
     script = runs.timed_script(case, delays)
     kept = {}
@@ -83,7 +98,10 @@ def generate(case, case_path, out_dir):
 
     runs.write_json(out_dir, "statistics_expected.json",
                     {"inputs": inputs, "gated": gated, "bins": bins, "snapshots": snapshots})
-    runs.append_meta(out_dir, [("extension", "statistics")])
+    pairs = [("extension", "statistics")]
+    if "expect_hist_drop" in case:
+        pairs.append(("expect_hist_drop", int(case["expect_hist_drop"])))
+    runs.append_meta(out_dir, pairs)
     return 0
 
 
@@ -101,6 +119,8 @@ def interval(data, first, last):
 def check(out_dir):
     print("stream against the model:")
     passed = check_stream(out_dir)
+    meta = read_meta(os.path.join(out_dir, "expected_meta.txt"))
+    drop_wanted = meta.get("expect_hist_drop")
     data = runs.read_json(out_dir, "statistics_expected.json")
     logged = dict(runs.logged_registers(out_dir))
     failures = []
@@ -146,6 +166,12 @@ def check(out_dir):
         drop = logged.get("%s_hist_drop" % name)
         if drop is not None:
             print("  histogram drops %d" % drop)
+        if drop_wanted is not None:
+            if drop is None:
+                failures.append("snapshot %s: STATS_HIST_DROP not logged" % name)
+            elif drop != int(drop_wanted[0]):
+                failures.append("snapshot %s: STATS_HIST_DROP reads %d, expected %s" %
+                                (name, drop, drop_wanted[0]))
         histogram_inputs = sorted({int(label.split("_resid")[1].split("_")[0])
                                    for label in logged if label.startswith(name + "_resid")})
         total_bins = 0
@@ -167,6 +193,8 @@ def check(out_dir):
                 failures.append("snapshot %s input %d: a bin holds more than the model's" %
                                 (name, index))
         if drop is not None and len(histogram_inputs) == DATA_INPUTS:
+            print("  bins of all inputs %d, counts %d less drops %d" %
+                  (total_bins, int(counts.sum()), drop))
             if total_bins != int(counts.sum()) - drop:
                 failures.append("snapshot %s: bins add up to %d, counts less drops give %d" %
                                 (name, total_bins, int(counts.sum()) - drop))
