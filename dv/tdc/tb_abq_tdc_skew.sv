@@ -131,6 +131,7 @@ module tb_abq_tdc_skew;
 
   // Traffic
   logic [NUM_INPUTS-1:0] traffic_on;
+  logic lanes_free;
   int unsigned wait_left[NUM_INPUTS];
   int unsigned extra_spacing[NUM_INPUTS];
 
@@ -199,7 +200,7 @@ module tb_abq_tdc_skew;
         wait_left[i] = MIN_SPACING - 1 + $urandom_range(0, extra_spacing[i]);
       end
     end
-    lanes.ready = $urandom_range(0, 99) >= 5;
+    lanes.ready = lanes_free || $urandom_range(0, 99) >= 5;
   end
 
   // Checks at every rising edge
@@ -485,14 +486,19 @@ module tb_abq_tdc_skew;
     end while (!idle[input_index]);
   endtask
 
-  task automatic strobe_then(input int unsigned offset, input bit write, output logic error,
-                             output logic [APB_DATA_W-1:0] rdata);
-    strobe_code = CODE_W'($urandom_range(1, TAPS));
+  task automatic strobe_code_then(input logic [CODE_W-1:0] code, input int unsigned offset,
+                                  input bit write, input int signed value, output logic error,
+                                  output logic [APB_DATA_W-1:0] rdata);
+    strobe_code = code;
     strobe_request[EDGE_INPUT] = 1'b1;
     @(negedge clk);
     repeat (offset - 1) @(negedge clk);
-    access (write ? skew_addr(EDGE_INPUT) : REG_CH_STAT, write, APB_DATA_W'(EDGE_NEW_SKEW), rdata,
-            error);
+    access (write ? skew_addr(EDGE_INPUT) : REG_CH_STAT, write, APB_DATA_W'(value), rdata, error);
+  endtask
+
+  task automatic strobe_then(input int unsigned offset, input bit write, output logic error,
+                             output logic [APB_DATA_W-1:0] rdata);
+    strobe_code_then(CODE_W'($urandom_range(1, TAPS)), offset, write, EDGE_NEW_SKEW, error, rdata);
   endtask
 
   task automatic test_skew_edge();
@@ -540,8 +546,67 @@ module tb_abq_tdc_skew;
     end
   endtask
 
+  // One event on an idle input with the lanes free leaves its merge FIFO in
+  // p + 12 + floor((8192 - c + S) / 4096), and IDLE is set from the cycle
+  // after, so a transfer sees it from two cycles after it leaves.
+  localparam int signed RELEASE_SKEWS[6] = '{-8192, -4097, -1, 0, 2000, 8191};
+  localparam int unsigned RELEASE_CODES[4] = '{1, 48, 96, 192};
+
+  function automatic int signed release_offset(input logic [CODE_W-1:0] code,
+                                               input int signed skew);
+    int signed numerator;
+    numerator = 8192 - int'(linear_entry(code)) + skew;
+    return 12 + ((numerator >= 0) ? numerator / 4096 : -((4095 - numerator) / 4096));
+  endfunction
+
+  task automatic test_skew_release();
+    write_expect(REG_DEAD_TIME, APB_DATA_W'(DEAD_TIME_SET), 1'b0, "DEAD_TIME");
+    lanes_free = 1'b1;
+    foreach (RELEASE_SKEWS[skew_index]) begin
+      foreach (RELEASE_CODES[code_index]) begin
+        int signed skew;
+        logic [CODE_W-1:0] code;
+        int unsigned leave_offset;
+        skew = RELEASE_SKEWS[skew_index];
+        code = CODE_W'(RELEASE_CODES[code_index]);
+        leave_offset = release_offset(code, skew);
+        wait_idle(EDGE_INPUT);
+        write_expect(skew_addr(EDGE_INPUT), APB_DATA_W'(skew), 1'b0, "release base skew");
+        taken++;
+        expected_taken++;
+
+        // The last setup that sees the event, then the first that does not
+        for (int unsigned late = 0; late < 2; late++) begin
+          for (int write = 0; write < 2; write++) begin
+            logic error;
+            logic [APB_DATA_W-1:0] rdata;
+            wait_idle(EDGE_INPUT);
+            run_cycles(4);
+            strobe_code_then(code, leave_offset + 1 + late, write != 0, skew, error, rdata);
+            if (write == 0 && rdata[EDGE_INPUT] !== 1'(late)) begin
+              $error("code %0d skew %0d: CH_STAT with setup at p + %0d reads IDLE %b, expected %b",
+                     code, skew, leave_offset + 1 + late, rdata[EDGE_INPUT], late);
+              errors++;
+            end
+            if (write != 0 && error !== !late) begin
+              $error("code %0d skew %0d: SKEW write with setup at p + %0d got error %b, expected %b",
+                     code, skew, leave_offset + 1 + late, error, !late);
+              errors++;
+            end
+            if (write != 0 && late != 0) begin
+              taken++;
+              expected_taken++;
+            end
+          end
+        end
+        $display("code %0d skew %0d: released in p + %0d", code, skew, leave_offset);
+      end
+    end
+  endtask
+
   initial begin
     rst_n = 1'b0;
+    lanes_free = 1'b0;
     hit = '0;
     therm = '0;
     traffic_on = '0;
@@ -564,10 +629,12 @@ module tb_abq_tdc_skew;
     rst_n = 1'b1;
     while (!ctl.tables_ready) @(posedge clk);
 
-    expected_taken = (test_name == "skew_edge") ? EDGE_LAST_IDLE : 4;
+    expected_taken = (test_name == "skew_edge") ? EDGE_LAST_IDLE :
+        (test_name == "skew_release") ? 0 : 4;
     case (test_name)
       "skew_change": test_skew_change();
       "skew_edge": test_skew_edge();
+      "skew_release": test_skew_release();
       default: $fatal(1, "unknown test %s", test_name);
     endcase
 
