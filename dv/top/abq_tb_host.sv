@@ -13,6 +13,7 @@ module abq_tb_host
   longint unsigned size = 0;
   int consume_delay = 0;
   int poll_interval = 256;
+  bit log_causes = 0;
 
   bit busy = 0;
   bit finished = 0;
@@ -49,6 +50,7 @@ module abq_tb_host
       "consume_delay": consume_delay = int'(value);
       "enable": enabled = value != 0;
       "poll_interval": poll_interval = int'(value);
+      "log_causes": log_causes = value != 0;
       default: abq_tb_pkg::fail($sformatf("unknown host key %s", key));
     endcase
   endtask
@@ -186,6 +188,8 @@ module abq_tb_host
     begin : round
       u_apb.read(REG_IRQ_CAUSE, value, error);
       if (error !== 1'b0) abq_tb_pkg::fail("PSLVERR reading IRQ_CAUSE");
+      if (log_causes)
+        abq_tb_pkg::seen($sformatf("event cause %0d %08h", abq_tb_pkg::cycle - 2, value));
       if (abq_tb_pkg::reset_generation != start_generation) disable round;
       if (value[IRQ_RING]) begin
         if (abq_tb_pkg::wb_enabled() && (abq_tb_pkg::wb_done_count == 0 ||
