@@ -29,6 +29,12 @@ def generate(case, case_path, out_dir):
              ("ring_size", int(str(ring["size"]), 0))]
     for name in case.get("expect_idle", []):
         pairs.append(("expect_idle", name))
+    for name in case.get("release_with_run", []):
+        pairs.append(("release_with_run", name))
+    if case.get("every_report_written_back"):
+        pairs.append(("writeback_log", 1))
+    if any(step[:2] == ["host", "log_causes"] for step in case["script"]):
+        pairs.append(("log_causes", 1))
     if case.get("irq_on_error"):
         pairs.append(("irq_on_error", 1))
     runs.append_meta(out_dir, pairs)
@@ -44,6 +50,7 @@ class Bus:
         self.errors = []
         self.marks = []
         self.watches = []
+        self.causes = []
         for text in events:
             fields = text.split()
             kind = fields[0]
@@ -57,6 +64,8 @@ class Bus:
                 self.errors.append({"cycle": int(fields[1]), "address": int(fields[2], 16)})
             elif kind == "mark":
                 self.marks.append((fields[1], int(fields[2])))
+            elif kind == "cause":
+                self.causes.append((int(fields[1]), int(fields[2], 16)))
             elif kind == "watch":
                 self.watches.append({"label": fields[1], "cycle": int(fields[2]),
                                      "value": int(fields[3], 16)})
@@ -100,9 +109,14 @@ def check_errors(bus, meta, logged, seen, failures):
                                           for e in bus.errors))
     releases = bus.marks_named("release")
 
-    # No new AW from the failing B until the release
+    # No new AW from the failing B until the release, or until the last outstanding B when
+    # the release came first
     for b in errors:
         end = next((cycle for cycle in releases if cycle > b["cycle"]), None)
+        issued = [index for index, aw in enumerate(bus.aws) if aw["cycle"] <= b["cycle"]]
+        last = max(bus.bs[index]["cycle"] for index in issued if index < len(bus.bs))
+        if end is not None:
+            end = max(end, last)
         late = [aw for aw in bus.aws if aw["valid"] > b["cycle"] + 1 and
                 (end is None or aw["valid"] <= end)]
         if late:
@@ -123,11 +137,24 @@ def check_errors(bus, meta, logged, seen, failures):
             failures.append("ERR_ADDR reads 0x%010x, the failing burst was at 0x%010x" %
                             (address, error["address"]))
 
-    # The drop marker goes where the record holding the failing burst's first word began
+    # The drop marker goes where the record holding the failing burst's first word began.
+    # For a failing writeback that is the first record not complete when its B came back,
+    # which begins in the first ring burst, in issue order, not answered OKAY by then.
+    pairs = list(zip(bus.aws, bus.bs))
     for error in bus.errors:
         offset = error["address"] - base
         if not 0 <= offset < size:
-            continue
+            failed = next((b for b in errors if b["address"] == error["address"] and
+                           b["cycle"] >= error["cycle"]), None)
+            if failed is None:
+                continue
+            pending = next((aw for aw, b in pairs if not b["writeback"] and
+                            b["cycle"] > failed["cycle"]), None)
+            if pending is None:
+                failures.append("no ring burst after the failing writeback at cycle %d" %
+                                failed["cycle"])
+                continue
+            offset = pending["address"] - base
         entry = offset // 8
         if len(seen) >= size // 8:
             failures.append("the ring wrapped, so seen word %d is not ring entry %d" %
@@ -139,8 +166,9 @@ def check_errors(bus, meta, logged, seen, failures):
             failures.append("no bus-error drop marker at ring entry %d or the one before it "
                             "(failing burst at 0x%010x)" % (entry, error["address"]))
         else:
-            print("  drop marker at ring entry %d for the burst at entry %d, %d records lost" %
-                  (here[0], entry, seen[here[0]] & 0xFFFFFFFF))
+            print("  drop marker at ring entry %d for the error at 0x%010x (resume at entry "
+                  "%d), %d records lost" % (here[0], error["address"], entry,
+                                            seen[here[0]] & 0xFFFFFFFF))
 
     # RING_WR read in the error state stays at or before the drop marker that resumes it
     markers = [i for i, word in enumerate(seen)
@@ -172,6 +200,41 @@ def check_errors(bus, meta, logged, seen, failures):
                                 "SLVERR just before it" % rise)
 
 
+def check_causes(bus, failures):
+    """The host's IRQ_CAUSE reads: RING after every writeback's B whatever its response, and
+    never a drop cause. DMA_ERROR is left to the script's polls and the line, because the
+    script clears it."""
+    skipped = 0
+    checked = 0
+    for b in bus.bs:
+        if not b["writeback"]:
+            continue
+        bits = [(0, "RING")]
+        following = [(c, v) for c, v in bus.causes if c >= b["cycle"] + 4]
+        if not following:
+            failures.append("no IRQ_CAUSE read after the B at cycle %d" % b["cycle"])
+            continue
+        cycle, value = following[0]
+        for bit, name in bits:
+            # A clear of the same cause right around the B may take the new one with it
+            racing = any(b["cycle"] - 8 <= c < b["cycle"] + 4 and (v >> bit) & 1
+                         for c, v in bus.causes)
+            if racing:
+                skipped += 1
+                continue
+            checked += 1
+            if not (value >> bit) & 1:
+                failures.append("IRQ_CAUSE read at cycle %d shows no %s after the %s B at "
+                                "cycle %d" % (cycle, name, "failing" if b["resp"] else "OKAY",
+                                              b["cycle"]))
+    for cycle, value in bus.causes:
+        if value & 0xC:
+            failures.append("IRQ_CAUSE 0x%08x at cycle %d has a drop cause" % (value, cycle))
+            break
+    print("  causes: %d host reads, %d cause rises checked, %d left out for a clear in flight" %
+          (len(bus.causes), checked, skipped))
+
+
 def check_idle(bus, meta, failures):
     spans = bus.outstanding()
     quiet = windows(bus)
@@ -185,6 +248,28 @@ def check_idle(bus, meta, failures):
             failures.append("watch %s never read DMA_STAT.IDLE set" % label)
     if not bus.watches:
         failures.append("no DMA_STAT read was watched")
+
+    # With every report written back, ring words answered OKAY after the last writeback was
+    # raised are owed a report. From a failing B until the release has acted the DMA
+    # discards such words, so reads in that stretch are left out.
+    releases = bus.marks_named("release")
+    error_spans = []
+    for b in bus.error_bs():
+        end = next((cycle for cycle in releases if cycle > b["cycle"]), None)
+        error_spans.append((b["cycle"], end + WRITE_EFFECT if end is not None else None))
+    ring_done = [b["cycle"] for b in bus.bs if not b["writeback"] and b["resp"] == 0]
+    writebacks = [aw["valid"] for aw, b in zip(bus.aws, bus.bs) if b["writeback"]]
+
+    def owed_report(cycle):
+        horizon = cycle - READ_SLACK
+        floor = max([c for c in writebacks if c <= horizon], default=-1)
+        for start, end in error_spans:
+            if start <= cycle and (end is None or cycle <= end):
+                return None
+            if end is not None and end <= horizon:
+                floor = max(floor, end)
+        done = [c for c in ring_done if floor < c <= horizon]
+        return done[-1] if done else None
 
     problems = []
     for read in bus.watches:
@@ -203,6 +288,11 @@ def check_idle(bus, meta, failures):
         if owed:
             problems.append("cycle %d: IDLE while the burst raised at cycle %d is owed its B "
                             "(at %s)" % (cycle, owed[0][0], owed[0][1]))
+        if "writeback_log" in meta:
+            words = owed_report(cycle)
+            if words is not None:
+                problems.append("cycle %d: IDLE with ring words answered at cycle %d and no "
+                                "writeback since" % (cycle, words))
         for start, end, why in quiet:
             if cycle < start or (end is not None and cycle > end):
                 continue
@@ -232,6 +322,33 @@ def check_idle(bus, meta, failures):
                 problems.append("cycle %d: DMA_STAT.ERROR still set after the release" %
                                 read["cycle"])
                 break
+    # In the error state IDLE sets once every B is back, whatever RUN is
+    for b in bus.error_bs():
+        end = next((cycle for cycle in releases if cycle > b["cycle"]), None)
+        issued = [index for index, aw in enumerate(bus.aws) if aw["cycle"] <= b["cycle"]]
+        last = max(bus.bs[index]["cycle"] for index in issued)
+        for read in bus.watches:
+            if read["cycle"] >= last + READ_SLACK + 2 and (end is None or
+                                                          read["cycle"] < end):
+                if not read["value"] & 1:
+                    problems.append("cycle %d: IDLE clear in the error state with every B "
+                                    "back since cycle %d" % (read["cycle"], last))
+                    break
+
+    # A release with RUN = 1 owes the drop marker, so IDLE clears together with ERROR
+    for name in meta.get("release_with_run", []):
+        mark = next((cycle for label, cycle in bus.marks if label == name), None)
+        if mark is None:
+            problems.append("no mark %s" % name)
+            continue
+        read = next((r for r in bus.watches if r["cycle"] > mark and
+                     not (r["value"] >> 1) & 1), None)
+        if read is None:
+            problems.append("no read with ERROR clear after mark %s" % name)
+        elif read["value"] & 1:
+            problems.append("cycle %d: ERROR clear but IDLE set just after the release with "
+                            "RUN = 1" % read["cycle"])
+
     for problem in problems[:10]:
         failures.append("watch: " + problem)
     if len(problems) > 10:
@@ -262,6 +379,10 @@ def check(out_dir):
                 index, b["address"], index, aw["address"]))
             break
     check_errors(bus, meta, logged, seen, failures)
+    if bus.causes:
+        check_causes(bus, failures)
+    elif "log_causes" in meta:
+        failures.append("the host logged no IRQ_CAUSE read")
     if bus.watches or "expect_idle" in meta:
         check_idle(bus, meta, failures)
     for failure in failures:
