@@ -16,6 +16,8 @@ module abq_dma_chk #(
     input logic [31:0] drop_buffer,
     input logic [31:0] drop_bus,
     input logic idle,
+    input logic error,
+    input logic [abq_pkg::LANES-1:0] rec_valid,
     input logic [4:0] bursts_outstanding,
 
     // AXI4 write channels
@@ -248,6 +250,13 @@ module abq_dma_chk #(
   a_idle_quiet :
   assert property (@(posedge clk) disable iff (!rst_n) idle |-> outstanding == 0 && !awvalid && !wvalid);
 
+  // IDLE is registered, so these two edges are where it could lag
+  a_idle_after_record :
+  assert property (@(posedge clk) disable iff (!rst_n) rec_valid != '0 |=> !idle);
+
+  a_idle_at_release :
+  assert property (@(posedge clk) disable iff (!rst_n) $fell(error) |-> !idle);
+
 endmodule
 
 bind abq_dma abq_dma_chk #(
@@ -265,6 +274,8 @@ bind abq_dma abq_dma_chk #(
     .drop_buffer(ctl.drop_buffer),
     .drop_bus(ctl.drop_bus),
     .idle(ctl.idle),
+    .error(ctl.error),
+    .rec_valid(rec.valid),
     .bursts_outstanding(ctl.bursts_outstanding),
     .awid(axi.awid),
     .awaddr(axi.awaddr),

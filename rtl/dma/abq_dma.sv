@@ -42,6 +42,7 @@ module abq_dma
   logic [POS_W-1:0] read_pos;
   logic config_change;
   logic restart;
+  logic quiet;
   logic idle;
   logic error;
 
@@ -57,7 +58,7 @@ module abq_dma
       restart <= 1'b0;
     end else begin
       restart <= 1'b0;
-      if (config_change && !ctl.run && idle && !error && !restart) begin
+      if (config_change && !ctl.run && quiet && !error && !restart) begin
         base_blocks <= ctl.ring_base[abq_pkg::AXI_ADDR_W-1:BLOCK_BYTE_W];
         size_blocks <= ctl.ring_size[OFFSET_W-1:BLOCK_BYTE_W];
         restart <= 1'b1;
@@ -90,6 +91,7 @@ module abq_dma
   marker_t marker_value;
   logic [DROP_W-1:0] records_admitted;
   logic admit_busy;
+  logic admit_intake;
   logic halt;
   logic error_jump;
   logic jump;
@@ -146,7 +148,8 @@ module abq_dma
       .drop_bus(ctl.drop_bus),
       .ring_drop_pulse(ctl.ring_drop_pulse),
       .buffer_drop_pulse(ctl.buffer_drop_pulse),
-      .busy(admit_busy)
+      .busy(admit_busy),
+      .intake(admit_intake)
   );
 
   // Packer and buffer banks
@@ -275,10 +278,16 @@ module abq_dma
       .busy(report_busy)
   );
 
-  // Status
+  // Status. A new ring may be taken while records still reach the port, as they can in the first
+  // cycles after reset, but IDLE stays clear for them.
   always_ff @(posedge clk) begin
-    if (!rst_n) idle <= 1'b0;
-    else idle <= !admit_busy && !axi_busy && !report_busy;
+    if (!rst_n) begin
+      quiet <= 1'b0;
+      idle  <= 1'b0;
+    end else begin
+      quiet <= !admit_busy && !axi_busy && !report_busy;
+      idle  <= !admit_busy && !axi_busy && !report_busy && !admit_intake;
+    end
   end
 
   assign ctl.ring_wr = 32'({ring_wr, $clog2(WORD_BYTES)'(0)});

@@ -65,7 +65,8 @@ module abq_dma_admit
     output logic ring_drop_pulse,
     output logic buffer_drop_pulse,
 
-    output logic busy
+    output logic busy,
+    output logic intake
 );
 
   localparam int unsigned FREE_W = POS_W + 2;
@@ -557,8 +558,10 @@ module abq_dma_admit
     pack_desc <= desc;
   end
 
-  // Records at the port and a marker about to go in count too, because IDLE is registered
-  assign busy = rec_valid != '0 || in_valid != '0 || marker_try || open_burst.valid || slot_open
-      || pack_beat_valid != '0 || pack_desc_valid || marker_push;
+  assign busy = in_valid != '0 || open_burst.valid || slot_open || pack_beat_valid != '0
+      || pack_desc_valid || marker_push;
+
+  // Records at the port and a marker about to go in, for the registered IDLE
+  assign intake = rec_valid != '0 || marker_try;
 
 endmodule
