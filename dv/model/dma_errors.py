@@ -11,8 +11,7 @@ from checker import CODE_DROP, check as check_stream, read_seen
 
 # Reasons bit of a drop marker for a bus error
 REASON_BUS = 4
-# Cycles from a B handshake to the cause on the line, the cause register and the line
-# each being registered
+# Cycles from a failing B to the interrupt line, through the registered cause and line
 IRQ_DELAY_MAX = 8
 # Slack around one APB read: the register may be sampled a cycle either side of setup
 READ_SLACK = 2
