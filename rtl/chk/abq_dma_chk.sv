@@ -250,9 +250,10 @@ module abq_dma_chk #(
   a_idle_quiet :
   assert property (@(posedge clk) disable iff (!rst_n) idle |-> outstanding == 0 && !awvalid && !wvalid);
 
-  // IDLE is registered, so these two edges are where it could lag
+  // IDLE is registered, so these two edges are where it could lag. Records that reach the port
+  // in the error state are dropped at once and leave IDLE alone.
   a_idle_after_record :
-  assert property (@(posedge clk) disable iff (!rst_n) rec_valid != '0 |=> !idle);
+  assert property (@(posedge clk) disable iff (!rst_n) rec_valid != '0 && !error |=> !idle);
 
   a_idle_at_release :
   assert property (@(posedge clk) disable iff (!rst_n) $fell(error) |-> !idle);

@@ -279,14 +279,15 @@ module abq_dma
   );
 
   // Status. A new ring may be taken while records still reach the port, as they can in the first
-  // cycles after reset, but IDLE stays clear for them.
+  // cycles after reset, but IDLE stays clear for them. In the error state admission only drops
+  // records, so IDLE ignores it there.
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       quiet <= 1'b0;
       idle  <= 1'b0;
     end else begin
       quiet <= !admit_busy && !axi_busy && !report_busy;
-      idle  <= !admit_busy && !axi_busy && !report_busy && !admit_intake;
+      idle  <= (error || (!admit_busy && !admit_intake)) && !axi_busy && !report_busy;
     end
   end
 
