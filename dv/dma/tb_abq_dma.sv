@@ -453,12 +453,28 @@ module tb_abq_dma;
     owed_last_bytes = ring_bytes;
   end
 
+  // In the error state IDLE sets within ERROR_IDLE_BOUND cycles of the last bus activity
+  localparam int ERROR_IDLE_BOUND = 10;
+  longint unsigned bus_active_cycle;
+
+  always @(posedge clk) begin
+    if (!rst_n || axi.awvalid || axi.wvalid || axi.bvalid || u_mem.aw_q.size() != 0
+        || u_mem.w_q.size() != 0 || u_mem.b_q.size() != 0) begin
+      bus_active_cycle = cycle;
+    end
+  end
+
   task automatic idle_violation(input string text);
     idle_violations++;
     fail(text);
   endtask
 
   always @(negedge clk) begin
+    if (idle_checks && rst_n && ctl.error && !ctl.idle
+        && cycle > bus_active_cycle + ERROR_IDLE_BOUND) begin
+      idle_violation($sformatf("IDLE clear in the error state %0d cycles after the last B",
+                               cycle - bus_active_cycle));
+    end
     if (idle_checks && rst_n && ctl.idle && !ctl.error) begin
       if (record_presented) idle_violation("IDLE set in the cycle after a record arrived");
       if (wb_owed) idle_violation("IDLE set with a pointer writeback owed");
