@@ -1328,6 +1328,32 @@ module tb_abq_dma;
     expected.delete();
   endtask
 
+  // Records keep arriving with RUN = 1 in the error state and are dropped; IDLE stays set
+  task automatic test_idle_error_records();
+    int unsigned idle_reads;
+    configure(4096);
+    irq_count = 32;
+    report_checks = 1'b0;
+    u_mem.b_latency_min = 30;
+    u_mem.b_latency_max = 30;
+    u_mem.fail_addr.push_back(ring_base + 2 * 256);
+    start();
+    lane_permille = 400;
+    frame_permille = 20;
+    source_on = 1'b1;
+    wait_error(5000);
+    while (cycle <= bus_active_cycle + ERROR_IDLE_BOUND) cycles(1);
+    idle_reads = 0;
+    for (int step = 0; step < 500; step++) begin
+      cycles(1);
+      if (ctl.idle) idle_reads++;
+    end
+    if (idle_reads != 500) fail($sformatf("IDLE set in %0d of 500 cycles in the error state", idle_reads));
+    if (ctl.drop_bus == 0) fail("no records dropped in the error state");
+    clear_error();
+    finish_traffic();
+  endtask
+
   initial begin
     rst_n = 1'b0;
     errors = 0;
@@ -1375,6 +1401,7 @@ module tb_abq_dma;
       "idle_release_marker": test_idle_release(1'b0);
       "idle_record": test_idle_record();
       "ring_change_error": test_ring_change_error();
+      "idle_error_records": test_idle_error_records();
       default: $fatal(1, "unknown test %s", test_name);
     endcase
     if (!wb_enable && u_mem.mem.exists({24'h0, wb_addr[39:3], 3'b000})) begin
