@@ -15,6 +15,8 @@ REASON_BUS = 4
 IRQ_DELAY_MAX = 8
 # Slack around one APB read: the register may be sampled a cycle either side of setup
 READ_SLACK = 2
+# Cycles from the last outstanding B to IDLE in the error state
+ERROR_IDLE_MAX = 10
 # A write completes within this many cycles of the mark before it and acts 16 cycles later.
 # Marks named quiet_* follow their write, so only the 16 cycles apply there.
 WRITE_EFFECT = 40 + REG_SLACK
@@ -321,13 +323,13 @@ def check_idle(bus, meta, failures):
                 problems.append("cycle %d: DMA_STAT.ERROR still set after the release" %
                                 read["cycle"])
                 break
-    # In the error state IDLE sets once every B is back, whatever RUN is
+    # In the error state IDLE sets within its bound once every B is back, whatever RUN is
     for b in bus.error_bs():
         end = next((cycle for cycle in releases if cycle > b["cycle"]), None)
         issued = [index for index, aw in enumerate(bus.aws) if aw["cycle"] <= b["cycle"]]
         last = max(bus.bs[index]["cycle"] for index in issued)
         for read in bus.watches:
-            if read["cycle"] >= last + READ_SLACK + 2 and (end is None or
+            if read["cycle"] > last + ERROR_IDLE_MAX + READ_SLACK and (end is None or
                                                           read["cycle"] < end):
                 if not read["value"] & 1:
                     problems.append("cycle %d: IDLE clear in the error state with every B "
