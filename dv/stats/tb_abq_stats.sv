@@ -382,9 +382,14 @@ module tb_abq_stats #(
       same_step = 0;
       same_input = $urandom_range(0, NUM_DATA_INPUTS - 1);
       same_other = (same_input + $urandom_range(1, NUM_DATA_INPUTS - 1)) % NUM_DATA_INPUTS;
+      // Half of the runs pair a bin with its neighbour in the same RAM word
       same_bins[0] = hot_bins[$urandom_range(0, 3)];
       same_bins[1] = same_bins[0] ^ 8'($urandom_range(1, 255));
       same_bins[2] = same_bins[1] ^ 8'($urandom_range(1, 255));
+      if ($urandom_range(0, 1) == 1) begin
+        same_bins[1] = same_bins[0] ^ 8'd1;
+        same_bins[2] = same_bins[0] ^ 8'd2;
+      end
       if (same_bins[2] == same_bins[0]) same_bins[2] = same_bins[0] + 8'd1;
     end
     same_left--;

@@ -1,11 +1,11 @@
 // Residual-phase histogram of one data input, two banks of 256 bins
 //
 // Bin updates wait in a short queue and leave it one per cycle into a
-// three-stage read-modify-write: the bin is read, its count is formed in the
-// next cycle and written in the one after. A read does not see the two
-// updates still ahead of it, so we compare against them at the read and
-// forward their counts in place of the RAM word. Each bin of each bank has a
-// valid bit, so a bank is cleared in one cycle by dropping its valid bits.
+// three-stage read-modify-write: a RAM word of two bins is read, the count
+// is added in the next cycle and the word is written in the one after. A read
+// does not see the two updates still ahead of it, so we compare against them
+// at the read and forward their halves of the word in place of the RAM's.
+// Each bin of each bank has a valid bit, so a bank is cleared in one cycle.
 module abq_stats_hist #(
     parameter int unsigned DEPTH   = 32,
     parameter int unsigned COUNT_W = 32
@@ -37,7 +37,10 @@ module abq_stats_hist #(
 
   localparam int unsigned BINS = 256;
   localparam int unsigned BIN_W = 8;
-  localparam int unsigned RAM_W = 32;
+  localparam int unsigned HALVES = 2;
+  localparam int unsigned WORDS = BINS / HALVES;
+  localparam int unsigned WORD_ADDR_W = BIN_W - 1;
+  localparam int unsigned HALF_W = 32;
   localparam int unsigned BANKS = 2;
   localparam int unsigned INDEX_W = $clog2(DEPTH);
   localparam int unsigned LEVEL_W = $clog2(DEPTH + 1);
@@ -63,28 +66,37 @@ module abq_stats_hist #(
   logic pop;
   entry_t head;
 
+  // Sources of each half of the word at the add, one-hot or none
+  localparam int unsigned SOURCES = 4;
+  localparam int unsigned SOURCE_WRITE = 0;
+  localparam int unsigned SOURCE_WRITTEN = 1;
+  localparam int unsigned SOURCE_BANK0 = 2;
+  localparam int unsigned SOURCE_BANK1 = 3;
+
   // Read-modify-write
   logic [BANKS-1:0][BINS-1:0] bin_valid;
+  logic [HALVES-1:0][SOURCES-1:0] read_select;
+  logic [HALVES-1:0][1:0] read_step;
   logic add_valid;
-  entry_t add_entry;
-  logic add_stored_valid;
-  logic add_from_write;
-  logic add_from_written;
-  logic [COUNT_W-1:0] add_base;
-  logic [COUNT_W:0] add_sum;
+  logic [BIN_W-1:0] add_bin;
+  logic add_bank;
+  logic [HALVES-1:0][SOURCES-1:0] add_select;
+  logic [HALVES-1:0][1:0] add_step;
+  logic [HALVES-1:0][COUNT_W-1:0] add_base;
+  logic [HALVES-1:0][COUNT_W:0] add_sum;
   logic write_valid;
   logic [BIN_W-1:0] write_bin;
   logic write_bank;
-  logic [COUNT_W-1:0] write_count;
-  logic [COUNT_W-1:0] written_count;
+  logic [HALVES-1:0][COUNT_W-1:0] write_word;
+  logic [HALVES-1:0][COUNT_W-1:0] written_word;
 
   // RAM ports
   logic [BANKS-1:0] ram_read;
-  logic [BANKS-1:0][BIN_W-1:0] ram_read_addr;
+  logic [BANKS-1:0][WORD_ADDR_W-1:0] ram_read_addr;
   logic [BANKS-1:0] ram_write;
-  logic [BANKS-1:0][RAM_W-1:0] ram_rdata;
-  logic window_valid;
-  logic window_bank_q;
+  logic [HALVES-1:0][HALF_W-1:0] ram_wdata;
+  logic [BANKS-1:0][HALVES-1:0][HALF_W-1:0] ram_rdata;
+  logic [BANKS-1:0][HALVES-1:0] window_select;
 
   // Two records on one bin make one entry of two counts
   always_comb begin
@@ -165,9 +177,32 @@ module abq_stats_hist #(
     end
   end
 
-  // Read stage. The RAM returns a bin as it was before the write of the same
-  // cycle, so the entries now in the add and write stages are missing from
-  // the word. Matches on them are taken here, one cycle ahead of their use.
+  // Read stage. The RAM returns a word as it was before the write of the
+  // same cycle, so the two entries now in the add and write stages are
+  // missing from it. A half that neither of them updated still holds the
+  // right count, because each write carries the other half through. The
+  // source of each half is chosen here, a cycle ahead of its use, and the
+  // half of this entry starts from 0 while its bin is cleared.
+  always_comb begin
+    for (int h = 0; h < HALVES; h++) begin
+      logic [BIN_W-1:0] half_bin;
+      logic from_write;
+      logic from_written;
+      logic own;
+      logic keep;
+      half_bin = {head.bin[BIN_W-1:1], 1'(h)};
+      from_write = add_valid && add_bank == head.bank && add_bin == half_bin;
+      from_written = write_valid && write_bank == head.bank && write_bin == half_bin;
+      own = head.bin[0] == 1'(h);
+      keep = !own || bin_valid[head.bank][head.bin];
+      read_select[h][SOURCE_WRITE] = from_write;
+      read_select[h][SOURCE_WRITTEN] = !from_write && from_written;
+      read_select[h][SOURCE_BANK0] = !from_write && !from_written && keep && !head.bank;
+      read_select[h][SOURCE_BANK1] = !from_write && !from_written && keep && head.bank;
+      read_step[h] = !own ? 2'd0 : head.twice ? 2'd2 : 2'd1;
+    end
+  end
+
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       add_valid   <= 1'b0;
@@ -180,32 +215,36 @@ module abq_stats_hist #(
 
   always_ff @(posedge clk) begin
     if (pop) begin
-      add_entry <= head;
-      add_stored_valid <= bin_valid[head.bank][head.bin];
-      add_from_write <= add_valid && add_entry.bin == head.bin && add_entry.bank == head.bank;
-      add_from_written <= write_valid && write_bin == head.bin && write_bank == head.bank;
+      add_bin    <= head.bin;
+      add_bank   <= head.bank;
+      add_select <= read_select;
+      add_step   <= read_step;
     end
   end
 
-  // Add stage, with the newer forwarded count first
+  // Add stage. Both halves go through an adder, the other one with a step
+  // of 0, so that no select fans out across the whole word.
   always_comb begin
-    if (add_from_write) add_base = write_count;
-    else if (add_from_written) add_base = written_count;
-    else if (add_stored_valid) add_base = ram_rdata[add_entry.bank][COUNT_W-1:0];
-    else add_base = '0;
+    for (int h = 0; h < HALVES; h++) begin
+      add_base[h] = ({COUNT_W{add_select[h][SOURCE_WRITE]}} & write_word[h])
+          | ({COUNT_W{add_select[h][SOURCE_WRITTEN]}} & written_word[h])
+          | ({COUNT_W{add_select[h][SOURCE_BANK0]}} & ram_rdata[0][h][COUNT_W-1:0])
+          | ({COUNT_W{add_select[h][SOURCE_BANK1]}} & ram_rdata[1][h][COUNT_W-1:0]);
+      add_sum[h] = {1'b0, add_base[h]} + (COUNT_W + 1)'(add_step[h]);
+    end
   end
-
-  assign add_sum = {1'b0, add_base} + (add_entry.twice ? (COUNT_W + 1)'(2) : (COUNT_W + 1)'(1));
 
   // Write stage
   always_ff @(posedge clk) begin
     if (add_valid) begin
-      write_bin   <= add_entry.bin;
-      write_bank  <= add_entry.bank;
-      write_count <= add_sum[COUNT_W] ? '1 : add_sum[COUNT_W-1:0];
+      write_bin  <= add_bin;
+      write_bank <= add_bank;
+      for (int h = 0; h < HALVES; h++) begin
+        write_word[h] <= add_sum[h][COUNT_W] ? '1 : add_sum[h][COUNT_W-1:0];
+      end
     end
     if (write_valid) begin
-      written_count <= write_count;
+      written_word <= write_word;
     end
   end
 
@@ -229,23 +268,26 @@ module abq_stats_hist #(
   always_comb begin
     for (int b = 0; b < BANKS; b++) begin
       ram_read[b] = (pop && head.bank == 1'(b)) || (window_read && window_bank == 1'(b));
-      ram_read_addr[b] = window_bin;
+      ram_read_addr[b] = window_bin[BIN_W-1:1];
       if (pop && head.bank == 1'(b)) begin
-        ram_read_addr[b] = head.bin;
+        ram_read_addr[b] = head.bin[BIN_W-1:1];
       end
       ram_write[b] = write_valid && write_bank == 1'(b);
+    end
+    for (int h = 0; h < HALVES; h++) begin
+      ram_wdata[h] = HALF_W'(write_word[h]);
     end
   end
 
   for (genvar b = 0; b < BANKS; b++) begin : g_bank
     abq_ram_1r1w #(
-        .DEPTH(BINS),
-        .WIDTH(RAM_W)
+        .DEPTH(WORDS),
+        .WIDTH(HALVES * HALF_W)
     ) u_ram (
         .clk  (clk),
         .we   (ram_write[b]),
-        .waddr(write_bin),
-        .wdata(RAM_W'(write_count)),
+        .waddr(write_bin[BIN_W-1:1]),
+        .wdata(ram_wdata),
         .re   (ram_read[b]),
         .raddr(ram_read_addr[b]),
         .rdata(ram_rdata[b])
@@ -255,16 +297,27 @@ module abq_stats_hist #(
   // Window answer in the cycle after its read
   always_ff @(posedge clk) begin
     if (window_read) begin
-      window_valid  <= bin_valid[window_bank][window_bin];
-      window_bank_q <= window_bank;
+      for (int b = 0; b < BANKS; b++) begin
+        for (int h = 0; h < HALVES; h++) begin
+          window_select[b][h] <= bin_valid[window_bank][window_bin] && window_bank == 1'(b)
+              && window_bin[0] == 1'(h);
+        end
+      end
     end
   end
 
-  assign window_data = window_valid ? ram_rdata[window_bank_q] : '0;
+  always_comb begin
+    window_data = '0;
+    for (int b = 0; b < BANKS; b++) begin
+      for (int h = 0; h < HALVES; h++) begin
+        window_data = window_data | ({HALF_W{window_select[b][h]}} & ram_rdata[b][h]);
+      end
+    end
+  end
 
   // Updates still owed to the frozen bank
   always_comb begin
-    frozen_pending = (add_valid && add_entry.bank != active_bank)
+    frozen_pending = (add_valid && add_bank != active_bank)
         || (write_valid && write_bank != active_bank);
     for (int k = 0; k < DEPTH; k++) begin
       if (slot_valid[k] && slots[k].bank != active_bank) begin
