@@ -72,11 +72,11 @@ class Bus:
                                      "value": int(fields[3], 16)})
 
     def outstanding(self):
-        """(first cycle with AWVALID, B handshake cycle or None) per burst."""
+        """First cycle with AWVALID, AW handshake and B handshake (or None) per burst."""
         spans = []
         for index, aw in enumerate(self.aws):
             done = self.bs[index]["cycle"] if index < len(self.bs) else None
-            spans.append((aw["valid"], done))
+            spans.append({"valid": aw["valid"], "aw": aw["cycle"], "b": done})
         return spans
 
     def error_bs(self):
@@ -278,17 +278,23 @@ def check_idle(bus, meta, failures):
         value = read["value"]
         idle = value & 1
         bursts = (value >> 4) & 0x1F
-        if bursts > 16:
-            problems.append("cycle %d: BURSTS_OUTSTANDING reads %d" % (cycle, bursts))
+        # Counted from AWVALID or from the AW handshake to the B handshake, within the slack
+        counts = [sum(1 for span in spans if span[key] <= moment and
+                      (span["b"] is None or moment < span["b"]))
+                  for moment in range(cycle - READ_SLACK, cycle + READ_SLACK + 1)
+                  for key in ("valid", "aw")]
+        if not min(counts) <= bursts <= max(counts):
+            problems.append("cycle %d: BURSTS_OUTSTANDING reads %d, the bus had %d to %d" %
+                            (cycle, bursts, min(counts), max(counts)))
         if not idle:
             continue
         if bursts:
             problems.append("cycle %d: IDLE with BURSTS_OUTSTANDING %d" % (cycle, bursts))
-        owed = [span for span in spans if span[0] <= cycle - READ_SLACK and
-                (span[1] is None or span[1] >= cycle + READ_SLACK)]
+        owed = [span for span in spans if span["valid"] <= cycle - READ_SLACK and
+                (span["b"] is None or span["b"] >= cycle + READ_SLACK)]
         if owed:
             problems.append("cycle %d: IDLE while the burst raised at cycle %d is owed its B "
-                            "(at %s)" % (cycle, owed[0][0], owed[0][1]))
+                            "(at %s)" % (cycle, owed[0]["valid"], owed[0]["b"]))
         if "writeback_log" in meta:
             words = owed_report(cycle)
             if words is not None:
