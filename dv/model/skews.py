@@ -184,6 +184,20 @@ class Expander:
         self.plain(["wr", "CH_EN", "0x%03x" % enable])
         self.skew_read(input_id)
 
+    def step_skew_pair(self, input_id, cycle, first, second, first_code, second_code):
+        """Two hits on one input with a SKEW change between them, 14 cycles apart, so the
+        dead-time mask compares times that carry different skews."""
+        input_id = int(input_id)
+        port = int(cycle)
+        self.plan.wait_cycle(port - 20)
+        self.skew_write(input_id, int(first), "pair")
+        self.skew_read(input_id)
+        self.plan.hits.append([port, input_id, {"code": int(first_code)}])
+        self.plan.wait_cycle(port + 17)
+        self.skew_write(input_id, int(second), "pair")
+        self.skew_read(input_id)
+        self.plan.hits.append([port + 14, input_id, {"code": int(second_code)}])
+
     def step_probes(self):
         """One placed hit per trial on each input and a SKEW write at each offset from it."""
         probes = self.case["probes"]
@@ -216,7 +230,7 @@ class Expander:
             cursor += spacing
 
 
-def sorted_skew_writes(script):
+def skew_write_events(script):
     return [event for event in script.events
             if event.kind == "write" and event.name.startswith("SKEW")]
 
@@ -229,7 +243,7 @@ class Capture:
         self.result = None
 
     def exact_points(self, script):
-        events = sorted_skew_writes(script)
+        events = skew_write_events(script)
         writes = [t for t in self.plan.transfers if t["kind"] == "write"]
         if len(events) != len(writes):
             raise CaseError("the core sees %d SKEW writes, the plan has %d" %
