@@ -58,6 +58,7 @@ module abq_tb_axi_mem
   int stall_every = 0;
   int stall_len = 0;
   longint error_beat = -1;
+  logic [1:0] error_resp = RESP_SLVERR;
   int error_writeback = 0;
   int error_under_writeback = 0;
   bit log_bursts = 0;
@@ -108,6 +109,7 @@ module abq_tb_axi_mem
       "error_writeback": error_writeback = int'(value);
       "error_under_writeback": error_under_writeback = int'(value);
       "log_bursts": log_bursts = value != 0;
+      "error_resp": error_resp = 2'(value);
       default: abq_tb_pkg::fail($sformatf("unknown axi key %s", key));
     endcase
   endtask
@@ -132,7 +134,7 @@ module abq_tb_axi_mem
     for (int i = responses.size() - 1; i >= 0; i--) begin
       if (i == 0 && bvalid === 1'b1) break;
       if (!responses[i].writeback && responses[i].resp == RESP_OKAY) begin
-        responses[i].resp = RESP_SLVERR;
+        responses[i].resp = error_resp;
         for (int b = 0; b < responses[i].beats * 2 - int'(responses[i].address[3]); b++) begin
           forget_word(responses[i].address + 40'(8 * b));
         end
@@ -256,7 +258,7 @@ module abq_tb_axi_mem
       if (writeback && error_under_writeback != 0 && fail_queued_ring_burst()) begin
         error_under_writeback = 0;
       end
-      resp = failing ? RESP_SLVERR : RESP_OKAY;
+      resp = failing ? error_resp : RESP_OKAY;
       if (failing) begin
         error_beat = -1;
         abq_tb_pkg::seen($sformatf("event axi_error %0d %010h", abq_tb_pkg::cycle, burst.address));
