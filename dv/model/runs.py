@@ -93,6 +93,11 @@ def logged_registers(out_dir):
     return [(entry[1], entry[2]) for entry in read_seen(out_dir) if entry[0] == "reg"]
 
 
+def logged_events(out_dir):
+    """Text of every event line of seen.txt, in order."""
+    return [entry[1] for entry in read_seen(out_dir) if entry[0] == "event"]
+
+
 def seen_words(out_dir):
     """Ring words read by the host after the last reset event."""
     entries = read_seen(out_dir)

@@ -12,6 +12,7 @@ import datapath
 import runs
 from checker import check as check_stream, read_meta
 from registers import RegisterMap
+from script import ACCESS_MAX
 
 DATA_INPUTS = 8
 BINS = 256
@@ -30,6 +31,7 @@ def expand_script(case):
             continue
         name, histograms = step[1], step[2]
         names.append(name)
+        steps.append(["mark", "snapshot_" + name])
         steps.append(["wr", "STATS_CTRL", 1])
         steps.append(["wait", 100])
         for index in range(DATA_INPUTS):
@@ -97,7 +99,8 @@ def generate(case, case_path, out_dir):
               (name, event.lo, event.hi, first, last))
 
     runs.write_json(out_dir, "statistics_expected.json",
-                    {"inputs": inputs, "gated": gated, "bins": bins, "snapshots": snapshots})
+                    {"inputs": inputs, "gated": gated, "bins": bins, "snapshots": snapshots,
+                     "ports": ports})
     pairs = [("extension", "statistics")]
     if "expect_hist_drop" in case:
         pairs.append(("expect_hist_drop", int(case["expect_hist_drop"])))
@@ -126,8 +129,22 @@ def check(out_dir):
     failures = []
     start = 0
     total_records = len(data["inputs"])
+    marks = {}
+    for text in runs.logged_events(out_dir):
+        fields = text.split()
+        if fields[0] == "mark" and fields[1].startswith("snapshot_"):
+            marks[fields[1][len("snapshot_"):]] = int(fields[2])
     for snapshot in data["snapshots"]:
         name = snapshot["name"]
+        # The write starts at its mark and ends within one access, and the take follows
+        if name in marks and "ports" in data:
+            take_first = marks[name] + 2
+            take_last = marks[name] + ACCESS_MAX + 2
+            ports = data["ports"]
+            snapshot["first"] = max(snapshot["first"], next(
+                (i for i, p in enumerate(ports) if p + runs.LATENCY >= take_first), len(ports)))
+            snapshot["last"] = min(snapshot["last"], next(
+                (i for i, p in enumerate(ports) if p > take_last), len(ports)))
         seen_counts = [logged.get("%s_count%d" % (name, i)) for i in range(DATA_INPUTS)]
         seen_gated = [logged.get("%s_gated%d" % (name, i)) for i in range(DATA_INPUTS)]
         if None in seen_counts or None in seen_gated:
