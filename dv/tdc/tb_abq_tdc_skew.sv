@@ -149,6 +149,7 @@ module tb_abq_tdc_skew;
   expect_t merge_queue[NUM_INPUTS][$];
 
   // Directed strobes and the last hit of each input
+  int unsigned raw_count[NUM_INPUTS];
   logic [NUM_INPUTS-1:0] strobe_request;
   logic [CODE_W-1:0] strobe_code;
   raw_event_t last_raw[NUM_INPUTS];
@@ -299,7 +300,10 @@ module tb_abq_tdc_skew;
         end
         raw_seen[i] = raw_valid[i];
         raw_held[i] = raw_hit[i];
-        if (raw_valid[i]) last_raw[i] = raw_hit[i];
+        if (raw_valid[i]) begin
+          last_raw[i] = raw_hit[i];
+          raw_count[i]++;
+        end
         if (raw_valid[i] && !enable_history[1][i]) begin
           $error("cycle %0d: input %0d took a hit while disabled", cycle, i);
           errors++;
@@ -604,6 +608,61 @@ module tb_abq_tdc_skew;
     end
   endtask
 
+  // One strobe at port cycle s + k around a CH_EN write with its setup phase
+  // in s. The write applies to strobes from port cycle s on, whether it
+  // clears or sets the input's bit.
+  localparam int signed CH_EN_FIRST = -3;
+  localparam int signed CH_EN_LAST = 3;
+  localparam int unsigned CH_EN_LEAD = 4;
+
+  task automatic test_ch_en_edge();
+    write_expect(REG_DEAD_TIME, APB_DATA_W'(DEAD_TIME_SET), 1'b0, "DEAD_TIME");
+    lanes_free = 1'b1;
+    for (int clear = 0; clear < 2; clear++) begin
+      for (int signed k = CH_EN_FIRST; k <= CH_EN_LAST; k++) begin
+        logic [NUM_INPUTS-1:0] enables_before;
+        logic [NUM_INPUTS-1:0] enables_after;
+        int unsigned count_before;
+        logic want_taken;
+        enables_before = '1;
+        enables_before[EDGE_INPUT] = (clear != 0);
+        enables_after = '1;
+        enables_after[EDGE_INPUT] = (clear == 0);
+        set_enables(enables_before);
+        wait_idle(EDGE_INPUT);
+        run_cycles(4);
+        count_before = raw_count[EDGE_INPUT];
+
+        // Both processes start at one rising edge. The strobe request is
+        // set at a rising edge, so the falling-edge stimulus never races it.
+        @(posedge clk);
+        fork
+          begin
+            repeat (int'(CH_EN_LEAD) + k) @(posedge clk);
+            strobe_code = CODE_W'($urandom_range(1, TAPS));
+            strobe_request[EDGE_INPUT] = 1'b1;
+          end
+          begin
+            repeat (CH_EN_LEAD) @(posedge clk);
+            set_enables(enables_after);
+          end
+        join
+        run_cycles(16);
+
+        want_taken = (clear != 0) ? (k < 0) : (k >= 0);
+        if ((raw_count[EDGE_INPUT] != count_before) !== want_taken) begin
+          $error("CH_EN %s with a strobe at s + %0d: taken %b, expected %b",
+                 (clear != 0) ? "clear" : "set", k, raw_count[EDGE_INPUT] != count_before,
+                 want_taken);
+          errors++;
+        end
+        $display("CH_EN %s, strobe at s + %0d: %s", (clear != 0) ? "clear" : "set", k,
+                 (raw_count[EDGE_INPUT] != count_before) ? "taken" : "not taken");
+      end
+    end
+    set_enables('1);
+  endtask
+
   initial begin
     rst_n = 1'b0;
     lanes_free = 1'b0;
@@ -619,6 +678,7 @@ module tb_abq_tdc_skew;
     strobe_request = '0;
     strobe_code = '0;
     for (int i = 0; i < NUM_INPUTS; i++) begin
+      raw_count[i] = 0;
       wait_left[i] = $urandom_range(0, 5);
       extra_spacing[i] = 0;
     end
@@ -630,11 +690,12 @@ module tb_abq_tdc_skew;
     while (!ctl.tables_ready) @(posedge clk);
 
     expected_taken = (test_name == "skew_edge") ? EDGE_LAST_IDLE :
-        (test_name == "skew_release") ? 0 : 4;
+        (test_name inside {"skew_release", "ch_en_edge"}) ? 0 : 4;
     case (test_name)
       "skew_change": test_skew_change();
       "skew_edge": test_skew_edge();
       "skew_release": test_skew_release();
+      "ch_en_edge": test_ch_en_edge();
       default: $fatal(1, "unknown test %s", test_name);
     endcase
 
