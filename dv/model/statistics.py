@@ -34,6 +34,12 @@ def expand_script(case):
         steps.append(["mark", "snapshot_" + name])
         steps.append(["wr", "STATS_CTRL", 1])
         steps.append(["wait", 100])
+        if case.get("snapshot_cause"):
+            # SNAPSHOT has risen by now, and HIST_DROP is set only where losses are expected
+            mask = 0xC000 if "expect_hist_drop" in case else 0x4000
+            value = 0xC000 if case.get("expect_hist_drop", 0) else 0x4000
+            steps.append(["rd", "IRQ_CAUSE", "0x%x" % value, "0x%x" % mask])
+            steps.append(["wr", "IRQ_CAUSE", "0xc000"])
         for index in range(DATA_INPUTS):
             steps.append(["rd_log", "0x%x" % (count0 + 4 * index), "%s_count%d" % (name, index)])
             steps.append(["rd_log", "0x%x" % (gated0 + 4 * index), "%s_gated%d" % (name, index)])
