@@ -164,10 +164,10 @@ class Expander:
         self.skew_write(int(input_id), int(value), "try")
         self.skew_read(int(input_id))
 
-    def step_skew_sequence(self, input_id, cycle, value, hit_before=3):
+    def step_skew_sequence(self, input_id, cycle, value, hit_before=3, hit_at_enable=False):
         """Clear the input's CH_EN bit, poll CH_STAT until it is idle, write SKEW and set the
-        bit again. A hit placed a few cycles before the CH_EN write is surely taken, so the
-        polls find an event in flight."""
+        bit again. A hit placed before the clearing write is taken, so the polls find an event
+        in flight, and one in the setup cycle of the setting write is taken too."""
         input_id = int(input_id)
         number = self.sequences
         self.sequences += 1
@@ -181,6 +181,8 @@ class Expander:
             self.idle_read("poll %d" % number)
         self.plan.transfers[-1]["last_poll"] = (number, input_id)
         self.skew_write(input_id, int(value), "sequence %d" % number)
+        if hit_at_enable:
+            self.plan.hits.append([self.plan.now, input_id, {"code": 96}])
         self.plain(["wr", "CH_EN", "0x%03x" % enable])
         self.skew_read(input_id)
 
@@ -230,30 +232,47 @@ class Expander:
             cursor += spacing
 
 
-def skew_write_events(script):
-    return [event for event in script.events
-            if event.kind == "write" and event.name.startswith("SKEW")]
-
-
 class Capture:
-    """Wraps the core's build and removal so that skews switch at their exact port cycles."""
+    """Wraps the core's build and removal so that skews and enables switch at their exact
+    port cycles."""
 
     def __init__(self, plan):
         self.plan = plan
         self.result = None
 
-    def exact_points(self, script):
-        events = skew_write_events(script)
-        writes = [t for t in self.plan.transfers if t["kind"] == "write"]
-        if len(events) != len(writes):
-            raise CaseError("the core sees %d SKEW writes, the plan has %d" %
-                            (len(events), len(writes)))
-        return list(zip(events, writes))
+    def exact_events(self, script):
+        """(core event, transfer) of every SKEW and CH_EN write, in order."""
+        pairs = []
+        for name, kind in (("SKEW", "write"), ("CH_EN", "plain")):
+            events = [event for event in script.events
+                      if event.kind == "write" and event.name.startswith(name)]
+            transfers = [t for t in self.plan.transfers if t["kind"] == kind and
+                         (kind == "write" or t["text"].split()[:2] == ["wr", name])]
+            if len(events) != len(transfers):
+                raise CaseError("the core sees %d %s writes, the plan has %d" %
+                                (len(events), name, len(transfers)))
+            pairs += [(event, transfer, name) for event, transfer in zip(events, transfers)]
+        return pairs
+
+    def place(self, script):
+        """Move each change to its exact port cycle. The core applies a change to ports
+        after hi + FRONT_END_SLACK and is unsure from lo, so lo one past that is exact."""
+        for event, transfer, name in self.exact_events(script):
+            if name == "SKEW":
+                # A hit taken in the cycle before the setup phase or later has the new skew
+                first_port = transfer["setup"] - 1 - TAKE_CYCLES
+                event.hi = first_port - 1 - FRONT_END_SLACK
+                event.lo = first_port + FRONT_END_SLACK
+            else:
+                # CH_EN applies to strobes from the setup cycle on
+                event.hi = transfer["setup"] - 1 - FRONT_END_SLACK
+                event.lo = transfer["setup"]
 
     def removal(self, script):
-        # Hits near a SKEW write stay: this model places its skews exactly
+        # Hits near these writes stay, because this model places them exactly
+        self.place(script)
         hidden = []
-        for event, _ in self.exact_points(script):
+        for event, _, _ in self.exact_events(script):
             if not event.error:
                 event.error = True
                 hidden.append(event)
@@ -269,20 +288,8 @@ class Capture:
         return windows
 
     def build(self, case, delays, hits, script):
-        pairs = self.exact_points(script)
-        saved = [(event.lo, event.hi) for event, _ in pairs]
-        try:
-            for event, write in pairs:
-                # The core applies a change to ports after hi and is unsure from lo, both
-                # widened by its slack; a hit taken in the cycle before the setup phase or
-                # later (port s - 3 on) gets the new skew
-                first_port = write["setup"] - 1 - TAKE_CYCLES
-                event.hi = first_port - 1 - FRONT_END_SLACK
-                event.lo = first_port + FRONT_END_SLACK
-            expected = datapath.build(case, delays, hits, script)
-        finally:
-            for (event, _), (lo, hi) in zip(pairs, saved):
-                event.lo, event.hi = lo, hi
+        self.place(script)
+        expected = datapath.build(case, delays, hits, script)
         self.result = (hits, script, expected)
         return expected
 
