@@ -314,11 +314,18 @@ module tb_abq_tdc_skew;
     end
   end
 
-  // Register access
+  // Register access. An access returns at the falling edge after its
+  // access cycle, and access_now starts its setup phase right there.
   task automatic access (input logic [APB_ADDR_W-1:0] addr, input bit write,
                          input logic [APB_DATA_W-1:0] wdata, output logic [APB_DATA_W-1:0] rdata,
                          output logic error);
     @(negedge clk);
+    access_now(addr, write, wdata, rdata, error);
+  endtask
+
+  task automatic access_now(input logic [APB_ADDR_W-1:0] addr, input bit write,
+                            input logic [APB_DATA_W-1:0] wdata,
+                            output logic [APB_DATA_W-1:0] rdata, output logic error);
     reg_addr = addr;
     reg_write = write;
     reg_wdata = wdata;
@@ -663,6 +670,53 @@ module tb_abq_tdc_skew;
     set_enables('1);
   endtask
 
+  // The last strobes that a CH_EN clear lets in (s - 3 .. s - 1) against a
+  // CH_STAT poll right after the write (setup in s + 2) and one a cycle
+  // later. Only the later poll is sure to see every one of them.
+  task automatic test_ch_en_poll();
+    write_expect(REG_DEAD_TIME, APB_DATA_W'(DEAD_TIME_SET), 1'b0, "DEAD_TIME");
+    lanes_free = 1'b1;
+    for (int gap = 0; gap < 2; gap++) begin
+      for (int signed k = -3; k <= -1; k++) begin
+        logic [NUM_INPUTS-1:0] enables_off;
+        logic [APB_DATA_W-1:0] rdata;
+        logic error;
+        logic want_idle;
+        enables_off = '1;
+        enables_off[EDGE_INPUT] = 1'b0;
+        set_enables('1);
+        wait_idle(EDGE_INPUT);
+        run_cycles(4);
+
+        @(posedge clk);
+        fork
+          begin
+            repeat (int'(CH_EN_LEAD) + k) @(posedge clk);
+            strobe_code = CODE_W'($urandom_range(1, TAPS));
+            strobe_request[EDGE_INPUT] = 1'b1;
+          end
+          begin
+            repeat (CH_EN_LEAD) @(posedge clk);
+            set_enables(enables_off);
+            if (gap == 0) access_now(REG_CH_STAT, 1'b0, '0, rdata, error);
+            else access (REG_CH_STAT, 1'b0, '0, rdata, error);
+          end
+        join
+
+        want_idle = (gap == 0) && (k == -1);
+        if (error || rdata[EDGE_INPUT] !== want_idle) begin
+          $error("strobe at s + %0d, poll setup at s + %0d: IDLE %b error %b, expected IDLE %b",
+                 k, 2 + gap, rdata[EDGE_INPUT], error, want_idle);
+          errors++;
+        end
+        $display("strobe at s + %0d, poll setup at s + %0d: IDLE %b", k, 2 + gap,
+                 rdata[EDGE_INPUT]);
+      end
+    end
+    set_enables('1);
+    wait_idle(EDGE_INPUT);
+  endtask
+
   initial begin
     rst_n = 1'b0;
     lanes_free = 1'b0;
@@ -690,12 +744,13 @@ module tb_abq_tdc_skew;
     while (!ctl.tables_ready) @(posedge clk);
 
     expected_taken = (test_name == "skew_edge") ? EDGE_LAST_IDLE :
-        (test_name inside {"skew_release", "ch_en_edge"}) ? 0 : 4;
+        (test_name inside {"skew_release", "ch_en_edge", "ch_en_poll"}) ? 0 : 4;
     case (test_name)
       "skew_change": test_skew_change();
       "skew_edge": test_skew_edge();
       "skew_release": test_skew_release();
       "ch_en_edge": test_ch_en_edge();
+      "ch_en_poll": test_ch_en_poll();
       default: $fatal(1, "unknown test %s", test_name);
     endcase
 
