@@ -278,12 +278,17 @@ def check_idle(bus, meta, failures):
         value = read["value"]
         idle = value & 1
         bursts = (value >> 4) & 0x1F
-        # Counted from AWVALID or from the AW handshake to the B handshake, within the slack
-        counts = [sum(1 for span in spans if span[key] <= moment and
-                      (span["b"] is None or moment < span["b"]))
-                  for moment in range(cycle - READ_SLACK, cycle + READ_SLACK + 1)
-                  for key in ("valid", "aw")]
-        if not min(counts) <= bursts <= max(counts):
+        # The specification does not say in which cycle the count follows a handshake, so a
+        # burst counts from AWVALID or its AW handshake to its B handshake or up to the read
+        # slack after it, each taken anywhere within the slack around the read
+        window = range(cycle - READ_SLACK, cycle + READ_SLACK + 1)
+        fewest = min(sum(1 for span in spans if span["aw"] <= moment and
+                         (span["b"] is None or moment < span["b"])) for moment in window)
+        most = max(sum(1 for span in spans if span["valid"] <= moment and
+                       (span["b"] is None or moment < span["b"] + READ_SLACK))
+                   for moment in window)
+        counts = [fewest, most]
+        if not fewest <= bursts <= most:
             problems.append("cycle %d: BURSTS_OUTSTANDING reads %d, the bus had %d to %d" %
                             (cycle, bursts, min(counts), max(counts)))
         if not idle:
