@@ -164,10 +164,13 @@ class Expander:
         self.skew_write(int(input_id), int(value), "try")
         self.skew_read(int(input_id))
 
-    def step_skew_sequence(self, input_id, cycle, value, hit_before=3, hit_at_enable=False):
+    def step_skew_sequence(self, input_id, cycle, value, hit_before=3, hit_at_enable=False,
+                           poll_gap=1):
         """Clear the input's CH_EN bit, poll CH_STAT until it is idle, write SKEW and set the
         bit again. A hit placed before the clearing write is taken, so the polls find an event
-        in flight, and one in the setup cycle of the setting write is taken too."""
+        in flight, and one in the setup cycle of the setting write is taken too. Firmware
+        leaves a cycle between the clearing write and the first poll; without it a strobe
+        just before the write can be missed by the poll."""
         input_id = int(input_id)
         number = self.sequences
         self.sequences += 1
@@ -175,11 +178,14 @@ class Expander:
             self.plan.hits.append([int(cycle) - int(hit_before), input_id, {"code": 96}])
         self.plan.wait_cycle(int(cycle))
         enable = self.enable
+        clear = self.plan.now
         self.plain(["wr", "CH_EN", "0x%03x" % (enable & ~(1 << input_id))])
+        if int(poll_gap):
+            self.step_wait(int(poll_gap))
         polls = self.decisions.get(("polls", number), 1)
         for _ in range(polls):
             self.idle_read("poll %d" % number)
-        self.plan.transfers[-1]["last_poll"] = (number, input_id)
+        self.plan.transfers[-1]["last_poll"] = (number, input_id, clear)
         self.skew_write(input_id, int(value), "sequence %d" % number)
         if hit_at_enable:
             self.plan.hits.append([self.plan.now, input_id, {"code": 96}])
@@ -419,7 +425,7 @@ class IdleStatus:
         return sum(int(self.idle(i, cycle)) << i for i in range(NUM_INPUTS))
 
 
-def decide(plan, status):
+def decide(plan, status, events):
     """Decisions that the hits imply for the plan's accesses."""
     decisions = {}
     for transfer in plan.transfers:
@@ -429,10 +435,13 @@ def decide(plan, status):
         elif transfer["kind"] == "write":
             decisions[transfer["key"]] = bool(status.idle(transfer["input"], seen))
         if "last_poll" in transfer:
-            number, index = transfer["last_poll"]
+            # The input stays disabled until the polls end, so only hits before the clearing
+            # write count, whatever this pass placed after it
+            number, index, clear = transfer["last_poll"]
+            drain = IdleStatus([e for e in events if e["input"] != index or e["port"] < clear])
             first = [t for t in plan.transfers if t.get("purpose") == "poll %d" % number][0]
             polls = 1
-            while not status.idle(index, first["setup"] + ACCESS_CYCLES * (polls - 1) - 1):
+            while not drain.idle(index, first["setup"] + ACCESS_CYCLES * (polls - 1) - 1):
                 polls += 1
                 if polls > POLL_LIMIT:
                     raise CaseError("input %d is not idle after %d polls" % (index, POLL_LIMIT))
@@ -512,7 +521,7 @@ def generate(case, case_path, out_dir):
             merge_leaves(events, expected.counts)
             status = IdleStatus(events)
             new_zones = frame_zones(expected)
-            new_decisions = decide(plan, status)
+            new_decisions = decide(plan, status, events)
             if new_decisions == decisions and new_zones == zones:
                 break
             decisions, zones = new_decisions, new_zones
