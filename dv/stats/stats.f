@@ -1,8 +1,9 @@
 ../../rtl/pkg/abq_pkg.sv
 ../../rtl/if/abq_record_if.sv
 ../../rtl/if/abq_stats_ctl_if.sv
-../../rtl/lib/abq_ram_1r1w.sv
-../../rtl/models/fakeregfile_128x64.sv
+../../rtl/lib/abq_ram_sp.sv
+../../rtl/models/abq_sram_model.sv
+../../rtl/models/fakeram7_256x32.sv
 ../../rtl/stats/abq_stats_hist.sv
 ../../rtl/stats/abq_stats.sv
 ../../rtl/chk/abq_stats_hist_chk.sv

@@ -18,10 +18,16 @@ module abq_stats_hist_chk #(
     input logic add_valid,
     input logic [7:0] add_bin,
     input logic add_bank,
-    input logic [1:0][3:0] add_select,
+    input logic add_from_write,
+    input logic add_from_written,
+    input logic [3:0] add_from_ram,
     input logic write_valid,
     input logic [7:0] write_bin,
     input logic write_bank,
+
+    // RAM copies, two per bank
+    input logic [3:0] ram_read,
+    input logic [3:0] ram_write,
 
     // Window and clear
     input logic window_read,
@@ -29,9 +35,6 @@ module abq_stats_hist_chk #(
     input logic clear,
     input logic clear_bank
 );
-
-  localparam int unsigned SOURCE_WRITE = 0;
-  localparam int unsigned SOURCE_WRITTEN = 1;
 
   logic written_valid;
   logic [7:0] written_bin;
@@ -68,24 +71,28 @@ module abq_stats_hist_chk #(
   assert property (@(posedge clk) disable iff (!rst_n) (push_count != offer_count) == dropped)
   else $error("stats hist: drop count disagrees with the entries refused");
 
-  // Each half of the word at the add has one source at most, and it is
-  // forwarded exactly when one of the two updates ahead wrote that bin
-  for (genvar h = 0; h < 2; h++) begin : g_half
-    one_source :
-    assert property (@(posedge clk) disable iff (!rst_n) add_valid |-> $onehot0(add_select[h]))
-    else $error("stats hist: several sources for half %0d of the word", h);
+  // The count at the add has one source at most, and it is forwarded
+  // exactly when one of the two updates ahead wrote the same bin
+  one_source :
+  assert property (@(posedge clk) disable iff (!rst_n) add_valid |-> $onehot0(
+      {add_from_write, add_from_written, add_from_ram}
+  ))
+  else $error("stats hist: several sources for one count");
 
-    forward_from_write :
-    assert property (@(posedge clk) disable iff (!rst_n) add_valid |-> add_select[h][SOURCE_WRITE] ==
-        (write_valid && write_bin == {add_bin[7:1], 1'(h)} && write_bank == add_bank))
-    else $error("stats hist: forward from the write stage disagrees with the bins");
+  forward_from_write :
+  assert property (@(posedge clk) disable iff (!rst_n) add_valid |-> add_from_write ==
+      (write_valid && write_bin == add_bin && write_bank == add_bank))
+  else $error("stats hist: forward from the write stage disagrees with the bins");
 
-    forward_from_written :
-    assert property (@(posedge clk) disable iff (!rst_n) add_valid |-> add_select[h][SOURCE_WRITTEN] ==
-        (!add_select[h][SOURCE_WRITE] && written_valid && written_bin == {add_bin[7:1], 1'(h)}
-        && written_bank == add_bank))
-    else $error("stats hist: forward from the last write disagrees with the bins");
-  end
+  forward_from_written :
+  assert property (@(posedge clk) disable iff (!rst_n) add_valid |-> add_from_written ==
+      (!add_from_write && written_valid && written_bin == add_bin && written_bank == add_bank))
+  else $error("stats hist: forward from the last write disagrees with the bins");
+
+  // A single-port copy takes a read or a write in a cycle, never both
+  one_access_per_copy :
+  assert property (@(posedge clk) disable iff (!rst_n) (ram_read & ram_write) == '0)
+  else $error("stats hist: read and write of one RAM copy in one cycle");
 
   // A bank in use by the window or a clear has no update in flight
   window_apart_from_updates :
@@ -115,10 +122,14 @@ bind abq_stats_hist abq_stats_hist_chk #(
     .add_valid(add_valid),
     .add_bin(add_bin),
     .add_bank(add_bank),
-    .add_select(add_select),
+    .add_from_write(add_from_write),
+    .add_from_written(add_from_written),
+    .add_from_ram(add_from_ram),
     .write_valid(write_valid),
     .write_bin(write_bin),
     .write_bank(write_bank),
+    .ram_read(ram_read),
+    .ram_write(ram_write),
     .window_read(window_read),
     .window_bank(window_bank),
     .clear(clear),

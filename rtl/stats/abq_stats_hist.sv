@@ -1,11 +1,11 @@
 // Residual-phase histogram of one data input, two banks of 256 bins
 //
 // Bin updates wait in a short queue and leave it one per cycle into a
-// three-stage read-modify-write: a RAM word of two bins is read, the count
-// is added in the next cycle and the word is written in the one after. A read
-// does not see the two updates still ahead of it, so we compare against them
-// at the read and forward their halves of the word in place of the RAM's.
-// Each bin of each bank has a valid bit, so a bank is cleared in one cycle.
+// three-stage read-modify-write: the bin is read, its count is formed in the
+// next cycle and written in the one after. Each bank is two single-port RAMs
+// with a live-copy bit per bin, so a read goes to the live copy and the write
+// of that cycle to the other one. A read does not see the two updates still
+// ahead of it, so we compare against them at the read and forward their count.
 module abq_stats_hist #(
     parameter int unsigned DEPTH   = 32,
     parameter int unsigned COUNT_W = 32
@@ -37,11 +37,9 @@ module abq_stats_hist #(
 
   localparam int unsigned BINS = 256;
   localparam int unsigned BIN_W = 8;
-  localparam int unsigned HALVES = 2;
-  localparam int unsigned WORDS = BINS / HALVES;
-  localparam int unsigned WORD_ADDR_W = BIN_W - 1;
-  localparam int unsigned HALF_W = 32;
+  localparam int unsigned RAM_W = 32;
   localparam int unsigned BANKS = 2;
+  localparam int unsigned COPIES = 2;
   localparam int unsigned INDEX_W = $clog2(DEPTH);
   localparam int unsigned LEVEL_W = $clog2(DEPTH + 1);
 
@@ -66,37 +64,37 @@ module abq_stats_hist #(
   logic pop;
   entry_t head;
 
-  // Sources of each half of the word at the add, one-hot or none
-  localparam int unsigned SOURCES = 4;
-  localparam int unsigned SOURCE_WRITE = 0;
-  localparam int unsigned SOURCE_WRITTEN = 1;
-  localparam int unsigned SOURCE_BANK0 = 2;
-  localparam int unsigned SOURCE_BANK1 = 3;
-
-  // Read-modify-write
+  // Read-modify-write. The count at the add comes from one source at most,
+  // none for a bin that reads as cleared.
   logic [BANKS-1:0][BINS-1:0] bin_valid;
-  logic [HALVES-1:0][SOURCES-1:0] read_select;
-  logic [HALVES-1:0][1:0] read_step;
+  logic [BANKS-1:0][BINS-1:0] bin_copy;
+  logic head_copy;
+  logic read_from_write;
+  logic read_from_written;
+  logic [BANKS-1:0][COPIES-1:0] read_from_ram;
   logic add_valid;
   logic [BIN_W-1:0] add_bin;
   logic add_bank;
-  logic [HALVES-1:0][SOURCES-1:0] add_select;
-  logic [HALVES-1:0][1:0] add_step;
-  logic [HALVES-1:0][COUNT_W-1:0] add_base;
-  logic [HALVES-1:0][COUNT_W:0] add_sum;
+  logic add_twice;
+  logic add_from_write;
+  logic add_from_written;
+  logic [BANKS-1:0][COPIES-1:0] add_from_ram;
+  logic [COUNT_W-1:0] add_base;
+  logic [COUNT_W:0] add_sum;
   logic write_valid;
   logic [BIN_W-1:0] write_bin;
   logic write_bank;
-  logic [HALVES-1:0][COUNT_W-1:0] write_word;
-  logic [HALVES-1:0][COUNT_W-1:0] written_word;
+  logic write_copy;
+  logic [COUNT_W-1:0] write_count;
+  logic [COUNT_W-1:0] written_count;
 
   // RAM ports
-  logic [BANKS-1:0] ram_read;
-  logic [BANKS-1:0][WORD_ADDR_W-1:0] ram_read_addr;
-  logic [BANKS-1:0] ram_write;
-  logic [HALVES-1:0][HALF_W-1:0] ram_wdata;
-  logic [BANKS-1:0][HALVES-1:0][HALF_W-1:0] ram_rdata;
-  logic [BANKS-1:0][HALVES-1:0] window_select;
+  logic [BANKS-1:0][COPIES-1:0] ram_read;
+  logic [BANKS-1:0][COPIES-1:0] ram_write;
+  logic [BANKS-1:0][COPIES-1:0][BIN_W-1:0] ram_addr;
+  logic [BANKS-1:0][COPIES-1:0][RAM_W-1:0] ram_rdata;
+  logic window_copy;
+  logic [BANKS-1:0][COPIES-1:0] window_select;
 
   // Two records on one bin make one entry of two counts
   always_comb begin
@@ -177,29 +175,21 @@ module abq_stats_hist #(
     end
   end
 
-  // Read stage. The RAM returns a word as it was before the write of the
-  // same cycle, so the two entries now in the add and write stages are
-  // missing from it. A half that neither of them updated still holds the
-  // right count, because each write carries the other half through. The
-  // source of each half is chosen here, a cycle ahead of its use, and the
-  // half of this entry starts from 0 while its bin is cleared.
+  // Read stage. A RAM read does not see the writes of the entries now in the
+  // add and write stages, and the live-copy and valid bits of a bin are set
+  // only with its write. Matches on those two entries are taken here and
+  // their count is forwarded at the add.
+  assign head_copy = bin_copy[head.bank][head.bin];
+  assign read_from_write = add_valid && add_bin == head.bin && add_bank == head.bank;
+  assign read_from_written = !read_from_write && write_valid && write_bin == head.bin
+      && write_bank == head.bank;
+
   always_comb begin
-    for (int h = 0; h < HALVES; h++) begin
-      logic [BIN_W-1:0] half_bin;
-      logic from_write;
-      logic from_written;
-      logic own;
-      logic keep;
-      half_bin = {head.bin[BIN_W-1:1], 1'(h)};
-      from_write = add_valid && add_bank == head.bank && add_bin == half_bin;
-      from_written = write_valid && write_bank == head.bank && write_bin == half_bin;
-      own = head.bin[0] == 1'(h);
-      keep = !own || bin_valid[head.bank][head.bin];
-      read_select[h][SOURCE_WRITE] = from_write;
-      read_select[h][SOURCE_WRITTEN] = !from_write && from_written;
-      read_select[h][SOURCE_BANK0] = !from_write && !from_written && keep && !head.bank;
-      read_select[h][SOURCE_BANK1] = !from_write && !from_written && keep && head.bank;
-      read_step[h] = !own ? 2'd0 : head.twice ? 2'd2 : 2'd1;
+    for (int b = 0; b < BANKS; b++) begin
+      for (int c = 0; c < COPIES; c++) begin
+        read_from_ram[b][c] = !read_from_write && !read_from_written
+            && bin_valid[head.bank][head.bin] && head.bank == 1'(b) && head_copy == 1'(c);
+      end
     end
   end
 
@@ -215,47 +205,53 @@ module abq_stats_hist #(
 
   always_ff @(posedge clk) begin
     if (pop) begin
-      add_bin    <= head.bin;
-      add_bank   <= head.bank;
-      add_select <= read_select;
-      add_step   <= read_step;
+      add_bin <= head.bin;
+      add_bank <= head.bank;
+      add_twice <= head.twice;
+      add_from_write <= read_from_write;
+      add_from_written <= read_from_written;
+      add_from_ram <= read_from_ram;
     end
   end
 
-  // Add stage. Both halves go through an adder, the other one with a step
-  // of 0, so that no select fans out across the whole word.
+  // Add stage
   always_comb begin
-    for (int h = 0; h < HALVES; h++) begin
-      add_base[h] = ({COUNT_W{add_select[h][SOURCE_WRITE]}} & write_word[h])
-          | ({COUNT_W{add_select[h][SOURCE_WRITTEN]}} & written_word[h])
-          | ({COUNT_W{add_select[h][SOURCE_BANK0]}} & ram_rdata[0][h][COUNT_W-1:0])
-          | ({COUNT_W{add_select[h][SOURCE_BANK1]}} & ram_rdata[1][h][COUNT_W-1:0]);
-      add_sum[h] = {1'b0, add_base[h]} + (COUNT_W + 1)'(add_step[h]);
-    end
-  end
-
-  // Write stage
-  always_ff @(posedge clk) begin
-    if (add_valid) begin
-      write_bin  <= add_bin;
-      write_bank <= add_bank;
-      for (int h = 0; h < HALVES; h++) begin
-        write_word[h] <= add_sum[h][COUNT_W] ? '1 : add_sum[h][COUNT_W-1:0];
+    add_base = ({COUNT_W{add_from_write}} & write_count)
+        | ({COUNT_W{add_from_written}} & written_count);
+    for (int b = 0; b < BANKS; b++) begin
+      for (int c = 0; c < COPIES; c++) begin
+        add_base = add_base | ({COUNT_W{add_from_ram[b][c]}} & ram_rdata[b][c][COUNT_W-1:0]);
       end
     end
+  end
+
+  assign add_sum = {1'b0, add_base} + (add_twice ? (COUNT_W + 1)'(2) : (COUNT_W + 1)'(1));
+
+  // Write stage. The write goes to the copy that no read of its bank uses
+  // in this cycle.
+  always_ff @(posedge clk) begin
+    if (add_valid) begin
+      write_bin   <= add_bin;
+      write_bank  <= add_bank;
+      write_count <= add_sum[COUNT_W] ? '1 : add_sum[COUNT_W-1:0];
+    end
     if (write_valid) begin
-      written_word <= write_word;
+      written_count <= write_count;
     end
   end
 
-  // Valid bits. A clear only hits the new active bank, which owes no update
-  // when it is cleared.
+  assign write_copy = pop && head.bank == write_bank ? !head_copy : 1'b0;
+
+  // Valid and live-copy bits. A clear only hits the new active bank, which
+  // owes no update when it is cleared.
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       bin_valid <= '0;
+      bin_copy  <= '0;
     end else begin
       if (write_valid) begin
         bin_valid[write_bank][write_bin] <= 1'b1;
+        bin_copy[write_bank][write_bin]  <= write_copy;
       end
       if (clear) begin
         bin_valid[clear_bank] <= '0;
@@ -263,44 +259,49 @@ module abq_stats_hist #(
     end
   end
 
-  // Ports of each bank. The window reads the frozen bank only once it owes
+  // Ports of each copy. The window reads the frozen bank only once it owes
   // no update, so it never meets an update read on the same bank.
   always_comb begin
     for (int b = 0; b < BANKS; b++) begin
-      ram_read[b] = (pop && head.bank == 1'(b)) || (window_read && window_bank == 1'(b));
-      ram_read_addr[b] = window_bin[BIN_W-1:1];
-      if (pop && head.bank == 1'(b)) begin
-        ram_read_addr[b] = head.bin[BIN_W-1:1];
+      for (int c = 0; c < COPIES; c++) begin
+        ram_read[b][c] = (pop && head.bank == 1'(b) && head_copy == 1'(c))
+            || (window_read && window_bank == 1'(b) && window_copy == 1'(c));
+        ram_write[b][c] = write_valid && write_bank == 1'(b) && write_copy == 1'(c);
+        ram_addr[b][c] = write_bin;
+        if (pop && head.bank == 1'(b) && head_copy == 1'(c)) begin
+          ram_addr[b][c] = head.bin;
+        end else if (window_read && window_bank == 1'(b) && window_copy == 1'(c)) begin
+          ram_addr[b][c] = window_bin;
+        end
       end
-      ram_write[b] = write_valid && write_bank == 1'(b);
-    end
-    for (int h = 0; h < HALVES; h++) begin
-      ram_wdata[h] = HALF_W'(write_word[h]);
     end
   end
 
   for (genvar b = 0; b < BANKS; b++) begin : g_bank
-    abq_ram_1r1w #(
-        .DEPTH(WORDS),
-        .WIDTH(HALVES * HALF_W)
-    ) u_ram (
-        .clk  (clk),
-        .we   (ram_write[b]),
-        .waddr(write_bin[BIN_W-1:1]),
-        .wdata(ram_wdata),
-        .re   (ram_read[b]),
-        .raddr(ram_read_addr[b]),
-        .rdata(ram_rdata[b])
-    );
+    for (genvar c = 0; c < COPIES; c++) begin : g_copy
+      abq_ram_sp #(
+          .DEPTH(BINS),
+          .WIDTH(RAM_W)
+      ) u_ram (
+          .clk  (clk),
+          .en   (ram_read[b][c] || ram_write[b][c]),
+          .we   (ram_write[b][c]),
+          .addr (ram_addr[b][c]),
+          .wdata(RAM_W'(write_count)),
+          .rdata(ram_rdata[b][c])
+      );
+    end
   end
 
   // Window answer in the cycle after its read
+  assign window_copy = bin_copy[window_bank][window_bin];
+
   always_ff @(posedge clk) begin
     if (window_read) begin
       for (int b = 0; b < BANKS; b++) begin
-        for (int h = 0; h < HALVES; h++) begin
-          window_select[b][h] <= bin_valid[window_bank][window_bin] && window_bank == 1'(b)
-              && window_bin[0] == 1'(h);
+        for (int c = 0; c < COPIES; c++) begin
+          window_select[b][c] <= bin_valid[window_bank][window_bin] && window_bank == 1'(b)
+              && window_copy == 1'(c);
         end
       end
     end
@@ -309,8 +310,8 @@ module abq_stats_hist #(
   always_comb begin
     window_data = '0;
     for (int b = 0; b < BANKS; b++) begin
-      for (int h = 0; h < HALVES; h++) begin
-        window_data = window_data | ({HALF_W{window_select[b][h]}} & ram_rdata[b][h]);
+      for (int c = 0; c < COPIES; c++) begin
+        window_data = window_data | ({RAM_W{window_select[b][c]}} & ram_rdata[b][c]);
       end
     end
   end
