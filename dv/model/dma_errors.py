@@ -278,19 +278,13 @@ def check_idle(bus, meta, failures):
         value = read["value"]
         idle = value & 1
         bursts = (value >> 4) & 0x1F
-        # The specification does not say in which cycle the count follows a handshake, so a
-        # burst counts from AWVALID or its AW handshake to its B handshake or up to the read
-        # slack after it, each taken anywhere within the slack around the read
-        window = range(cycle - READ_SLACK, cycle + READ_SLACK + 1)
-        fewest = min(sum(1 for span in spans if span["aw"] <= moment and
-                         (span["b"] is None or moment < span["b"])) for moment in window)
-        most = max(sum(1 for span in spans if span["valid"] <= moment and
-                       (span["b"] is None or moment < span["b"] + READ_SLACK))
-                   for moment in window)
-        counts = [fewest, most]
-        if not fewest <= bursts <= most:
-            problems.append("cycle %d: BURSTS_OUTSTANDING reads %d, the bus had %d to %d" %
-                            (cycle, bursts, min(counts), max(counts)))
+        # A burst counts from the cycle its AWVALID rises through its B handshake cycle, and
+        # a read returns its setup cycle
+        count = sum(1 for span in spans if span["valid"] <= cycle and
+                    (span["b"] is None or cycle <= span["b"]))
+        if bursts != count:
+            problems.append("cycle %d: BURSTS_OUTSTANDING reads %d, the bus had %d" %
+                            (cycle, bursts, count))
         if not idle:
             continue
         if bursts:
