@@ -119,6 +119,9 @@ takes a SKEW write only while its input is idle, with nothing in the
 front end, the lookup or the merge FIFO, and the status it decides on
 is one cycle old. A hit taken in that cycle or later reaches the skew
 adder, three cycles after its take, only after the write has landed.
+The calibration registers its own part of that status (the front end
+and the lookup) and the register bank registers the merge's part, so
+the status never passes through the calibration without a register.
 Re-enabling needs no wait, because B never depended on the skews in
 use. The merge pops the
 oldest eligible head to lane 0. Lane 1 competes among the other heads
@@ -376,15 +379,39 @@ Statistics
 ----------
 
 Each data input has two banks of 256 x 32 bits, one live and one frozen,
-and a queue of 32 updates in front of them. A bin is read in one cycle
-and written in the next, so a queue drains one update every two cycles,
-plus a queued update on the same bin that joins the write. We take the
-bin's valid bit with the read and form the sum for the written entry
-alone and with a folded head of one or two counts, so the fold only
-picks among three sums at the end of the carry chain. An input that
-sends two records every cycle fills its queue in about 20 cycles. From
-then on the updates that do not fit are dropped and counted per
-interval, and ``stats_overflow`` checks that the bins and
+and a queue of 32 updates in front of them. A queue passes one update
+per cycle into a read-modify-write of three stages: the bin is read, the
+next cycle adds one or two to it, and the cycle after writes it back.
+That needs a read and a write of one bank in every cycle. Each bank is
+therefore two single-port RAMs of 256 x 32 with a live-copy bit per bin
+in flops, beside the valid bit. A read goes to the copy that the bit
+names, and the write of the same cycle goes to the other copy and moves
+the bit there. When no read of that bank runs, the write goes to copy 0.
+
+A read returns the bin as it was before the write of its own cycle, and
+the live-copy and valid bits change only with a write, so the two
+updates ahead of a read are missing from what it gets. We compare the
+bin being read with those two and register the result, and the add
+takes the newer matching count in place of the RAM word. For example,
+bin 7 read in cycles 10, 11 and 12 gets the RAM word once, and the reads
+of cycles 11 and 12 take the count from the write stage. The source of
+the count is one-hot over the two forwarded counts and the four RAMs,
+so no select drives more than the 32 bits of a count.
+
+We tried the two-port 128 x 64 register file first. Folded to 256 x 32,
+its write mask was decoded from bin bit 7, which then drove 128 mask
+pins and failed the synthesized netlist's timing by about 4 ns before
+repair. Unfolded, with two bins to a word, it met that timing, but its
+212 pins on one edge left 2,578 route DRC violations in the unit
+layout. The single-port macros routed clean before, so we came back to
+them.
+
+A full queue still takes one entry per cycle, so an input can lose only
+its lane-1 record, and only when it sends two records on two bins in
+most cycles. ``stats_paced`` drives one input at DEAD_TIME = 2 with
+extra two-record cycles and checks that nothing is lost,
+``stats_same_bin`` repeats bins across cycles and snapshots, and
+``stats_overflow`` checks the loss count and that the bins and
 STATS_HIST_DROP add up to the count.
 
 DMA
@@ -502,6 +529,6 @@ Memories
      - 256 x 256
      - fakeram7_256x256
    * - stats
-     - phase histogram, 2 per data input
+     - phase histogram, 2 copies of 2 banks per data input
      - 256 x 32
      - fakeram7_256x32

@@ -191,9 +191,11 @@ Second review
      - medium
      - A full queue drops the update on purpose. STATS_HIST_DROP counts
        stats losses per snapshot interval, FS_HIST_DROP counts frame-sync
-       losses, and both set the HIST_DROP cause.
-     - stats ``stats_overflow``; CSR ``csr_hist_drop``; fsync
-       ``fsync_overflow``
+       losses, and both set the HIST_DROP cause. The stats queue now
+       applies one bin per cycle through a forwarded read-modify-write,
+       so an input at DEAD_TIME = 2 no longer fills it.
+     - stats ``stats_overflow``, ``stats_paced``, ``stats_same_bin``;
+       CSR ``csr_hist_drop``; fsync ``fsync_overflow``
    * - R9
      - All-offsets acquisition at 0.1% detection per marker pulse and
        10^-5 dark counts per slot found 2 of 100 offsets by frame 64.
@@ -335,9 +337,12 @@ Second review
      - A hit counts against IDLE from the cycle after it is taken (p + 3)
        until the cycle after it leaves its merge FIFO, and a transfer
        sees IDLE of the cycle before its setup phase. Setups in p + 1 to
-       p + 3 are taken with that hit at the new skew.
+       p + 3 are taken with that hit at the new skew. A lone event with
+       the lanes free leaves in p + 12 + floor((8192 - c + S) / 4096).
      - TDC unit ``tdc_skew_edge`` (setups p + 1 to p + 6, writes and
-       CH_STAT reads); CSR ``csr_skew_guard``
+       CH_STAT reads) and ``tdc_skew_release`` (the cycle in which IDLE
+       rises again); CSR ``csr_skew_guard`` and ``csr_skew_timing``;
+       top-level ``top_skew_guard`` and ``top_ch_stat_idle``
    * - R21
      - A winner in the first coarse pass leaves the final pass's epochs
        about 7,500 pilot periods behind. The NCO steps at most every

@@ -183,7 +183,10 @@ Latency of the timing path
 
 A hit reaches the merge nine cycles after its port cycle, four in the
 front end and five in the lookup. CH_EN and TABLES_READY are sampled two
-cycles after the port cycle. The code that travels with an event is the
+cycles after the port cycle. A CH_EN write whose setup phase is in cycle
+s therefore applies to strobes from port cycle s on, both for a bit it
+clears and for a bit it sets, because the register changes at the edge
+that ends the access. The code that travels with an event is the
 ones count N, not the table address. A write to DEAD_TIME while events
 flow applies from some event of each input within a few cycles, and
 which event is first is free, so firmware changes it while the inputs
@@ -301,8 +304,34 @@ with the new skew. One whose setup phase is in p + 4 or later is refused
 until the event has left the merge, and a CH_STAT read reads IDLE clear
 over the same cycles.
 
+An event reaches its merge FIFO nine cycles after its port cycle and
+leaves it in the first cycle x that meets all of these:
+
+- x is at least two cycles after its arrival, so x >= p + 11.
+- The event is before {C, 12'b0} - 8192, where C is the count of port
+  cycle x - 11. The merge decides eligibility two cycles after the
+  capture count reaches it, so this bound lags the B of `Merge order
+  and the watermark`_ by two cycles.
+- The slot map does not hold the merge in cycle x.
+- The event is one of the two oldest eligible events in cycle x.
+
+For a lone event with table entry c and skew S, taken while the count
+runs, this gives x = p + 12 + floor((8192 - c + S) / 4096), which lies
+between p + 11 and p + 15. IDLE is then set from x + 1, and a transfer
+with its setup phase in x + 2 or later sees it. For example, with
+c = 2037 and S = 0 the event leaves in p + 13, a SKEW write with its
+setup phase in p + 14 is refused and one in p + 15 is taken. An event
+that the dead-time mask drops never reaches the merge and stops counting
+in p + 9.
+
 An enabled input can leave IDLE at any hit, so firmware clears its CH_EN
 bit, polls CH_STAT until IDLE is set, writes SKEW and sets CH_EN again.
+The first poll must start at least one cycle after the CH_EN write ends
+(setup phase in s + 3 or later for a write with its setup phase in s).
+The last strobe that the write lets in is at port cycle s - 1 and counts
+against IDLE only from s + 2, so a poll right after the write can read
+IDLE set while that hit is still in flight. The SKEW write that follows
+is then refused with PSLVERR, which leaves the skew unchanged.
 Other inputs keep running. IDLE rises once the last event of the input
 has left the merge, which takes longer while the lanes are held. A write
 that finds an enabled input idle is taken too. The dead-time mask then
@@ -804,7 +833,10 @@ unreported word was admitted. The timeout also flushes a partial burst.
 At a report RING_WR is updated. With WB_EN set, the DMA then writes
 RING_WR as a 64-bit little-endian word to WB_ADDR (one beat, eight byte
 strobes) and sets the RING cause when that write's B returns. With
-WB_EN clear it sets the RING cause at once.
+WB_EN clear it sets the RING cause at once. The writeback's B sets the
+RING cause whatever its response and also in the error state, because
+RING_WR and the records before it are complete even when the copy in
+host memory is not.
 
 Bus errors
 ~~~~~~~~~~
@@ -814,10 +846,30 @@ no new AW, sends the W beats of bursts already accepted, and collects
 every outstanding B. RING_WR never passes the start of the record that
 holds the failing burst's first word. The buffer is discarded, every
 lost record is counted in DROP_BUS, DMA_ERR and ERR_ADDR (the failing
-burst's AWADDR) are set and the DMA_ERROR cause is raised. RUN = 0 in
-the error state goes idle once every B is back. When DMA_ERR.ERROR is
-cleared with RUN = 1, the DMA resumes at that record, and the first word
-it writes there is a drop marker with the bus-error reason and the count.
+burst's AWADDR) are set and the DMA_ERROR cause is raised. In the error
+state DMA_STAT.IDLE sets at most 10 cycles after the handshake of the
+last outstanding B, with RUN = 0 or 1. Records that arrive in the error
+state are dropped at once and leave IDLE set, and the report, writeback
+and drop marker that the DMA still owes wait for the release. When
+DMA_ERR.ERROR is cleared with RUN = 1, the DMA resumes at that record,
+and the first word it writes there is a drop marker with the bus-error
+reason and the count. A clear that comes before every B is
+back is kept and takes effect when the last one returns, so the 16
+cycles for commands count from then.
+
+A writeback that has no AW yet when the error state is entered is
+written after the release, ahead of any burst, to WB_ADDR as it is then.
+If WB_EN has been cleared in the error state, the RING cause is set at
+the release instead. When the failing write is the writeback itself,
+ERR_ADDR is WB_ADDR and the DMA resumes at the first record that was not
+complete when that B returned. Every record after that point is lost
+and counted in DROP_BUS, also one whose burst had an OKAY B after the
+error.
+
+Because the DMA is idle in the error state, firmware can write a new
+ring there with RUN = 0. The DMA takes it only after the release, once
+the words completed in the old ring are reported there, and a drop
+marker that is still owed then goes to the start of the new ring.
 
 A record that spans two bursts is resumed whole. Take a frame start
 whose first word ends an OKAY burst and whose second word starts a
@@ -826,7 +878,12 @@ drop marker is written where the first word was, so the host never reads
 a frame-start first word followed by anything but its second word.
 
 RUN = 0 outside the error state stops new records at the slot map,
-drains the buffer, reports and goes idle (DMA_STAT.IDLE).
+drains the buffer, reports and goes idle (DMA_STAT.IDLE). Outside the
+error state IDLE is clear from the cycle after a record reaches the DMA,
+and while the DMA owes a report, a writeback or, with RUN = 1, a drop
+marker. With RUN = 0 a drop marker waits for the next record or for
+RUN = 1 and leaves IDLE set. When the error state is released, IDLE
+clears in the same cycle as ERROR.
 
 Registers
 ---------
@@ -840,7 +897,8 @@ its byte strobe is set. An unmapped or misaligned address gets PSLVERR.
 PREADY is high in the first cycle in which PENABLE is high, so a
 transfer takes two cycles, except for TBL_DATA, which waits for the
 table, and RESID_DATA, which waits until the frozen histogram bank has
-drained (up to about 70 cycles after a SNAPSHOT). A transfer that the requester holds through a reset is served
+drained (see Statistics). A transfer that the requester holds through a
+reset is served
 after it with one wait state, so PREADY rises in the second cycle after
 the reset ends. A transfer whose setup phase starts in the first cycle
 after reset has no wait state. COUNT_HI and FRAME_NUM_HI read 0 until their low half has been
@@ -1205,7 +1263,10 @@ error state, and a write to its RESP bits is ignored.
      -
    * - 0x740
      - DMA_STAT
-     - RO. [0] IDLE, [1] ERROR, [8:4] BURSTS_OUTSTANDING
+     - RO. [0] IDLE, [1] ERROR, [8:4] BURSTS_OUTSTANDING, the writes
+       (pointer writebacks included) counted from the cycle in which
+       their AWVALID rises until the cycle after their B handshake. A
+       read returns the values of its setup cycle.
      -
 
 Commands act within 16 cycles of the write that gives them. That covers
@@ -1421,7 +1482,7 @@ is taken in the cycle after the APB write ends. Records of that cycle
 and later belong to the next interval. The registers show the copy two
 cycles later, the histogram banks swap at once and the new bank reads as
 empty. Updates still queued for the old bank drain into it, and the
-SNAPSHOT cause is set when they have (3 to about 70 cycles). A SNAPSHOT
+SNAPSHOT cause is set when they have (3 to 36 cycles after the take). A SNAPSHOT
 during a drain or during a RESID_DATA read is held until that ends and
 is taken in the first cycle in which neither runs, and several held
 commands merge into one. Counts saturate at 2^32 - 1. A slip counts in
@@ -1431,19 +1492,21 @@ Like records, one in the take cycle or later belongs to the next
 interval.
 
 The histogram updates of each input wait in a queue of 32 entries, which
-applies one bin every two cycles. Two records of one input on one bin in
-one cycle make one entry, and a queued entry for the bin being written is
-added in the same write. An input that sends more than one record every
-two cycles for long enough (a dead time of 2 allows it) fills its queue.
-When the queue of an input is full at the start of a cycle, that cycle's
-records of the input are left out of its histogram. With one entry free
-and two needed, the lane-0 record is kept. The records left out still
-count in STATS_COUNT and STATS_GATED. STATS_HIST_DROP counts them in the
-interval of their records and they set the HIST_DROP cause. So in every
-interval the bins of all inputs add up to the sum of STATS_COUNT0..7
-less STATS_HIST_DROP, unless a count saturated. For example, an input
-that sends two records in every cycle for 400 cycles gets about 230 of
-its 800 records into its bins, and STATS_HIST_DROP shows the rest.
+applies one bin in every cycle, so an input keeps up with it at any
+DEAD_TIME. Two records of one input on one bin in one cycle make one
+entry. An entry can leave the queue in the cycle after it enters. So a
+cycle with two entries adds one to the queue and a cycle with none takes
+one away, and an input fills its queue only where its cycles with two
+entries outnumber those with none by 31. A full queue still takes one
+entry in each cycle, the lane-0 record, and the lane-1 record of that
+cycle is left out of the histogram. The records left out still count in
+STATS_COUNT and STATS_GATED. STATS_HIST_DROP counts them in the interval
+of their records and they set the HIST_DROP cause. So in every interval
+the bins of all inputs add up to the sum of STATS_COUNT0..7 less
+STATS_HIST_DROP, unless a count saturated. For example, an input that
+sends two records on two bins in every cycle for 400 cycles, starting
+with an empty queue, fills it in 31 cycles and gets 431 of its 800
+records into its bins. STATS_HIST_DROP shows the other 369.
 
 Where requests meet
 -------------------
@@ -1476,6 +1539,9 @@ Where requests meet
    * - SNAPSHOT in the cycle of a stats histogram loss
      - the loss counts in the interval of its record, like the record
        itself in STATS_COUNT
+   * - records of one input on one bin in consecutive cycles, also
+       across the take cycle of a SNAPSHOT
+     - every record adds one to that bin in the bank of its own interval
    * - a write to a shadowed register in the slot map's commit cycle
      - the commit takes the values written up to the cycle before, and
        the new value is taken at the next frame start

@@ -35,6 +35,10 @@ Features and tests
    * - Table window, skews and table swap under load
      - ``tdc_swap_load``, ``tdc_window_errors``, ``tdc_skew_change``
      - ``top_table_window``, ``top_table_swap_load``
+   * - Skew guard, CH_STAT.IDLE and CH_EN edges, cycle by cycle
+     - ``tdc_skew_edge``, ``tdc_skew_release``, ``tdc_ch_en_edge``,
+       ``tdc_ch_en_poll``, ``csr_skew_guard``, ``csr_skew_timing``
+     - ``top_skew_guard``, ``top_ch_stat_idle``
    * - Code-density calibration, span, restart
      - ``tdc_calibrate``, ``tdc_cal_swap``, ``tdc_cal_restart``,
        ``tdc_cal_window``, ``tdc_accuracy``
@@ -67,15 +71,17 @@ Features and tests
    * - Record DMA, ring full, moderation, writeback
      - ``dma_*``
      - ``top_ring_full``, ``top_wb_en``, ``top_throughput``
-   * - Bus errors and recovery
-     - ``dma_bus_error_*``, ``dma_random_*``
-     - ``top_slverr``, ``top_slverr_frame_start``
+   * - Bus errors and recovery, IDLE and the RING cause in the error state
+     - ``dma_bus_error_*``, ``dma_random_*``, ``dma_idle_*``
+     - ``top_slverr``, ``top_slverr_frame_start``, ``top_wb_slverr``,
+       ``top_dma_idle_watch``
    * - Registers, shadowing, interrupt cause and mask
      - ``csr_*``
      - every top-level test
-   * - Statistics and snapshots
-     - ``stats_*``
-     - ``top_statistics``
+   * - Statistics and snapshots, one histogram bin per cycle
+     - ``stats_*`` (``stats_paced``, ``stats_same_bin`` and
+       ``stats_overflow`` for the histogram queue)
+     - ``top_statistics``, ``top_stats_dead2``
    * - Reset in traffic, random initial state
      - ``*_reset*``, ``*_random_init``, ``*_randinit``
      - ``top_reset_mid``, ``top_random_init``
