@@ -632,6 +632,18 @@ module tb_abq_dma;
     u_mem.b_latency_max = 20;
   endtask
 
+  // Error-state tests: a fixed B latency, reports held back, one failing burst at an offset
+  task automatic configure_error(input logic [15:0] count, input int unsigned latency,
+                                 input int unsigned fail_offset);
+    configure(4096);
+    irq_count = count;
+    irq_timeout = '1;
+    report_checks = 1'b0;
+    u_mem.b_latency_min = latency;
+    u_mem.b_latency_max = latency;
+    u_mem.fail_addr.push_back(ring_base + fail_offset);
+  endtask
+
   // The ring is taken while RUN = 0 and idle, a few cycles after reset
   task automatic start();
     u_mem.watch_addr = {wb_addr[39:3], 3'b000};
@@ -1128,15 +1140,9 @@ module tb_abq_dma;
   // comes back in the error state and must still set the RING cause
   task automatic test_wb_error_state();
     longint unsigned watch_before;
-    configure(4096);
+    configure_error(32, 100, 256);
     wb_enable = 1'b1;
     wb_addr = 40'h0F_0000_2000;
-    irq_count = 32;
-    irq_timeout = '1;
-    report_checks = 1'b0;
-    u_mem.b_latency_min = 100;
-    u_mem.b_latency_max = 100;
-    u_mem.fail_addr.push_back(ring_base + 256);
     start();
     send_block_words(200);
     wait_error(5000);
@@ -1188,15 +1194,9 @@ module tb_abq_dma;
   // cleared in the error state it turns into a RING interrupt at the release and no write.
   task automatic test_wb_deferred(input bit disable_wb);
     longint unsigned reported_wr;
-    configure(4096);
+    configure_error(32, 60, 256);
     wb_enable = 1'b1;
     wb_addr = 40'h0F_0000_2000;
-    irq_count = 32;
-    irq_timeout = '1;
-    report_checks = 1'b0;
-    u_mem.b_latency_min = 60;
-    u_mem.b_latency_max = 60;
-    u_mem.fail_addr.push_back(ring_base + 256);
     start();
     send_block_words(160);
     while (u_mem.aw_count < 2 && cycle < 5000) cycles(1);
@@ -1235,13 +1235,7 @@ module tb_abq_dma;
   // Completed words wait for a report (or only the drop marker does) when DMA_ERR is cleared
   // with RUN = 1, and IDLE must stay clear from the release on
   task automatic test_idle_release(input bit words_waiting);
-    configure(4096);
-    irq_count = words_waiting ? 16'hFFFF : 16'd1;
-    irq_timeout = '1;
-    report_checks = 1'b0;
-    u_mem.b_latency_min = 30;
-    u_mem.b_latency_max = 30;
-    u_mem.fail_addr.push_back(ring_base + 3 * 256);
+    configure_error(words_waiting ? 16'hFFFF : 16'd1, 30, 3 * 256);
     start();
     send_block_words(200);
     wait_error(5000);
@@ -1286,14 +1280,8 @@ module tb_abq_dma;
     longint unsigned pulses_before;
     longint unsigned max_wr;
     logic [63:0] word;
-    configure(4096);
-    irq_count = 16'hFFFF;
-    irq_timeout = '1;
-    report_checks = 1'b0;
+    configure_error(16'hFFFF, 30, 3 * 256);
     host_on = 1'b0;
-    u_mem.b_latency_min = 30;
-    u_mem.b_latency_max = 30;
-    u_mem.fail_addr.push_back(ring_base + 3 * 256);
     start();
     send_block_words(200);
     wait_error(5000);
