@@ -51,10 +51,10 @@ with the tests that cover them. Firmware uses
 - Frame sync with a 65,536-bin slot histogram and an occupancy map, a
   16-lane correlator that reads only the counted words, pilot-aligned or
   all-offsets acquisition, slip correction and reacquisition.
-- Statistics: counts, gate efficiency, residual-phase histograms and an
-  atomic snapshot. Histogram updates lost to a full queue, in stats or
-  frame sync, are counted (STATS_HIST_DROP, FS_HIST_DROP) and raise the
-  HIST_DROP cause.
+- Statistics: counts, gate efficiency, residual-phase histograms that
+  take one bin per cycle for each input, and an atomic snapshot.
+  Histogram updates lost to a full queue, in stats or frame sync, are
+  counted (STATS_HIST_DROP, FS_HIST_DROP) and raise the HIST_DROP cause.
 - The record DMA: admission against ring space, 16-beat bursts with up
   to 16 outstanding, moderated reporting with optional pointer
   writeback, drop markers and bus-error recovery without reset.
@@ -78,12 +78,14 @@ writes are in dv/tests/cases/, the reference model is dv/model/, and the
 deliberate test bugs of `make mutants` are listed in
 dv/mutants/mutants.tsv.
 
-The whole block is about 585,000 cells, far past the 40,000 at which the
+The whole block is about 609,000 cells, far past the 40,000 at which the
 layout flow takes a block in one piece, so `make pnr` lays it out unit
 by unit: each unit of abq_top is synthesized and laid out as its own top
 with syn/config.mk and syn/abq_unit.sdc (384 MHz; data inputs arrive at
-50% of the period, minimum 5%, outputs are due at 50%, minimum 0, and
-`rst_n` keeps the block's 20% and 5%). syn/check_layout.py fails a unit
+50% of the period and outputs are due at 50%, and for hold a unit border
+gets 2% of the period on both sides, so inputs change no earlier than
+52 ps after the edge and outputs hold that long; `rst_n` keeps the
+block's 20% and 5%). syn/check_layout.py fails a unit
 on negative setup slack at the slow corner, negative hold slack at the
 fast corner, any router DRC, an unrouted net, or a report it cannot
 find or parse.
@@ -103,46 +105,51 @@ build/test/ (FIGURE lines, or check.log for top-level tests).
 | slot-phase error over 10 ms at the top, 30 ps RMS jitter, 1% missing pilots, BW 1 kHz | 5 ps RMS, 25 ps peak | 0.87 ps RMS, 3.19 ps peak | `make driver-sequence` (`top_tracking_10ms`) |
 | slot-phase error over 10 ms on the loop bench, BW 100 Hz / 1 kHz / 10 kHz | 5 ps RMS, 25 ps peak | 0.51 / 0.81 / 2.63 ps RMS, 2.98 / 2.85 / 9.95 ps peak | `servo_tracking_100`, `_1000`, `_10000` |
 | 200 us pilot dropout at the top with RUN = 1 | no slot slip, lock held | lock held (LOCK_LOSS 0), no slip, 2.11 ps RMS after it | `top_pilot_dropout` |
-| the driver sequence from cold with 2^20 calibration hits per input | passes | passes: CAL DONE at cycle 41,645,689 (model 41,645,686), lock at 1003.8 us, 8,508 records checked, 1.68 ps RMS | `make driver-sequence` (`top_driver_sequence_full`, 403 s) |
+| the driver sequence from cold with 2^20 calibration hits per input | passes | passes: CAL DONE at cycle 41,645,689 (model 41,645,686), lock at 1003.8 us, 8,508 records checked, 1.68 ps RMS | `make driver-sequence` (`top_driver_sequence_full`, 656 s beside a CI run) |
 | acquisition hand-off on the unit, -20 / 0 / +20 ppm | | 854.9 / 853.0 / 851.5 us, frequency error -7 / +5 / +25 ppb | `acq_full_m20`, `acq_full_0`, `acq_full_p20` |
 | frame sync, pilot-aligned, 100 seeded acquisitions | 98 within 64 frames, no false lock | 100, no false lock; 100 noise-only runs never lock | `fsync_figure`, `fsync_figure_noise` |
 | frame sync, all offsets, 100 seeded acquisitions | 98 within 64 frames, no false lock | 100, no false lock; 100 noise-only runs never lock | `fsync_figure_all`, `fsync_figure_all_noise` |
 | frame-sync tracking at the figure light, 2,000 locked frames | no false slip | none (WINDOW 4), none in 4,000 frames (WINDOW 16) | `fsync_track_figure`, `fsync_track_figure_w16` |
 | correlator surfaces against `scipy.signal.correlate` | every score equal | equal, acquisition (2,048 scores a round) and frame sync | `acq_scan_surface`, `fsync_surface_*` |
-| synthesis at 384 MHz, slow corner, 15% (390.6 ps) held back on every path | every register path keeps 390 ps, every port meets its budget | 585,563 cells; worst register path 9.8 ps beyond the margin by the synthesis estimate and 313 ps by the router's timing; ports meet their budgets even with the margin held back (worst +45 ps) | `make synth` (6 min) |
-| gate-level test of the synthesized block, from X | passes, control outputs known after reset | `top_smoke` passes, no X on the control outputs | `make gls` (93 s, on the 585,563-cell netlist of `make synth`) |
-| layout at 384 MHz, unit by unit, slow and fast corners | every net routed, no DRC, no negative setup or hold slack | ten of eleven units meet: every net routed, no DRC, worst setup +75.0 ps (abq_pilot_acq), worst hold +9.4 ps (abq_servo); abq_tdc_cal misses setup by 68.6 ps | `make pnr` (table below) |
+| synthesis at 384 MHz, slow corner, 15% (390.6 ps) held back on every path | every register path keeps 390 ps, every port meets its budget | 609,319 cells; worst register path 38.2 ps beyond the margin by the synthesis estimate and 241.8 ps by the router's timing; ports meet their budgets even with the margin held back (worst +3.7 ps, `rst_n` to `m_axi_bready`) | `make synth` (154 s on 3 threads) |
+| gate-level test of the synthesized block, from X | passes, control outputs known after reset | `top_smoke` passes, no X on the control outputs | `make gls` (91 s, on the 609,319-cell netlist of `make synth`) |
+| layout at 384 MHz, unit by unit, slow and fast corners | every net routed, no DRC, no negative setup or hold slack | all eleven units meet: every net routed, no DRC, worst setup +13.0 ps (abq_frame_sync), worst hold +8.4 ps (abq_servo) | `make pnr` (table below) |
+| each routed unit equal to its RTL | every unit proved | ten of eleven proved; the servo's check gives no answer | `make equiv` (table below) |
 | proofs (merge order, no loss or duplicate; one whole table per event; frame-sync progress; saturation) | decided | all four pass: merge by k-induction (36-bit times), tables unbounded, progress by k-induction of depth 4 at full size, saturation by k-induction of depth 4 | `make formal` |
-| proof that the ring never writes past the host read pointer | decided | undecided: bounded to 22 cycles (no full ring or wrap), abc pdr at frame 19 after 7 minutes | `make formal-ring` |
-| line and branch coverage of the RTL, and the cover points | 90% each, every cover point hit | 97.7% of lines (1038/1062), 97.7% of branches (1354/1386), 70 of 70 cover bins | `make coverage` |
+| proof that the ring never writes past the host read pointer | decided | undecided: bounded to 22 cycles (no full ring or wrap), abc pdr at frame 13 at its 5-minute limit (302 s) | `make formal-ring` |
+| line and branch coverage of the RTL, and the cover points | 90% each, every cover point hit | 98.0% of lines (1040/1061), 98.0% of branches (1360/1388), 70 of 70 cover bins | `make coverage` |
 | mutants (deliberate test bugs) | 30, every one killed or at most two proved equivalent | 28 killed, 2 proved equivalent by Yosys and waived | `make mutants` |
 
 Layout figures, from `make pnr` (one `make pnr-unit UNIT=<unit>` each,
 ASAP7 at 384 MHz, setup at the slow corner WC and hold at the fast
-corner BC) and `make equiv`:
+corner BC) and `make equiv` (one `make equiv-unit UNIT=<unit>` each,
+with no reset named, so each proof holds from any power-up state; the
+checker's own time). Every layout ran on the unit's RTL as it is
+in this tree (build/units/<unit>.rtl.commit records the commit), with
+two layouts at a time on 3 or 4 threads each, so the run times are
+rough.
 
-| Unit | Cells | Setup slack WC | Hold slack BC | DRC, unrouted nets | Run | Equivalence |
+| Unit | Cells | Setup slack WC | Hold slack BC | DRC, unrouted nets | Layout run | Equivalence |
 |---|---|---|---|---|---|---|
-| abq_timebase | 294 | +637.0 ps | +45.3 ps | 0, 0 | 276 s | proved |
-| abq_tdc_fe | 1,197 | +1056.4 ps | +18.0 ps | 0, 0 | 461 s | proved |
-| abq_csr | 11,916 | +586.0 ps | +39.7 ps | 0, 0 | 441 s | proved |
-| abq_slot_map | 18,224 | +502.4 ps | +10.3 ps | 0, 0 | 547 s | proved |
-| abq_dma | 22,990 | +170.1 ps | +18.9 ps | 0, 0 | 565 s | proved |
-| abq_servo | 30,044 | +172.4 ps | +9.4 ps | 0, 0 | 508 s | no answer (exit 2), twice |
-| abq_stats | 46,235 | +939.9 ps | +25.1 ps | 0, 0 | 534 s | proved |
-| abq_frame_sync | 75,812 | +142.2 ps | +13.9 ps | 0, 0 | 880 s | no answer (exit 2), twice |
-| abq_merge | 78,538 | +248.4 ps | +28.8 ps | 0, 0 | 884 s | proved |
-| abq_pilot_acq | 106,966 | +75.0 ps | +18.6 ps | 0, 0 | 596 s | not run |
-| abq_tdc_cal | 193,802 | -68.6 ps | +10.1 ps | 0, 0 | 1,089 s | not run |
+| abq_timebase | 294 | +637.1 ps | +27.3 ps | 0, 0 | 133 s | proved (1 s) |
+| abq_tdc_fe | 1,197 | +1056.4 ps | +18.7 ps | 0, 0 | 152 s | proved (1 s) |
+| abq_csr | 11,888 | +393.5 ps | +31.4 ps | 0, 0 | 145 s | proved (10 s) |
+| abq_slot_map | 18,213 | +514.4 ps | +11.8 ps | 0, 0 | 209 s | proved (20 s) |
+| abq_dma | 23,136 | +58.3 ps | +16.0 ps | 0, 0 | 166 s | proved (16 s) |
+| abq_servo | 30,044 | +131.0 ps | +8.4 ps | 0, 0 | 301 s | no answer (exit 2) |
+| abq_stats | 66,519 | +795.4 ps | +11.2 ps | 0, 0 | 285 s | proved (43 s) |
+| abq_frame_sync | 75,812 | +13.0 ps | +13.3 ps | 0, 0 | 928 s | proved (79 s) |
+| abq_merge | 78,538 | +139.6 ps | +28.0 ps | 0, 0 | 593 s | proved (57 s) |
+| abq_pilot_acq | 106,966 | +152.7 ps | +18.5 ps | 0, 0 | 404 s | proved (112 s) |
+| abq_tdc_cal | 194,047 | +99.1 ps | +11.4 ps | 0, 0 | 464 s | proved (89 s) |
 
-The first layout of abq_frame_sync missed setup by 58.5 ps on a path
-with no register from ENABLE to the loss pulse; the pulse now leaves
-from a flop and the second layout meets. The layouts ran on the RTL of
-the commits they record (build/units/<unit>.rtl.commit). The register
-file, slot map, DMA and servo have changed since only in small ways
-(unused interface members removed, a gate condition on the residuals,
-the block size made a parameter with the same default, the pilot tap
-shared), and were not laid out again.
+The calibration unit's first layout missed setup by 68.6 ps on a path
+with no register, from the front ends' busy through the calibration to
+the register file's skew guard. The calibration now registers its part
+of that status and the register file its merge part, which keeps the
+status one cycle old as before, and the second layout meets. The first
+layout of abq_frame_sync likewise missed by 58.5 ps on a path from
+ENABLE to the loss pulse, which now leaves from a flop.
 
 ## Known issues
 
@@ -150,26 +157,27 @@ shared), and were not laid out again.
   host read pointer) does not decide. At 32-byte blocks, a 4-beat
   buffer, two bursts outstanding and rings of one to three blocks, its
   bounded task passes 22 cycles from reset, which reaches neither a full
-  ring nor a wrap, and abc pdr with the harness lemmas reaches frame 19
-  in 7 minutes without an answer (1-induction with yices gave none in 5).
-  It therefore runs apart under `make formal-ring`, where it fails, and
-  CI's `make formal` leaves it out. The same property runs as an
+  ring nor a wrap, and abc pdr with the harness lemmas gave no answer
+  (frame 19 after 7 minutes; on the current DMA, frame 13 at the task's
+  5-minute limit; 1-induction with yices gave none in 5). It therefore
+  runs apart under `make formal-ring`, where it fails, and CI's
+  `make formal` leaves it out. The same property runs as an
   assertion in every DMA and top-level simulation.
-- `make pnr` fails on `abq_tdc_cal` (193,802 cells): setup misses by
-  68.6 ps at the slow corner on a path with no register, from a front
-  end's busy input to the register file's idle status output (the skew
-  guard), which the unit budgets give no time. It was laid out once; the
-  fix is to register that path without breaking the guard's fixed
-  latencies. The other ten units meet. Timing across unit borders is
-  checked by no layout, and the gap between the output minimum delay (0)
-  and the input minimum (5%) of syn/abq_unit.sdc leaves hold across a
-  border unchecked. Five units are past the 40,000 cells at which the
+- Timing across unit borders is checked by no layout beyond the port
+  budgets of syn/abq_unit.sdc (half the period each way, 2% of the
+  period for hold on both sides), which leave out clock skew between
+  units. Five units (abq_stats, abq_frame_sync, abq_merge,
+  abq_pilot_acq, abq_tdc_cal) are past the 40,000 cells at which the
   flow should take them at reduced sizes; they were laid out whole.
-- `make equiv` proved seven laid-out units equal to their RTL. The
-  checks of the servo and of frame sync ended without an answer (exit 2)
-  twice each, so they are unproved, and those of the acquisition and the
-  calibration unit were not run. Every proof ran the checker with
-  registers paired freely and no sign-off of clock crossings.
+- `make equiv` proves ten of the eleven laid-out units equal to their
+  RTL. The servo's check gives no answer (exit 2): twice on its earlier
+  layout, then on this one with the reset named and a one-hour budget
+  (no relation between the registers found, 1,703 registers without a
+  partner) and without it (stopped after 388 s, asking for the reset).
+  Synthesis keeps 4,743 of the servo's 6,618 registers inverted and
+  removes about 1,250 unreset ones by choosing their power-up value,
+  which is the likely cause; synthesizing with register polarity kept
+  was not tried. Every proof compares the RAM macros at their pins only.
 - `fsync_slip_figure` fails: at the figure light level a tracking window
   of 4 frames holds about 2 marker hits, and in one of 20 one-slot steps
   a dark count gave the wrong neighbour the larger lead, so the offset
@@ -185,13 +193,21 @@ shared), and were not laid out again.
   what the cut leaves out (the 48 and 60-bit wraps, times 2^34 u or more
   apart, time-base loads, ready low two cycles running, mid-run resets).
   It takes about 9 minutes of CI's run.
-- CI aims at half an hour and took 32 minutes on 8 cores with a layout
+- CI aims at half an hour. A dry run from a fresh clone took 36
+  minutes on 8 cores with an equivalence check and the driver sequence
   running beside it, mostly the coverage run in Verilator (the top-level
   bench runs about 5,000 cycles a second there) and the merge proof.
-- The stats residual histograms can lose updates in normal operation: at
-  DEAD_TIME = 2 one input can send a record every two cycles, which is
-  exactly the rate its queue drains. Every loss is counted
-  (STATS_HIST_DROP, HIST_DROP cause).
+- The stats residual histograms take one bin per cycle for each input,
+  so an input loses updates only where its cycles with two records on
+  two bins outnumber its cycles with none by 31 (counted in
+  STATS_HIST_DROP, HIST_DROP cause). Each bank is two single-port RAMs
+  with a live-copy bit per bin, which doubles the unit's macros (32 of
+  256 x 32). The top-level test `top_stats_dead2` passes on the old
+  two-cycle queue too, because one input cannot reach the stats unit
+  fast enough from the ports to fill it; the unit tests `stats_paced`
+  and `stats_same_bin` fail on the old queue. The new read-modify-write
+  is checked by the unit tests, its checker and the equivalence of its
+  layout, and has had no second design review.
 - FS_TEST's reset RATIO (0x20) suits pilot-aligned mode. All-offsets
   mode meets its figure at RATIO 0x12, which firmware must write.
 - A dense frame-sync histogram (dark counts near 10^-3 per slot) slows
@@ -200,10 +216,18 @@ shared), and were not laid out again.
 - A detection tied with the first pilot is covered by epoch 0 only
   while at most one merge hold falls between them; the specification
   states the window in clock cycles (`slot_first_tie_gap2`).
-- The DMA raises no RING cause for a pointer writeback whose response
-  returns in the error state, where the specification says the cause is
-  set when that write's B returns, and DMA_STAT.IDLE reads 1 for one
-  cycle when the error state is released with a report still pending.
+- In the DMA's error state DMA_STAT.IDLE reads 1 once every B is back
+  (within 10 cycles), although a report, a writeback and the drop marker
+  may still be owed for after the release. The specification says so,
+  and firmware must not read IDLE there as "nothing owed". The
+  top-level IDLE checks allow two cycles either side of each read.
+- A CH_STAT poll that starts less than one cycle after the CH_EN write
+  that cleared the input ends can read IDLE set while the last hit that
+  write let in is still in flight. The SKEW write that follows is then
+  refused with PSLVERR and the skew is unchanged; the specification
+  asks firmware to wait that cycle. `top_ch_stat_idle` decides no
+  access within 400 cycles of a frame boundary, because the
+  specification gives no cycles for the slot map's holds there.
 - The accuracy figures use 70,000 hits per input after the swap, with
   bubbles off. The RMS figure uses 0.36 of the 1 ps allowed.
 - Verilator counts no line inside a function that leaves by `return`, so
