@@ -193,10 +193,11 @@ ENABLE to the loss pulse, which now leaves from a flop.
   what the cut leaves out (the 48 and 60-bit wraps, times 2^34 u or more
   apart, time-base loads, ready low two cycles running, mid-run resets).
   It takes about 9 minutes of CI's run.
-- CI aims at half an hour. A dry run from a fresh clone took 36
-  minutes on 8 cores with an equivalence check and the driver sequence
-  running beside it, mostly the coverage run in Verilator (the top-level
-  bench runs about 5,000 cycles a second there) and the merge proof.
+- CI aims at half an hour. A dry run of .ci/run from a fresh clone took
+  33 minutes on 8 cores with nothing else running. Lint, the tests and
+  the coverage run in Verilator took 26 of them (the top-level bench
+  runs about 5,000 cycles a second there), and the merge proof most of
+  the rest.
 - The stats residual histograms take one bin per cycle for each input,
   so an input loses updates only where its cycles with two records on
   two bins outnumber its cycles with none by 31 (counted in
