@@ -622,6 +622,14 @@ module tb_abq_tdc_skew;
   localparam int signed CH_EN_LAST = 3;
   localparam int unsigned CH_EN_LEAD = 4;
 
+  // A strobe with a random code requested at a rising edge, the given
+  // number of edges from now
+  task automatic strobe_after_edges(input int edges);
+    repeat (edges) @(posedge clk);
+    strobe_code = CODE_W'($urandom_range(1, TAPS));
+    strobe_request[EDGE_INPUT] = 1'b1;
+  endtask
+
   task automatic test_ch_en_edge();
     write_expect(REG_DEAD_TIME, APB_DATA_W'(DEAD_TIME_SET), 1'b0, "DEAD_TIME");
     lanes_free = 1'b1;
@@ -644,11 +652,7 @@ module tb_abq_tdc_skew;
         // set at a rising edge, so the falling-edge stimulus never races it.
         @(posedge clk);
         fork
-          begin
-            repeat (int'(CH_EN_LEAD) + k) @(posedge clk);
-            strobe_code = CODE_W'($urandom_range(1, TAPS));
-            strobe_request[EDGE_INPUT] = 1'b1;
-          end
+          strobe_after_edges(int'(CH_EN_LEAD) + k);
           begin
             repeat (CH_EN_LEAD) @(posedge clk);
             set_enables(enables_after);
@@ -690,11 +694,7 @@ module tb_abq_tdc_skew;
 
         @(posedge clk);
         fork
-          begin
-            repeat (int'(CH_EN_LEAD) + k) @(posedge clk);
-            strobe_code = CODE_W'($urandom_range(1, TAPS));
-            strobe_request[EDGE_INPUT] = 1'b1;
-          end
+          strobe_after_edges(int'(CH_EN_LEAD) + k);
           begin
             repeat (CH_EN_LEAD) @(posedge clk);
             set_enables(enables_off);
