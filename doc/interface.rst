@@ -449,6 +449,51 @@ ACQ_FREQ reads the hypothesis in ppb (positive for a pilot period longer
 than SLOT_PERIOD) and ACQ_PHASE the low 32 bits of the epoch. ABORT drops BUSY at once with no hand-off. With S = 25 and
 DWELL_US = 100 the whole acquisition takes about 0.86 ms.
 
+The frequency handed over is only as good as the two positions it comes
+from. Each position averages the jitter sigma_j of the N pilots in its
+dwell (N is about DWELL_US x 1000 / 102.4, less missing pilots), and the
+correlator and interpolation leave it an error of about
+1.26 sigma_j / sqrt(N) with the reset template at 30 ps. A coarse
+position also carries an interpolation bias of up to 2.4 ps (1.8 ps RMS)
+that depends on where the pilot falls within its bin. The RMS frequency
+error is therefore about
+
+   sqrt(2 x (1.26 sigma_j)^2 / N + (1.8 ps)^2) / D,   D = n x (DWELL_US + 5.4 us)
+
+where n counts the passes from the winning coarse pass to the final
+pass. The table gives the accuracy for n = 1 at 30 ps RMS of pilot
+jitter, which is the worst case and the one every SPAN_PPM of 3 or less
+gets. We took it from a simulation of the estimator described above at
+the least favourable offsets and rounded it up. It lies up to 25 %
+above the formula when the offset falls on a coarse hypothesis, because
+the final pass then sees the pulse centred on a bin edge, where the
+interpolation is noisiest. Fewer than one acquisition in 10,000 exceeds
+the bound. A larger n divides both figures by about n. With a dwell of
+25 us or less the winner can come from a pass next to the true offset,
+since a hypothesis a few ppm off hardly lowers the peak, so n varies from
+one acquisition to the next.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 20 20 30 30
+
+   * - DWELL_US
+     - Pilots
+     - RMS error (ppb)
+     - Bound (ppb)
+   * - 10
+     - 98
+     - 450
+     - 1,700
+   * - 25
+     - 244
+     - 170
+     - 600
+   * - 100
+     - 977
+     - 30
+     - 100
+
 Closed loop
 ~~~~~~~~~~~
 

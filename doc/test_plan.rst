@@ -53,6 +53,11 @@ Features and tests
      - ``acq_full_*``, ``acq_short_*``, ``acq_abort_*``, ``acq_reset_*``,
        ``acq_noise*``, ``acq_weak``, ``acq_scan_*``
      - ``top_lock_*``
+   * - Acquired frequency against the stated accuracy, over 40 to 100
+       seeded jitter draws each at DWELL_US 10, 25 and 100 (every draw
+       within the bound, RMS within its sampling limit)
+     - ``acq_spread_*``
+     - none
    * - Servo lock, tracking, holdover, coasting, photon correction
      - ``servo_*``
      - ``top_lock_*``, ``top_pilot_dropout``, ``top_tracking_poisson``

@@ -55,6 +55,9 @@ module tb_abq_pilot_acq;
   longint echo_time;
   int unsigned min_peak;
   logic stream_on;
+  int unsigned draws;
+  real rms_ppb;
+  string out_dir;
 
   // Cycle count and watchdog
   longint unsigned cycle = 0;
@@ -164,13 +167,22 @@ module tb_abq_pilot_acq;
 
   // Pass sequence
   logic [2:0] last_pass;
+  logic last_busy;
   int unsigned passes_seen;
+  longint unsigned pass_cycle;
+  longint unsigned pass_step;
 
+  // Pass 0 starts once the 2,048-cycle clear is over
   always @(posedge clk) begin
-    if (ctl.acq_busy && ctl.acq_pass != last_pass && ctl.acq_pass != 3'd0) begin
+    if (ctl.acq_busy && !last_busy) begin
+      pass_cycle <= cycle + 2048;
+    end else if (ctl.acq_busy && ctl.acq_pass != last_pass && ctl.acq_pass != 3'd0) begin
       passes_seen++;
+      pass_step  <= cycle - pass_cycle;
+      pass_cycle <= cycle;
     end
     last_pass <= ctl.acq_pass;
+    last_busy <= ctl.acq_busy;
   end
 
   // Register defaults of the specification, template of the pilot pulse:
@@ -238,6 +250,8 @@ module tb_abq_pilot_acq;
     took = cycle - began;
   endtask
 
+  real last_error_ppb;
+
   task automatic check_result(input longint unsigned took);
     real period_ppb;
     real error_ppb;
@@ -255,6 +269,7 @@ module tb_abq_pilot_acq;
 
     period_ppb = (real'(handoff.period) / real'(slot_period) - 1.0) * 1.0e9;
     error_ppb  = period_ppb - offset_ppb;
+    last_error_ppb = error_ppb;
     if (error_ppb > tolerance_ppb || error_ppb < -tolerance_ppb) begin
       $error("frequency %0.1f ppb, truth %0.1f ppb, tolerance %0.1f", period_ppb, offset_ppb,
              tolerance_ppb);
@@ -345,6 +360,44 @@ module tb_abq_pilot_acq;
     acquire_once();
   endtask
 
+  // Repeated acquisitions of one offset over fresh jitter. The pilot jumps
+  // by a random phase while the unit is idle, so every draw also sees a new
+  // sub-bin phase in its coarse pass.
+  task automatic run_spread();
+    int fd;
+    real sum_squares;
+    real largest;
+    int unsigned failed_before;
+
+    fd = $fopen({out_dir, "/spread.txt"}, "w");
+    if (fd == 0) begin
+      $fatal(1, "cannot write %s/spread.txt", out_dir);
+    end
+    $fdisplay(fd, "stated dwell_us=%0d span_ppm=%0d offset_ppb=%0.1f rms_ppb=%0.1f bound_ppb=%0.1f draws=%0d",
+              dwell_us, span_ppm, offset_ppb, rms_ppb, tolerance_ppb, draws);
+    sum_squares = 0.0;
+    largest = 0.0;
+    for (int draw = 0; draw < draws; draw++) begin
+      phase_u += uniform() * true_period_u;
+      repeat (20) @(posedge clk);
+      failed_before = errors;
+      last_error_ppb = 1.0e9;
+      acquire_once();
+      if (errors != failed_before) begin
+        $display("bench: draw %0d failed", draw);
+      end
+      $fdisplay(fd, "draw %0d err_ppb=%0.3f pass_us=%0.3f", draw, last_error_ppb,
+                real'(pass_step) / real'(CYCLES_PER_US));
+      sum_squares += last_error_ppb * last_error_ppb;
+      if (last_error_ppb > largest || -last_error_ppb > largest) begin
+        largest = last_error_ppb < 0.0 ? -last_error_ppb : last_error_ppb;
+      end
+    end
+    $fclose(fd);
+    $display("FIGURE acq_spread dwell_us=%0d draws=%0d rms_ppb=%0.1f max_ppb=%0.1f stated_rms_ppb=%0.1f bound_ppb=%0.1f",
+             dwell_us, draws, $sqrt(sum_squares / real'(draws)), largest, rms_ppb, tolerance_ppb);
+  endtask
+
   task automatic run_noise();
     logic success;
     longint unsigned took;
@@ -426,12 +479,18 @@ module tb_abq_pilot_acq;
     if (!$value$plusargs("start=%d", start_time)) start_time = 64'h0000_1234_5678_9000;
     start_time = start_time & TIME_MASK;
     if (!$value$plusargs("min_peak=%d", min_peak)) min_peak = 16;
+    if (!$value$plusargs("draws=%d", draws)) draws = 1;
+    if (!$value$plusargs("rms_ppb=%f", rms_ppb)) rms_ppb = 0.0;
+    if (!$value$plusargs("dir=%s", out_dir)) out_dir = "";
+    if (test_name == "spread" && out_dir == "") begin
+      $fatal(1, "no +dir for the spread file");
+    end
     noise_only = test_name == "noise";
     echo = test_name == "echo";
     jitter_u = JITTER_PS / FINE_PS;
     if (!$value$plusargs("period=%h", slot_period)) slot_period = PERIOD_NOMINAL;
     true_period_u = real'(slot_period) / 4194304.0 * 256.0 * (1.0 + offset_ppb * 1.0e-9);
-    watchdog_cycles = (dwell_us + 20) * CYCLES_PER_US * 8 * 2 + 20_000;
+    watchdog_cycles = ((dwell_us + 20) * CYCLES_PER_US * 8 * 2 + 20_000) * draws;
 
     errors = 0;
     stream_on = 1'b0;
@@ -446,6 +505,7 @@ module tb_abq_pilot_acq;
 
     case (test_name)
       "acquire": acquire_once();
+      "spread": run_spread();
       "noise": run_noise();
       "weak": run_noise();
       "echo": run_noise();
