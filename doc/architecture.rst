@@ -323,13 +323,104 @@ against a model that holds only the records sent after the change.
 Tracking and light level
 ~~~~~~~~~~~~~~~~~~~~~~~~
 
-At 0.1% detection per marker pulse a frame brings about 0.5 marker
-hits, so a window of 4 frames holds about 2. A marker hit never puts a
-neighbour ahead of offset 0, but a dark count inside the marker can
-lead by 2. The scaled threshold alone falls to one count once
-ACCUMULATE reaches MIN_PEAK x WINDOW, so at ACCUMULATE 63 one such dark
-count slipped the offset. We added a floor of 4 counts on the lead,
-which needs two such dark counts in one window.
+Tracking judges the offset in effect against the four offsets around it,
+two on each side, so that a step of one or two slots is put right
+without a new acquisition. The statistics at the figure light set the
+rule. A random marker of 1,024 slots has about 512 ones, so at 0.1%
+detection per marker pulse a frame brings 0.51 marker hits. Dark counts
+at 10^-5 per slot bring 0.66 per frame of 65,536 slots, but only the
+0.010 that fall in the marker change a sum. A window of 32 frames
+therefore holds about 16 hits and 0.33 dark counts that matter, and a
+window of 4 holds 2 and 0.04.
+
+The sums have a useful property. A marker hit adds +1 to the sum of the
+true offset and +1 or -1 to each other sum, so hits never put a wrong
+offset ahead of the true one. Only a dark count can, by 2 at most, and
+with a random marker it does so against a given wrong offset with
+probability 1/4. The old rule compared each neighbour with offset 0
+alone, with a floor of 4 counts. After a step the wrong neighbour is
+just as far from the truth as offset 0. With two hits in a window they
+often left it level with the right neighbour, and in ``fsync_slip_figure``
+one dark count gave it a lead of 5 against 4. The offset then moved the
+wrong way and sat two slots off, where the old tracking could not reach
+it.
+
+The new rule asks the best side to clear both offset 0 and the best sum
+of the other side, so a wrong-way slip needs dark counts worth the whole
+margin. The margin is at least 4 (two dark counts) and at least
+2 sqrt(H), where H counts the records in the marker. For two offsets
+that are both wrong the difference of their sums moves by 0 or 2 per
+record, with a spread of sqrt(2H), so the square-root term keeps the
+margin about 1.4 spreads above noise when the truth is further than two
+slots away, and at 17 records in the marker it asks for 9, which needs
+five favourable dark counts. The far offset of a side is taken only
+when its sum clears the near one by the same margin. Otherwise the side
+moves by one slot, and the next window takes the second.
+
+We compute the margin without a square root. The tracker keeps M, M^2
+and (M + 1)^2 and steps M by one whenever 4H passes M^2. From M = 4 a
+step adds at least 9 to M^2, more than the 8 that two records in a cycle
+add to 4H, so M is exact one cycle after H and is ready in the cycle
+after the window ends, before the decision needs it. The two side bests
+are taken in the window-end cycle, the leads and their scaled versions
+one cycle later, and the comparisons with the margin one cycle after
+that, so the decision keeps its old timing and no stage has more than
+one 33-bit subtraction ahead of a compare or a multiply by ACCUMULATE.
+A slip arms d +/- 1 or d +/- 2, wrapped at LEN in the control with one
+17-bit add and one compare.
+
+A Monte Carlo model of the windows (random markers, Poisson hits and dark
+counts, the rule above, ACCUMULATE 63 and MIN_PEAK 12) gives these
+probabilities per window. "Right" is the chance that a whole window
+after a one-slot step slips the right way, over six markers. The
+false-slip and wrong-way figures come from windows with exactly k dark
+counts in the marker, weighted by the Poisson chance of k.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 16 21 21 21 21
+
+   * - WINDOW
+     - right, one-slot step
+     - two-slot error taken whole
+     - wrong-way slip after a step
+     - slip with the offset right
+   * - 4
+     - 0.06 to 0.08
+     - 0.04
+     - 6 x 10^-6
+     - 1.3 x 10^-5
+   * - 16
+     - 0.50 to 0.55
+     - 0.43
+     - 1.7 x 10^-6
+     - 4.4 x 10^-6
+   * - 32
+     - 0.86 to 0.91
+     - 0.83
+     - 1.2 x 10^-8
+     - 3 x 10^-10
+
+At WINDOW 32 a whole window misses a one-slot step with probability
+0.14 at most, so six windows miss it with 0.14^6 = 7.5 x 10^-6. A
+two-slot error is taken whole with 0.83, is halved with 0.04 and is
+left with 0.13, and the chance that it is still open after eight
+windows comes to 3.5 x 10^-7. Those are the bounds in the
+specification. At WINDOW 4 a window holds too few hits both for the
+margin and for the bad-window test, and one window in seven is bad,
+which is why the reset WINDOW is 32.
+
+The bad-window test and the slip race each other after a step, because
+S0 of a wrong offset is about 0 and every window before the slip is
+usually bad. At the old reset BAD of 3, the window in which the marker
+moved and two whole windows without a slip dropped lock. That happens
+in about one step in 100 (0.13^2 times the chance that the first window
+is bad), and ``fsync_steps_two`` lost lock once in 100 two-slot steps.
+The reset BAD is therefore 9, which leaves room for the 8 whole windows
+of the two-slot bound. About one window in 170 is bad with the offset
+right (S0 x 63 < 384), so nine in a row never come in practice, and a
+marker that is gone drops lock after 9 windows (288 frames, 7.5 ms at
+2.5 G slots/s).
 
 .. list-table::
    :header-rows: 1
@@ -340,33 +431,17 @@ which needs two such dark counts in one window.
      - Conditions
    * - ``fsync_track_figure``
      - no slip in 500 windows
-     - WINDOW 4, ACCUMULATE 63, MIN_PEAK 12, 2,000 frames. The scaled
-       rule alone would have slipped in 6 windows. 56 windows were bad.
+     - WINDOW 4, ACCUMULATE 63, MIN_PEAK 12, 2,000 frames. 56 windows
+       were bad.
    * - ``fsync_track_figure_w16``
      - no slip in 250 windows
      - WINDOW 16, 4,000 frames. 7 windows were bad.
    * - ``fsync_slip_figure``
-     - 19 of 20 steps right, mean 16.4 frames to the slip, longest 55
-     - WINDOW 4, the marker steps by one slot 20 times. One step
-       slipped the wrong way (known failure).
+     - 20 of 20 steps right, mean 49.6 frames to the slip, longest 163
+     - WINDOW 4, the marker steps by one slot 20 times
    * - ``fsync_slip_figure_w16``
-     - 20 of 20 steps right, mean 16.6 frames, longest 31
+     - 20 of 20 steps right, mean 38.2 frames, longest 111
      - WINDOW 16
-
-At WINDOW 4 about one window in nine has S0 <= 0 and is bad, so we
-expect BAD = 3 to drop lock about once in 700 windows (2,800 frames)
-with nothing wrong. A window of 4 frames also holds too few hits to
-tell the two neighbours apart reliably. In ``fsync_slip_figure`` one
-dark count gave the wrong neighbour a lead of 5 against 4, the offset
-moved the wrong way and was left two slots off, which tracking cannot
-correct. WINDOW 16 suits this light level better, and the time to a
-real slip is about the same because the floor needs two hits whose
-neighbour has weight -1 in one window.
-
-Equal leads on both sides used to slip to -1. At WINDOW 16 the first
-run of ``fsync_slip_figure_w16`` tied 4 against 4 after a +1 step and
-slipped the wrong way, so equal leads now give no slip and the next
-window decides.
 
 After a slip the control holds tracking off until the slot map applies
 the offset and the realignment frame start has passed. The frame between

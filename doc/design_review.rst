@@ -243,12 +243,17 @@ Second review
      - high
      - A slip also needs a lead of at least 4 counts, and equal leads
        on both sides no longer slip (a tie went to -1). At WINDOW 4 a
-       real one-slot step can still slip the wrong way, because the
-       window holds about 2 hits. WINDOW 16 is advised at this light
-       level.
-     - fsync ``fsync_track_figure`` (2,000 frames, WINDOW 4),
-       ``fsync_track_figure_w16``, ``fsync_slip_figure_w16``;
-       ``fsync_slip_figure`` (WINDOW 4) is a known failure
+       real one-slot step could still slip the wrong way, because the
+       window holds about 2 hits (one of 20 steps in
+       ``fsync_slip_figure``). Tracking now keeps offsets -2 to +2, a
+       lead counts only when it is at least 4 and at least 2 sqrt(H),
+       and FS_TRACK resets to WINDOW 32 and BAD 9.
+     - fsync ``fsync_track_figure`` (WINDOW 4), ``fsync_track_figure_w16``,
+       ``fsync_slip_figure`` (WINDOW 4), ``fsync_slip_figure_w16``,
+       ``fsync_steps_figure``, ``fsync_steps_figure_many``,
+       ``fsync_steps_two``, ``fsync_steps_two_many``,
+       ``fsync_steps_lock_pilot``, ``fsync_steps_lock_all``,
+       ``fsync_hold_figure`` (reset values)
    * - R13
      - WINDOW 1, d = 1000, marker now at 1001. If frame F+1, still
        mapped at 1000, counted towards the window after the arm, the

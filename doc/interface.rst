@@ -1191,8 +1191,8 @@ error state, and a write to its RESP bits is ignored.
      - 8, 0x20
    * - 0x50C
      - FS_TRACK
-     - [7:0] WINDOW (frames), [15:8] BAD (windows)
-     - 4, 3
+     - [7:0] WINDOW (frames), [15:8] BAD (windows), 0 acting as 1 in each
+     - 32, 9
    * - 0x510
      - FS_PEAK
      - RO. [15:0] offset, [31:16] count
@@ -1482,24 +1482,69 @@ write while ENABLE is set starts nothing over, and the scan or window in
 progress may then use old bits for some offsets and new bits for others.
 
 Tracking starts at the realignment frame start, the first one under the
-applied offset. It sums the marker weights of each frame's records at
-offsets -1, 0 and +1 of the slot in frame, over WINDOW frames. With T =
-MIN_PEAK x WINDOW, a neighbour sum n causes a slip when n - S0 >= 4 and
-(n - S0) x ACCUMULATE >= T. The larger lead wins, and equal leads on
-both sides give no slip, because they show no direction.
-The floor of 4 counts matters when ACCUMULATE is large, because the
-scaled term then allows a lead of one count, and one dark count can lead
-by 2. For example, one marker hit with w_s = w_{s+1} = +1
-and one dark count with w_j = -1 and w_{j+1} = +1 give S0 = 0 and a
-neighbour sum of 2, which does not slip. The slip arms d - 1 or d + 1
-and sets the SLIP cause. The arm is asserted 6 cycles after the cycle in
-which the record interface carries the frame start that closes the
-window. Tracking then waits for the slot map to apply the new offset and
-starts again at the realignment frame start. The records in between are
-still mapped under the old offset and belong to no window, so every
-slip gives exactly one realignment. A window without a slip is bad when
-S0 x ACCUMULATE < T, and BAD consecutive bad windows drop LOCKED and
-start a new acquisition.
+applied offset, and judges windows of WINDOW frames (0 acts as 1). Over
+a window it keeps five sums and a count of the records it takes. For a
+record whose slot in frame is s, the sum of offset k, for k = -2 to +2,
+adds w_{s-k}, the weight the record would have under offset d + k, with
+w_j = 0 for j < 0 and for j >= MARKER_LEN. The count H is the number of
+those records with s < MARKER_LEN. With the marker one at slot 5 and
+zero at slots 3, 4, 6 and 7, a record at s = 5 adds +1 to S0 and -1 to
+each of S-2, S-1, S+1 and S+2.
+
+A lead x, the difference of two sums, is clear when x >= 4 and x^2 >=
+4H, so it must be at least 4 and at least 2 sqrt(H). The best sum of
+each side is V+ = max(S+1, S+2) and V- = max(S-1, S-2), and with T =
+MIN_PEAK x WINDOW the window end decides:
+
+- The side + slips when V+ - max(S0, V-) is clear and (V+ - S0) x
+  ACCUMULATE >= T. The side - slips under the same rule with the signs
+  swapped. A clear lead is positive, so at most one side slips.
+- The slip of side + arms d + 2 when S+2 - S+1 is clear and d + 1
+  otherwise, and the slip of side - arms d - 2 when S-2 - S-1 is clear
+  and d - 1 otherwise, modulo LEN.
+- A window without a slip is bad when S0 x ACCUMULATE < T. BAD
+  consecutive bad windows drop LOCKED and start a new acquisition.
+
+For example, at ACCUMULATE 63, MIN_PEAK 12 and WINDOW 32 (T = 384),
+a window with S-2 = -3, S-1 = 1, S0 = 0, S+1 = 11, S+2 = 2 and H = 17
+needs leads of 9 (2 sqrt(17) = 8.2). V+ - max(S0, V-) = 10 is clear and
+11 x 63 >= 384, and S+2 - S+1 is negative, so the window arms d + 1.
+With S+1 = 9 instead, the lead of 8 is not clear, and the window is bad
+because S0 x 63 < 384.
+
+A marker hit under offset d + k adds +1 to Sk and at most +1 to every
+other sum, so only dark counts can put a wrong offset ahead of the true
+one, and each can do so by at most 2. The lead of at least 4 therefore
+needs two dark counts in the marker in one window, and at larger H the
+square-root term asks for more. A one-slot error that the first window
+misses because it holds too few hits slips in a later one. A two-slot
+error whose far sum is not yet clear of the near one slips one slot, and
+the next window takes the second.
+
+At the figure light (0.1% detection per marker pulse, 10^-5 dark counts
+per slot, LEN 65,536, MARKER_LEN 1,024) with ACCUMULATE 63, MIN_PEAK 12
+and the reset WINDOW 32 and BAD 9, a window holds about 16 marker hits
+and 0.33 dark counts in the marker. Counted in whole windows after the
+marker moves, a one-slot step is corrected within 6 windows and a
+two-slot error within 8, each in all but about one case in 100,000. A
+wrong-way slip after a step and a slip with the offset right each come
+in fewer than one window in 10^7. doc/architecture.rst gives the
+derivation and the figures at other windows.
+
+While the offset is wrong S0 is small, so the windows before the slip
+are usually bad. The bounds therefore need BAD of at least 9, which
+covers the window in which the marker moves and 8 whole windows after
+it. With a smaller BAD, lock can drop before the slip and acquisition
+starts over. A marker that is gone for good drops lock after at least
+BAD x WINDOW frames, 288 at the reset values.
+
+The slip arms the new offset and sets the SLIP cause. The arm is
+asserted 6 cycles after the cycle in which the record interface carries
+the frame start that closes the window. Tracking then waits for the
+slot map to apply the new offset and starts again at the realignment
+frame start. The records in between are still mapped under the old
+offset and belong to no window, so every slip gives exactly one
+realignment.
 
 A histogram update that frame sync cannot apply is lost, never applied
 late. Every lost update adds one to FS_HIST_DROP and sets the HIST_DROP

@@ -73,6 +73,15 @@ Features and tests
      - ``fsync_slip_*``, ``fsync_track_figure*``, ``fsync_lost*``,
        ``fsync_relock``
      - ``top_frame_sync``, ``top_frame_sync_relock``
+   * - Frame sync tracking at the figure light with FS_TRACK at its
+       reset values: one-slot steps each way, two-slot errors, steps
+       right after a lock in either mode, and 10,000 locked frames
+       without a slip
+     - ``fsync_steps_figure``, ``fsync_steps_figure_many``,
+       ``fsync_steps_two``, ``fsync_steps_two_many``,
+       ``fsync_steps_lock_pilot``, ``fsync_steps_lock_all``,
+       ``fsync_hold_figure``
+     - none
    * - Record DMA, ring full, moderation, writeback
      - ``dma_*``
      - ``top_ring_full``, ``top_wb_en``, ``top_throughput``

@@ -28,6 +28,7 @@ module abq_fsync_formal (
     input logic                                               window_bad,
     input logic                                               window_slip,
     input logic                                               window_minus,
+    input logic                                               window_two,
     input logic                                               applied,
     input logic                  [       abq_pkg::SLOT_W-1:0] offset_active
 );
@@ -81,6 +82,7 @@ module abq_fsync_formal (
       .window_bad      (window_bad),
       .window_slip     (window_slip),
       .window_minus    (window_minus),
+      .window_two      (window_two),
       .arm             (arm),
       .arm_offset      (arm_offset),
       .applied         (applied),

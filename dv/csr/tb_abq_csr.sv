@@ -432,7 +432,7 @@ module tb_abq_csr;
       add_reg("FS_CTRL", 16'h500, KIND_RW, 32'h0000_0800, 32'h0000_FF03);
       add_reg("FS_STAT", 16'h504, KIND_RO, '0, '0);
       add_reg("FS_TEST", 16'h508, KIND_RW, 32'h0020_0008, 32'h00FF_FFFF);
-      add_reg("FS_TRACK", 16'h50C, KIND_RW, 32'h0000_0304, 32'h0000_FFFF);
+      add_reg("FS_TRACK", 16'h50C, KIND_RW, 32'h0000_0920, 32'h0000_FFFF);
       add_reg("FS_PEAK", 16'h510, KIND_RO, '0, '0);
       add_reg("FS_HIST_DROP", 16'h514, KIND_RO, '0, '0);
       for (int i = 0; i < 32; i++) begin

@@ -165,6 +165,9 @@ module tb_abq_fsync;
   longint model_zero;
   longint model_minus;
   longint model_plus;
+  longint model_minus2;
+  longint model_plus2;
+  longint model_hits;
   int model_window_frames;
   int model_bad_run;
 
@@ -347,6 +350,9 @@ module tb_abq_fsync;
             model_zero += weight(slot);
             model_minus += weight(longint'(slot) + 1);
             model_plus += weight(longint'(slot) - 1);
+            model_minus2 += weight(longint'(slot) + 2);
+            model_plus2 += weight(longint'(slot) - 2);
+            if (slot < cfg_marker_len) model_hits++;
           end
         end
       end
@@ -466,8 +472,26 @@ module tb_abq_fsync;
     TRACK_RUN
   } track_state_e;
 
-  // A slip needs a lead of this many counts as well as the scaled one
+  // A lead is clear at 4 counts and at least 2 sqrt(H)
   localparam int TRACK_LEAD_MIN = 4;
+
+  function automatic bit clear_lead(input longint lead);
+    return lead >= TRACK_LEAD_MIN && lead * lead >= 4 * model_hits;
+  endfunction
+
+  function automatic longint larger(input longint a, input longint b);
+    return a > b ? a : b;
+  endfunction
+
+  function automatic void model_window_clear();
+    model_window_frames = 0;
+    model_zero = 0;
+    model_minus = 0;
+    model_plus = 0;
+    model_minus2 = 0;
+    model_plus2 = 0;
+    model_hits = 0;
+  endfunction
 
   track_state_e track_state;
   judge_e expected_judges[$];
@@ -476,52 +500,62 @@ module tb_abq_fsync;
   int scaled_rule_slips;
   int bad_windows_seen;
   int bad_runs_seen;
+  // Windows closed since the start, for the time to a correction
+  int model_windows;
 
   task automatic track_frames(input int frames);
     repeat (frames) begin
+      int arms_before;
+      int expected_arm;
       send_records(1'b0, track_state == TRACK_RUN, 1'b0);
       if (pending && track_state == TRACK_APPLY) track_state = TRACK_ALIGN;
       apply_pending();
+      arms_before = arms.size();
+      expected_arm = -1;
       send_frame_start();
       if (track_state == TRACK_ALIGN) begin
         track_state = TRACK_RUN;
-        model_window_frames = 0;
-        model_zero = 0;
-        model_minus = 0;
-        model_plus = 0;
+        model_window_clear();
       end else if (track_state == TRACK_RUN) begin
         model_window_frames++;
         if (model_window_frames == (cfg_window == 0 ? 1 : cfg_window)) begin
           longint threshold;
           longint scale;
+          longint best_minus, best_plus;
           bit minus_wins, plus_wins;
+          int step;
           judge_e judge;
           scale = cfg_accumulate == 0 ? 1 : cfg_accumulate;
           threshold = longint'(cfg_min_peak) * (cfg_window == 0 ? 1 : cfg_window);
-          minus_wins = model_minus - model_zero >= TRACK_LEAD_MIN
-              && (model_minus - model_zero) * scale >= threshold;
-          plus_wins = model_plus - model_zero >= TRACK_LEAD_MIN
-              && (model_plus - model_zero) * scale >= threshold;
+          best_minus = larger(model_minus, model_minus2);
+          best_plus = larger(model_plus, model_plus2);
+          minus_wins = clear_lead(best_minus - larger(model_zero, best_plus))
+              && (best_minus - model_zero) * scale >= threshold;
+          plus_wins = clear_lead(best_plus - larger(model_zero, best_minus))
+              && (best_plus - model_zero) * scale >= threshold;
           if ((model_minus > model_zero && (model_minus - model_zero) * scale >= threshold)
               || (model_plus > model_zero && (model_plus - model_zero) * scale >= threshold)) begin
             scaled_rule_slips++;
           end
-          if (minus_wins && plus_wins && model_minus == model_plus) begin
-            judge = model_zero * scale < threshold ? JUDGE_BAD : JUDGE_GOOD;
-          end else if (minus_wins && (!plus_wins || model_minus > model_plus)) judge = JUDGE_MINUS;
-          else if (plus_wins) judge = JUDGE_PLUS;
-          else if (model_zero * scale < threshold) judge = JUDGE_BAD;
+          step = 0;
+          if (minus_wins) begin
+            judge = JUDGE_MINUS;
+            step  = clear_lead(model_minus2 - model_minus) ? -2 : -1;
+          end else if (plus_wins) begin
+            judge = JUDGE_PLUS;
+            step  = clear_lead(model_plus2 - model_plus) ? 2 : 1;
+          end else if (model_zero * scale < threshold) judge = JUDGE_BAD;
           else judge = JUDGE_GOOD;
+          if (step != 0) expected_arm = int'((offset_in_effect + len + step) % len);
           expected_judges.push_back(judge);
+          model_windows++;
           if (verbose && judge != JUDGE_GOOD) begin
-            $display("window: %s zero %0d minus %0d plus %0d, offset %0d, marker at %0d",
-                     judge.name(), model_zero, model_minus, model_plus, offset_in_effect,
-                     true_offset);
+            $display(
+                "window: %s%0s sums %0d %0d %0d %0d %0d hits %0d, offset %0d, marker at %0d",
+                judge.name(), step == 2 || step == -2 ? "2" : "", model_minus2, model_minus,
+                model_zero, model_plus, model_plus2, model_hits, offset_in_effect, true_offset);
           end
-          model_window_frames = 0;
-          model_zero = 0;
-          model_minus = 0;
-          model_plus = 0;
+          model_window_clear();
           if (judge == JUDGE_MINUS || judge == JUDGE_PLUS) begin
             track_state   = TRACK_APPLY;
             model_bad_run = 0;
@@ -535,6 +569,9 @@ module tb_abq_fsync;
         end
       end
       drive_idle(SETTLE);
+      if (expected_arm >= 0 && arms.size() == arms_before + 1 && arms[$] != expected_arm) begin
+        fail($sformatf("slip armed %0d, model %0d", arms[$], expected_arm));
+      end
       if (model_bad_run == (cfg_bad == 0 ? 1 : cfg_bad)) begin
         return;
       end
@@ -1030,6 +1067,264 @@ module tb_abq_fsync;
              cfg_window, steps, real'(total) / steps, longest);
   endtask
 
+  // Tracking at the figure light is specified for FS_TRACK as it comes out
+  // of reset, with the acquisition settings of the frame-sync figure
+  localparam int unsigned RESET_LEN_M1 = 255;
+  localparam int unsigned RESET_MARKER_LEN = 1024;
+  localparam int unsigned RESET_FRAMES = 64;
+  localparam int unsigned RESET_WINDOW = 32;
+  localparam int unsigned RESET_BAD = 9;
+  localparam int unsigned FIGURE_MIN_PEAK = 12;
+  localparam int unsigned PILOT_RATIO = 'h20;
+  localparam int unsigned ALL_OFFSETS_RATIO = 'h12;
+
+  // Whole windows after a step of the marker by one slot or by two, within
+  // which the window that completes the correction must end
+  localparam int unsigned STEP_WINDOWS_MAX = 6;
+  localparam int unsigned DOUBLE_STEP_WINDOWS_MAX = 8;
+
+  // Acquisitions tried before a lock counts as lost for good
+  localparam int unsigned LOCK_ATTEMPTS = 4;
+
+  task automatic figure_settings(input bit all);
+    cfg_accumulate = all ? FIGURE_FRAMES - SCAN_FRAMES_ALL : FIGURE_FRAMES - SCAN_FRAMES_PILOT;
+    cfg_frames = RESET_FRAMES;
+    cfg_min_peak = FIGURE_MIN_PEAK;
+    cfg_ratio = all ? ALL_OFFSETS_RATIO : PILOT_RATIO;
+    cfg_window = RESET_WINDOW;
+    cfg_bad = RESET_BAD;
+    configure(RESET_LEN_M1, RESET_MARKER_LEN, all);
+    signal_prob = 0.001;
+    dark_prob = 1.0e-5;
+    junk_prob = 0.0;
+  endtask
+
+  function automatic int offset_error(input int unsigned value);
+    int error;
+    error = int'((value + len - true_offset) % len);
+    return error > int'(len / 2) ? error - int'(len) : error;
+  endfunction
+
+  function automatic int unsigned magnitude(input int value);
+    return value < 0 ? -value : value;
+  endfunction
+
+  // Tallies of the step tests
+  int acquisitions;
+  int lock_losses;
+  int false_slips;
+  int locked_frames;
+
+  // A marker position that the mode can acquire
+  function automatic int unsigned fresh_offset();
+    return cfg_all ? rnd32() % len : 256 * (1 + rnd32() % (len / 256 - 2));
+  endfunction
+
+  // Acquisition at the figure light until a lock. After a loss of lock the
+  // unit is already acquiring, so there is no restart then.
+  task automatic lock_at_figure(input bit from_restart, output bit ok);
+    bit locked_ok;
+    if (from_restart) restart();
+    track_state = TRACK_APPLY;
+    model_bad_run = 0;
+    locked_ok = 1'b0;
+    for (int attempt = 0; attempt < LOCK_ATTEMPTS && !locked_ok; attempt++) begin
+      acquire(locked_ok, 1'b1);
+      acquisitions++;
+    end
+    ok = locked_ok && ctl.fs_peak_offset == true_offset;
+    if (!locked_ok) begin
+      fail($sformatf("no lock in %0d acquisitions", LOCK_ATTEMPTS));
+    end else if (!ok) begin
+      fail($sformatf("locked at %0d, marker at %0d", ctl.fs_peak_offset, true_offset));
+    end
+  endtask
+
+  // Frames with the marker in place. Any arm is a false slip, and a loss of
+  // lock is followed by a new acquisition.
+  task automatic hold_marker(input int unsigned frames, output bit ok);
+    int arms_seen;
+    ok = 1'b1;
+    for (int unsigned frame = 0; frame < frames && ok; frame++) begin
+      arms_seen = arms.size();
+      track_frames(1);
+      locked_frames++;
+      if (arms.size() != arms_seen) begin
+        false_slips += arms.size() - arms_seen;
+        fail($sformatf("false slip to %0d, marker at %0d", arms[$], true_offset));
+      end
+      if (model_bad_run == (cfg_bad == 0 ? 1 : cfg_bad)) begin
+        lock_losses++;
+        $display("lock lost after %0d locked frames, marker at %0d", locked_frames, true_offset);
+        // Pilot-aligned acquisition cannot find a marker that has left the
+        // pilot grid, so the light comes back on it
+        true_offset = fresh_offset();
+        lock_at_figure(1'b0, ok);
+      end
+    end
+  endtask
+
+  typedef enum int {
+    STEP_RIGHT,
+    STEP_WRONG,
+    STEP_LATE,
+    STEP_LOST
+  } step_e;
+
+  int unsigned step_windows;
+  int unsigned step_frames;
+  int unsigned step_phase;
+
+  // Moves the marker by delta slots and tracks until the offset in effect is
+  // the marker's again. An arm that leaves the offset further from the
+  // marker than the one before makes the step wrong, whatever follows.
+  // Windows count from the first one that starts after the step.
+  task automatic step_marker(input int delta, input int unsigned windows_max, output step_e result);
+    int windows_start;
+    int arms_seen;
+    int unsigned reference;
+    bit wrong;
+    true_offset = (true_offset + len + delta) % len;
+    windows_start = model_windows;
+    step_phase = track_state == TRACK_RUN ? model_window_frames : 0;
+    if (step_phase != 0) windows_start++;
+    arms_seen = arms.size();
+    reference = pending ? pending_offset : offset_in_effect;
+    wrong = 1'b0;
+    step_frames = 0;
+    forever begin
+      track_frames(1);
+      step_frames++;
+      step_windows = model_windows > windows_start ? model_windows - windows_start : 0;
+      while (arms_seen < arms.size()) begin
+        if (magnitude(offset_error(arms[arms_seen])) > magnitude(offset_error(reference))) begin
+          wrong = 1'b1;
+        end
+        reference = arms[arms_seen];
+        arms_seen++;
+      end
+      if (model_bad_run == (cfg_bad == 0 ? 1 : cfg_bad)) begin
+        result = STEP_LOST;
+        return;
+      end
+      if (!pending && offset_in_effect == true_offset) begin
+        result = wrong ? STEP_WRONG : step_windows > windows_max ? STEP_LATE : STEP_RIGHT;
+        return;
+      end
+      // Follow a late correction for as long again, then give up
+      if (step_windows > 2 * windows_max + 4) begin
+        result = wrong ? STEP_WRONG : STEP_LATE;
+        return;
+      end
+    end
+  endtask
+
+  // Marker steps of size slots, alternately up and down, steps of each sign.
+  // With at_lock every step comes at the lock of its own acquisition, in
+  // either mode, otherwise they follow each other in one lock.
+  task automatic test_steps(input int unsigned steps, input int unsigned size, input bit at_lock);
+    int unsigned windows_max;
+    int tally[step_e];
+    int unsigned total_windows;
+    int unsigned longest;
+    int first_sign;
+    bit ok;
+    string cases;
+    windows_max = size == 1 ? STEP_WINDOWS_MAX : DOUBLE_STEP_WINDOWS_MAX;
+    figure_settings(cfg_all);
+    tally[STEP_RIGHT] = 0;
+    tally[STEP_WRONG] = 0;
+    tally[STEP_LATE] = 0;
+    tally[STEP_LOST] = 0;
+    total_windows = 0;
+    longest = 0;
+    cases = "";
+    ok = 1'b1;
+    first_sign = rnd32() % 2 == 0 ? 1 : -1;
+    true_offset = fresh_offset();
+    if (!at_lock) begin
+      lock_at_figure(1'b1, ok);
+      if (ok) hold_marker(cfg_window + 2, ok);
+    end
+    for (int unsigned step = 0; step < 2 * steps && ok; step++) begin
+      step_e result;
+      int delta;
+      delta = (step % 2 == 0 ? first_sign : -first_sign) * int'(size);
+      // Before the realignment or in the first window after it
+      if (at_lock) begin
+        true_offset = fresh_offset();
+        lock_at_figure(1'b1, ok);
+        if (ok) hold_marker(rnd32() % (cfg_window + 1), ok);
+        if (!ok) break;
+      end
+      step_marker(delta, windows_max, result);
+      tally[result]++;
+      if (verbose) begin
+        $display("step %0d: %s%0d %s after %0d frames, %0d whole windows", step + 1,
+                 delta > 0 ? "+" : "-", size, result.name(), step_frames, step_windows);
+      end
+      if (result != STEP_RIGHT) begin
+        cases = {
+          cases,
+          $sformatf(
+              " step%0d:%s_%s%0d_at_frame_%0d_of_a_window_after_%0d_windows_offset_%0d_marker_%0d",
+              step + 1,
+              result.name(),
+              delta > 0 ? "+" : "-",
+              size,
+              step_phase,
+              step_windows,
+              offset_in_effect,
+              true_offset
+          )
+        };
+      end
+      if (result == STEP_RIGHT || result == STEP_LATE) begin
+        total_windows += step_windows;
+        if (step_windows > longest) longest = step_windows;
+      end
+      // Start the next step from a fresh lock whenever this one ended off
+      // the marker
+      if (result == STEP_LOST) begin
+        lock_losses++;
+        true_offset = fresh_offset();
+        lock_at_figure(1'b0, ok);
+      end else if (pending || offset_in_effect != true_offset) begin
+        true_offset = fresh_offset();
+        lock_at_figure(1'b1, ok);
+      end
+      // And in a random phase of the window
+      if (ok && !at_lock) hold_marker(cfg_window + 1 + rnd32() % cfg_window, ok);
+    end
+    check_judges();
+    $display(
+        "FIGURE fsync_steps mode=%0s size=%0d window=%0d bad=%0d steps=%0d+%0d right=%0d wrong_way=%0d late=%0d lost=%0d false_slips=%0d lock_losses=%0d mean_windows=%0.2f longest_windows=%0d bound=%0d acquisitions=%0d",
+        cfg_all ? "all_offsets" : "pilot_aligned", size, cfg_window, cfg_bad, steps, steps,
+        tally[STEP_RIGHT], tally[STEP_WRONG], tally[STEP_LATE], tally[STEP_LOST], false_slips,
+        lock_losses, real'(total_windows) / (tally[STEP_RIGHT] + tally[STEP_LATE] == 0 ? 1
+        : tally[STEP_RIGHT] + tally[STEP_LATE]), longest, windows_max, acquisitions);
+    $display("FIGURE cases:%s", cases.len() == 0 ? " none" : cases);
+    if (tally[STEP_RIGHT] != 2 * steps) begin
+      fail($sformatf("%0d of %0d steps corrected the right way within %0d windows",
+                     tally[STEP_RIGHT], 2 * steps, windows_max));
+    end
+  endtask
+
+  // Locked frames at the figure light with the marker in place
+  task automatic test_hold(input int unsigned frames);
+    bit ok;
+    figure_settings(1'b0);
+    true_offset = 256 * (rnd32() % (len / 256));
+    lock_at_figure(1'b1, ok);
+    locked_frames = 0;
+    if (ok) hold_marker(frames, ok);
+    check_judges();
+    $display(
+        "FIGURE fsync_hold window=%0d bad=%0d locked_frames=%0d windows=%0d false_slips=%0d lock_losses=%0d",
+        cfg_window, cfg_bad, locked_frames, model_windows, false_slips, lock_losses);
+    if (!ctl.fs_locked) fail("lock lost at the end");
+  endtask
+
   // Writes of the mode, ACCUMULATE and LEN during accumulation, during a scan
   // and while tracking start acquisition over on a cleared histogram. The
   // records sent before the write would move the peak count if they were
@@ -1339,6 +1634,11 @@ module tb_abq_fsync;
     slip_count = 0;
     lost_count = 0;
     errors = 0;
+    model_windows = 0;
+    acquisitions = 0;
+    lock_losses = 0;
+    false_slips = 0;
+    locked_frames = 0;
     rec.valid = '0;
     rec.frame_start = 1'b0;
     rec.word = '0;
@@ -1410,6 +1710,16 @@ module tb_abq_fsync;
         cfg_min_peak = 12;
         cfg_bad = 255;
         test_slip_figure(steps);
+      end
+      "steps": begin
+        int unsigned size;
+        if (!$value$plusargs("size=%d", size)) size = 1;
+        test_steps(steps, size, $test$plusargs("at_lock"));
+      end
+      "hold": begin
+        int unsigned frames;
+        if (!$value$plusargs("frames=%d", frames)) frames = 10_000;
+        test_hold(frames);
       end
       "surface": begin
         int unsigned len_m1;

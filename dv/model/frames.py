@@ -235,6 +235,25 @@ def scan(hist, cfg):
             "cycles": cycles}
 
 
+def window_decision(sums, count, cfg):
+    """Slip step (0 for none) and whether the window is bad, from the sums S-2..S+2 keyed by
+    shift and the count H of records in the marker."""
+    def clear(lead):
+        return lead >= 4 and lead * lead >= 4 * count
+
+    threshold = cfg["min_peak"] * cfg["window"]
+    scale = cfg["accumulate"]
+    best_plus = max(sums[1], sums[2])
+    best_minus = max(sums[-1], sums[-2])
+    if clear(best_plus - max(sums[0], best_minus)) and \
+            (best_plus - sums[0]) * scale >= threshold:
+        return (2 if clear(sums[2] - sums[1]) else 1), False
+    if clear(best_minus - max(sums[0], best_plus)) and \
+            (best_minus - sums[0]) * scale >= threshold:
+        return (-2 if clear(sums[-2] - sums[-1]) else -1), False
+    return 0, sums[0] * scale < threshold
+
+
 class Walk:
     """Frame sync over one expected stream. Stops at the first offset it arms that the stream
     was not built with, so the caller rebuilds with it."""
@@ -400,11 +419,13 @@ class Walk:
     def track(self, position):
         cfg = self.cfg
         weights = cfg["weights"]
+        shifts = (-2, -1, 0, 1, 2)
 
         def weight(slot):
             return int(weights[slot]) if 0 <= slot < cfg["marker_len"] else 0
 
-        zero = minus = plus = 0
+        sums = dict.fromkeys(shifts, 0)
+        count = 0
         frames = 0
         bad_run = 0
         for index in range(position + 1, len(self.items)):
@@ -412,49 +433,47 @@ class Walk:
             if item["kind"] == "det":
                 if self.eligible(item):
                     slot = (item["words"][0] >> 28) & 0xFFFF
-                    zero += weight(slot)
-                    minus += weight(slot + 1)
-                    plus += weight(slot - 1)
+                    for shift in shifts:
+                        sums[shift] += weight(slot - shift)
+                    if slot < cfg["marker_len"]:
+                        count += 1
                 continue
             if item["optional"]:
                 return
             frames += 1
             if frames < cfg["window"]:
                 continue
-            threshold = cfg["min_peak"] * cfg["window"]
-            scale = cfg["accumulate"]
-            minus_wins = minus > zero and (minus - zero) * scale >= threshold
-            plus_wins = plus > zero and (plus - zero) * scale >= threshold
+            step, bad = window_decision(sums, count, cfg)
             cycle = item["cycle"]
             lo, hi = cycle, cycle + runs.LATENCY + DECISION_SLACK
             frame = int(item["words"][0] & ((1 << 48) - 1))
-            if minus_wins or plus_wins:
-                step = -1 if minus_wins and (not plus_wins or minus >= plus) else 1
+            window = {"frame": frame, "cycle": cycle, "count": count,
+                      "sums": [sums[shift] for shift in shifts]}
+            if step:
                 self.slips += 1
                 self.change(lo, hi, "slips", self.slips)
-                self.scans.append({"kind": "slip%+d" % step, "frame": frame, "cycle": cycle,
-                                   "zero": zero, "minus": minus, "plus": plus})
-                # A +1 slip takes the point one slot past this boundary, because no record
-                # of the new frame has gone out before the decision; a -1 slip takes the
-                # point just before the next boundary
+                self.scans.append(dict(window, kind="slip%+d" % step))
+                # A forward slip takes the point one or two slots past this boundary, because
+                # no record of the new frame has gone out before the decision; a backward slip
+                # takes the point just before the next boundary
                 offset = (self.offset + step) % cfg["length"]
                 if step > 0:
                     self.quiet_after(index, item)
                 self.arm("slip%+d" % step, item["slot"] + 1, offset, lo, hi)
                 self.follow(index, offset)
                 return
-            if zero * scale < threshold:
+            if bad:
                 bad_run += 1
                 if bad_run == cfg["bad"]:
                     self.losses += 1
                     self.change(lo, hi, "locked", 0)
-                    self.scans.append({"kind": "lost", "frame": frame, "cycle": cycle,
-                                       "zero": zero})
+                    self.scans.append(dict(window, kind="lost"))
                     self.acquire(index + 1, lo, hi, "relock")
                     return
             else:
                 bad_run = 0
-            zero = minus = plus = 0
+            sums = dict.fromkeys(shifts, 0)
+            count = 0
             frames = 0
 
 
@@ -632,12 +651,11 @@ def check(out_dir):
                                        entry["peak"], entry["offset"], entry["second"],
                                        "pass" if entry["passed"] else "fail", entry["cycles"],
                                        entry["cycles"] + SCAN_FINISH))
-        elif entry["kind"] == "lost":
-            print("  lock lost at frame %d (last window sum %d)" % (entry["frame"],
-                                                                  entry["zero"]))
         else:
-            print("  %s at frame %d (sums -1 %d, 0 %d, +1 %d)" % (
-                entry["kind"], entry["frame"], entry["minus"], entry["zero"], entry["plus"]))
+            event = "lock lost" if entry["kind"] == "lost" else entry["kind"]
+            print("  %s at frame %d (sums -2..+2 %s, H %d)" % (
+                event, entry["frame"], " ".join(str(s) for s in entry["sums"]),
+                entry["count"]))
     words = runs.seen_words(out_dir)
     realigns = [(w & ((1 << 48) - 1)) for i, w in enumerate(words)
                 if w >> 60 == 0xF and not (w >> 59) & 1 and (w >> 58) & 1]

@@ -88,7 +88,7 @@ RESET_VALUES = {
     "OFFSET_ARM": 0,
     "FS_CTRL": 8 << 8,
     "FS_TEST": 8 | (0x20 << 16),
-    "FS_TRACK": 4 | (3 << 8),
+    "FS_TRACK": 32 | (9 << 8),
     "RING_BASE_LO": 0,
     "RING_BASE_HI": 0,
     "RING_SIZE": 0,

@@ -15,6 +15,13 @@ module abq_frame_sync_chk (
     input logic                              lock_pulse,
     input logic                              miss_pulse,
     input logic                              slip_pulse,
+    input logic [       abq_pkg::SLOT_W-1:0] offset_active,
+
+    // Tracking
+    input logic                                track_window_end,
+    input logic                                track_judge_valid,
+    input logic [abq_fsync_pkg::TRACK_W-1:0] track_count,
+    input logic [                      17:0] track_margin,
 
     // Histogram
     input logic                                       hist_accumulate,
@@ -60,6 +67,41 @@ module abq_frame_sync_chk (
 
   assert property (@(posedge clk) disable iff (!rst_n) miss_pulse |-> !arm && !locked)
   else $error("frame sync: miss pulse with an armed offset or LOCKED");
+
+  // A slip moves the offset in effect, as the control saw it in the cycle
+  // before, by one or two slots modulo LEN
+  logic        [abq_pkg::SLOT_W-1:0] offset_seen;
+  int unsigned                       slip_length;
+  int unsigned                       slip_distance;
+
+  always_ff @(posedge clk) begin
+    offset_seen <= offset_active;
+  end
+
+  assign slip_length = 256 * (32'(len_pilots_m1) + 1);
+  assign slip_distance = (32'(arm_offset) + slip_length - 32'(offset_seen)) % slip_length;
+
+  assert property (@(posedge clk) disable iff (!rst_n)
+      slip_pulse |-> slip_distance == 1 || slip_distance == 2
+          || slip_distance == slip_length - 1 || slip_distance == slip_length - 2)
+  else $error("frame sync: slip from %0d to %0d", offset_seen, arm_offset);
+
+  // The window's margin is the least M >= 4 with M^2 >= 4 x count
+  longint unsigned count_at_end;
+  longint unsigned margin;
+
+  assign margin = 64'(track_margin);
+
+  always_ff @(posedge clk) begin
+    if (track_window_end) begin
+      count_at_end <= 64'(track_count);
+    end
+  end
+
+  assert property (@(posedge clk) disable iff (!rst_n)
+      track_judge_valid |-> margin >= 4 && margin * margin >= 4 * count_at_end
+          && (margin == 4 || (margin - 1) * (margin - 1) < 4 * count_at_end))
+  else $error("frame sync: margin %0d for %0d records in the marker", margin, count_at_end);
 
   assert property (@(posedge clk) disable iff (!rst_n)
       lock_pulse || miss_pulse || slip_pulse |=> !(lock_pulse || miss_pulse || slip_pulse))
@@ -150,6 +192,11 @@ bind abq_frame_sync abq_frame_sync_chk u_frame_sync_chk (
     .lock_pulse     (ctl.fs_lock_pulse),
     .miss_pulse     (ctl.fs_miss_pulse),
     .slip_pulse     (ctl.fs_slip_pulse),
+    .offset_active  (offset.offset_active),
+    .track_window_end (u_track.window_end),
+    .track_judge_valid(u_track.judge_valid),
+    .track_count      (u_track.count),
+    .track_margin     (u_track.margin),
     .hist_accumulate(hist_accumulate),
     .hist_clear     (hist_clear),
     .clear_busy     (hist_clear_busy),

@@ -40,8 +40,8 @@ module abq_csr_slot (
   localparam logic [7:0] ACCUMULATE_RESET = 8'd8;
   localparam logic [15:0] FS_MIN_PEAK_RESET = 16'd8;
   localparam logic [7:0] FS_RATIO_RESET = 8'h20;
-  localparam logic [7:0] TRACK_WINDOW_RESET = 8'd4;
-  localparam logic [7:0] TRACK_BAD_RESET = 8'd3;
+  localparam logic [7:0] TRACK_WINDOW_RESET = 8'd32;
+  localparam logic [7:0] TRACK_BAD_RESET = 8'd9;
 
   // Register fields
   logic [PILOT_INDEX_W-1:0] len_pilots_m1;

@@ -2,8 +2,9 @@
 // feed a histogram of mapped slots, which the correlator scans for the
 // marker to find the frame offset; the offset found is armed in the slot
 // map. Once locked, the same records are checked frame by frame against the
-// marker at the offset in effect and its two neighbours, so a one-slot slip
-// is corrected and a lost frame sends us back to acquisition.
+// marker at the offset in effect and the two offsets on each side, so a
+// slip of one or two slots is corrected and a lost frame sends us back to
+// acquisition.
 module abq_frame_sync
   import abq_pkg::*;
   import abq_fsync_pkg::*;
@@ -94,6 +95,7 @@ module abq_frame_sync
   logic                       window_bad;
   logic                       window_slip;
   logic                       window_minus;
+  logic                       window_two;
 
   abq_fsync_hist u_hist (
       .clk              (clk),
@@ -149,7 +151,8 @@ module abq_frame_sync
       .window_done (window_done),
       .window_bad  (window_bad),
       .window_slip (window_slip),
-      .window_minus(window_minus)
+      .window_minus(window_minus),
+      .window_two  (window_two)
   );
 
   abq_fsync_ctrl u_ctrl (
@@ -182,6 +185,7 @@ module abq_frame_sync
       .window_bad      (window_bad),
       .window_slip     (window_slip),
       .window_minus    (window_minus),
+      .window_two      (window_two),
       .arm             (offset.arm),
       .arm_offset      (offset.offset),
       .applied         (offset.applied),

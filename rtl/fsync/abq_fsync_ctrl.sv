@@ -5,7 +5,7 @@
 // arms the offset and moves to tracking. A failure counts on, and a failed
 // scan that ends once FRAMES frames have passed since the clear reports a
 // miss and starts over. Tracking acts on the window results: a slip arms the
-// neighbouring offset, and BAD bad windows in a row send us back to
+// offset one or two slots away, and BAD bad windows in a row send us back to
 // acquisition. Mode, ACCUMULATE, LEN and MARKER_LEN are taken at the clear,
 // and a change of any of them starts over.
 module abq_fsync_ctrl
@@ -50,6 +50,7 @@ module abq_fsync_ctrl
     input  logic window_bad,
     input  logic window_slip,
     input  logic window_minus,
+    input  logic window_two,
 
     // Slot map
     output logic              arm,
@@ -272,11 +273,20 @@ module abq_fsync_ctrl
     end
   end
 
-  // Offsets to the slot map
+  // Offsets to the slot map, one or two slots on modulo LEN
+  logic [SLOT_W:0] slip_step;
+  logic [SLOT_W:0] slip_length;
+  logic [SLOT_W:0] slip_up;
+  logic [SLOT_W:0] slip_down;
   logic [SLOT_W-1:0] slip_offset;
 
-  assign slip_offset = window_minus ? (offset_active == '0 ? last_offset : offset_active - 1'b1)
-                     : (offset_active == last_offset ? '0 : offset_active + 1'b1);
+  assign slip_step = window_two ? (SLOT_W + 1)'(2) : (SLOT_W + 1)'(1);
+  assign slip_length = {1'b0, last_offset} + 1'b1;
+  assign slip_up = {1'b0, offset_active} + slip_step;
+  assign slip_down = {1'b0, offset_active} - slip_step;
+  assign slip_offset = window_minus
+      ? SLOT_W'(offset_active < SLOT_W'(slip_step) ? slip_down + slip_length : slip_down)
+      : SLOT_W'(slip_up >= slip_length ? slip_up - slip_length : slip_up);
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
