@@ -27,6 +27,12 @@ module abq_servo_mul #(
   localparam int unsigned CHUNK_W = 24;
   localparam int unsigned CHUNKS = (P_W + CHUNK_W - 1) / CHUNK_W;
   localparam int unsigned SUM_W = CHUNKS * CHUNK_W;
+  localparam int unsigned CARRY_CHUNKS = CHUNKS * (CHUNKS + 1) / 2;
+
+  // Place of chunk j of row k (j >= k) among the spread build's carries
+  function automatic int unsigned carry_slot(input int unsigned row, input int unsigned chunk);
+    return row * (2 * CHUNKS + 1 - row) / 2 + chunk - row;
+  endfunction
 
   logic signed [A_PIECES*A_PIECE_W-1:0] a_wide;
   logic [B_PIECES*B_PIECE_W-1:0] b_wide;
@@ -105,29 +111,37 @@ module abq_servo_mul #(
       product <= P_W'(total);
     end
   end else begin : g_spread
-    // Row k holds the pair with chunks below k added; chunk k is added
+    // Row k holds the sum with chunks below k added, and only the carries of
+    // chunk k and up, since an added chunk leaves no carry; chunk k is added
     // between rows k and k + 1
-    // The last row's carries are all added, and its top may run past the
-    // product
+    // The last row's top may run past the product
     /* verilator lint_off UNUSEDSIGNAL */
     logic [SUM_W-1:0] row_sum[CHUNKS+1];
-    logic [SUM_W-1:0] row_carry[CHUNKS+1];
-    logic [CHUNKS:0] row_in;
     /* verilator lint_on UNUSEDSIGNAL */
+    logic [CHUNK_W-1:0] row_carry[CARRY_CHUNKS];
+    logic [CHUNKS-1:1] row_in;
 
     always_ff @(posedge clk) begin
       row_sum[0] <= save_sum;
-      row_carry[0] <= save_carry;
-      row_in[0] <= 1'b0;
+      for (int j = 0; j < CHUNKS; j++) begin
+        row_carry[carry_slot(0, j)] <= save_carry[j*CHUNK_W+:CHUNK_W];
+      end
       for (int k = 0; k < CHUNKS; k++) begin
         logic [CHUNK_W:0] chunk;
-        chunk = {1'b0, row_sum[k][k*CHUNK_W+:CHUNK_W]} + {1'b0, row_carry[k][k*CHUNK_W+:CHUNK_W]}
-            + (CHUNK_W + 1)'(row_in[k]);
+        if (k == 0) begin
+          chunk = {1'b0, row_sum[0][0+:CHUNK_W]} + {1'b0, row_carry[carry_slot(0, 0)]};
+        end else begin
+          chunk = {1'b0, row_sum[k][k*CHUNK_W+:CHUNK_W]} + {1'b0, row_carry[carry_slot(k, k)]}
+              + (CHUNK_W + 1)'(row_in[k]);
+        end
         row_sum[k+1] <= row_sum[k];
         row_sum[k+1][k*CHUNK_W+:CHUNK_W] <= chunk[CHUNK_W-1:0];
-        row_carry[k+1] <= row_carry[k];
-        row_carry[k+1][k*CHUNK_W+:CHUNK_W] <= '0;
-        row_in[k+1] <= chunk[CHUNK_W];
+        for (int j = k + 1; j < CHUNKS; j++) begin
+          row_carry[carry_slot(k+1, j)] <= row_carry[carry_slot(k, j)];
+        end
+        if (k + 1 < CHUNKS) begin
+          row_in[k+1] <= chunk[CHUNK_W];
+        end
       end
     end
 
