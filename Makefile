@@ -26,15 +26,14 @@ MACRO_MODELS := $(foreach model,$(sort $(wildcard rtl/models/*.sv)),\
   $(if $(filter $(abspath $(model)),$(abspath $(LISTED))),,$(model)))
 MACRO_NAMES := $(basename $(notdir $(MACRO_MODELS)))
 
-.PHONY: help lint test elab formal formal-ring mutants clean synth pnr pnr-unit equiv equiv-unit gls coverage \
+.PHONY: help lint test elab formal mutants clean synth pnr pnr-unit equiv equiv-unit gls coverage \
   driver-sequence check-filelist check-tools
 
 help:
 	@echo "make lint       Verilator -Wall and slang on $(FILELIST) (top $(TOP))"
 	@echo "make test       every test of dv/*/tests.list (TESTS=pattern, JOBS=n, SIM=verilator)"
 	@echo "make elab       elaboration check for latches, loops and drivers"
-	@echo "make formal     every formal/*.sby but the ring proof"
-	@echo "make formal-ring  the ring proof, which does not decide yet"
+	@echo "make formal     every formal/*.sby"
 	@echo "make mutants    the mutants of dv/mutants/mutants.tsv for the units in units.txt"
 	@echo "make synth      synthesis and a timing report at both corners"
 	@echo "make pnr        each unit of PNR_UNITS synthesized, laid out and checked on its own"
@@ -71,12 +70,7 @@ elab: check-filelist
 	@mkdir -p $(BUILD)/elab
 	$(call elab_command,$(TOP),$(FILELIST))
 
-# The ring proof does not decide yet, so it runs apart (make formal-ring)
-# and the README lists it as a known issue.
-PROOFS ?= $(filter-out $(FORMAL_DIR)/dma_ring.sby,$(wildcard $(FORMAL_DIR)/*.sby))
-
-formal-ring:
-	$(MAKE) --no-print-directory formal PROOFS=$(FORMAL_DIR)/dma_ring.sby
+PROOFS ?= $(wildcard $(FORMAL_DIR)/*.sby)
 
 formal:
 	@proofs="$(PROOFS)"; \

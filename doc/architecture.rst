@@ -501,25 +501,44 @@ writes have all been acknowledged. A bus error stops new bursts, lets
 the outstanding ones finish and resumes at the failing record with a
 drop marker.
 
-The ring proof (``formal/dma_ring.sby``) runs the DMA with 32-byte
-blocks (the block size is a parameter of the DMA, 256 bytes by default),
-a 4-beat buffer, two bursts outstanding and rings of one to three
-blocks, against a free subordinate and a host that frees only reported
-entries. Its property is that no W beat writes outside [RING_WR,
-RING_RD - 1). Records carry no data and the buffer banks are cut out,
-because the property never looks at data. The admission clock and the
-age counters are cut too, so bursts may be flushed and reports made at
-any time. The model is mapped to gates so that the unread bits fall
-away (about 450 flops). The bounded task passes 22 cycles from reset in
-three minutes, but a one-block ring needs more than 28 cycles to fill
-and wrap, so it covers neither. The unbounded task runs abc pdr with
-the harness lemmas, which tie every position and queue to the others
-and the subordinate's AW queue, beat count and strobes to the DMA's
-issued bursts. It reaches frame 13 at its 5-minute limit (frame 19 in 7
-minutes without one), so the unbounded proof is still undecided. It is
-left out of ``make formal`` and runs alone under ``make formal-ring``,
-where it fails. The same property runs in every DMA and top-level
-simulation as ``a_ring_write`` in the DMA checker.
+The ring proof (``formal/dma_ring.sby``) takes admission, the AXI engine
+and the report unit with 32-byte blocks (the block size is a parameter
+of the DMA, 256 bytes by default), 4-bit ring positions, a 4-beat
+buffer, two bursts outstanding and rings of one to three blocks. Its
+property is that no W beat writes a ring entry outside
+[RING_WR, RING_RD - 1) while the host frees only reported entries. It
+also holds every W beat to its AW and every burst to its block. The
+subordinate answers with any response at any time after a burst's AW and
+W, and the records, RUN, IRQ_COUNT, IRQ_TIMEOUT, WB_EN and the error
+clear are free, so bursts close, reports come and bus errors are
+recovered whenever the units allow. Records carry no data, and the
+packer and the buffer banks are left out because the property never
+looks at data. The logic of abq_dma itself, which takes a new ring and
+restarts the units, is left out, and the ring is fixed from reset, so a
+ring change is not covered.
+
+The proof is k-induction of depth 1 and holds without a bound. For that
+the harness writes the invariant out. Admission's position never passes
+RING_RD - 1, counted from RING_WR, and each stage of the room pipeline,
+less the words taken since that stage was computed, is at most the room
+that RING_RD leaves now. That is why the three-cycle lag of the room is
+safe. Every burst that is answered, awaiting B, prefetched, queued or
+open has its place in ring order from the completed position to
+admission's, each starting where the one before it ends, and every burst
+credit is held once. RING_WR lies at or behind the end of the last whole
+record, which is the completed position less a frame start's first word
+whose second word is still out. From the gather on the bus is quiet, and
+in the halt the rewind position is that record end. The subordinate's
+AWs and the W beats in the FIFO and the read stage match the issued
+bursts beat by beat, strobes included. These three groups and the
+property make four, and each of four tasks asserts one group and assumes
+all four in the cycle before, so together the tasks make one induction
+step. Together with a 20-cycle cover they take 54 seconds on two cores.
+The cover shows that a full ring, a write to the last free entry and a
+rewind past RING_WR after a bus error are reachable. A wrap is too deep
+for the cover, but the induction needs no depth. The same property runs
+in every DMA and top-level simulation as ``a_ring_write`` in the DMA
+checker.
 
 Proofs of the timing path
 -------------------------

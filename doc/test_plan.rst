@@ -178,10 +178,9 @@ The proofs run with ``make formal``. Each file gives its size and depth.
        valid for the first 2^22 cycles after reset
    * - formal/dma_ring.sby
      - the ring never writes past the host read pointer
-     - 32-byte blocks, 4-beat buffer, two bursts, rings of one to three
-       blocks; bounded to 22 cycles (no full ring or wrap), and the
-       unbounded task does not conclude, so it runs apart under
-       ``make formal-ring`` and fails there
+     - admission, AXI engine and report units, 32-byte blocks, 4-bit
+       positions, 4-beat buffer, two bursts, rings of one to three
+       blocks; k-induction of depth 1, unbounded
    * - formal/tdc_table.sby
      - every event uses one whole table
      - three inputs, 4-entry banks; unbounded (PDR)

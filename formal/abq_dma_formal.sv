@@ -1,33 +1,36 @@
-// Ring proof of the record DMA: with free records, a free AXI subordinate and a host that frees
-// only reported entries, no W beat writes a ring entry outside [RING_WR, RING_RD - 1). The
-// lemmas below tie the DMA's pointers, queues and pipelines to each other and to the
-// subordinate's view of AW and W (burst addresses and lengths, beats sent, strobes), so that an
-// unbounded engine has an invariant to start from.
-module abq_dma_formal #(
-    parameter int unsigned MAX_BURSTS = 2,
+// Ring proof harness: the DMA's admission, AXI engine and report units
+module abq_dma_formal
+  import abq_dma_pkg::*;
+#(
+    parameter int unsigned POS_W = 4,
+    parameter int unsigned BLOCK_BYTES = 32,
     parameter int unsigned BUFFER_BEATS = 4,
-    parameter int unsigned BLOCK_BYTES = 32
+    parameter int unsigned MAX_BURSTS = 2,
+    // Groups this task asserts: bit 0 the property, 1 admission, 2 bursts, 3 the bus
+    parameter logic [3:0] PROVE = '1,
+    parameter bit COVER = 1'b0
 ) (
     input logic clk,
 
-    // Records
+    // Records and firmware
     input logic [1:0] rec_valid,
     input logic rec_frame_start,
-
-    // Firmware
     input logic run,
-    input logic [15:0] irq_count,
-    input logic [23:0] irq_timeout,
-    input logic error_clear,
+    input logic [TIMEOUT_W-1:0] irq_timeout,
     input logic [1:0] size_choice,
-    input logic wb_enable,
     input logic wb_upper,
+
+    // Reports and errors
+    input logic wb_enable,
+    input logic [IRQ_COUNT_W-1:0] irq_count,
+    input logic error_clear,
 
     // Host
     input logic host_move,
-    input logic [3:0] host_target,
+    input logic [POS_W-1:0] host_target,
 
-    // AXI subordinate
+    // Buffer and subordinate
+    input logic [1:0] bank_busy,
     input logic awready,
     input logic wready,
     input logic bvalid_free,
@@ -38,12 +41,65 @@ module abq_dma_formal #(
   localparam int unsigned BLOCK_WORD_W = $clog2(BLOCK_WORDS);
   localparam int unsigned BLOCK_BYTE_W = $clog2(BLOCK_BYTES);
   localparam int unsigned BLOCK_BEATS = BLOCK_BYTES / 16;
-  localparam int unsigned OFFSET_W = BLOCK_BYTE_W + 2;
-  localparam int unsigned POS_W = OFFSET_W - 3;
+  localparam int unsigned BLOCK_INDEX_W = POS_W - BLOCK_WORD_W;
+  localparam int unsigned CREDITS = BUFFER_BEATS / BLOCK_BEATS + MAX_BURSTS;
+  localparam int unsigned DESC_PTR_W = $clog2(CREDITS);
+  localparam int unsigned SLOT_W = $clog2(MAX_BURSTS);
+  localparam int unsigned COUNT_W = SLOT_W + 1;
+  localparam int unsigned DIST_W = POS_W + 2;
+  localparam int unsigned ROOM_W = DIST_W + 2;
+  localparam int unsigned PLACES = W_FIFO_DEPTH + 1;
   localparam logic [39:0] RING_BASE = 40'h12_3456_7800;
   localparam logic [39:0] WB_BASE = 40'h12_3456_9000;
 
-  // Reset in the first two cycles only
+  typedef logic [POS_W-1:0] pos_t;
+  typedef logic [DIST_W-1:0] dist_t;
+  typedef logic [COUNT_W-1:0] count_t;
+  typedef logic signed [ROOM_W-1:0] room_t;
+
+  // Words from one position forward to another
+  function automatic dist_t ahead(input pos_t from, input pos_t to, input pos_t length);
+    dist_t diff;
+    diff = dist_t'(to) - dist_t'(from);
+    return diff[DIST_W-1] ? diff + dist_t'(length) : diff;
+  endfunction
+
+  function automatic pos_t ring_add(input pos_t from, input dist_t words, input pos_t length);
+    dist_t sum;
+    sum = dist_t'(from) + words;
+    if (sum >= dist_t'(length)) sum = sum - dist_t'(length);
+    if (sum >= dist_t'(length)) sum = sum - dist_t'(length);
+    return pos_t'(sum);
+  endfunction
+
+  // A position no further ahead than a limit
+  function automatic logic in_reach(input pos_t from, input pos_t position, input pos_t limit,
+                                    input pos_t length);
+    return position < length && ahead(from, position, length) <= ahead(from, limit, length);
+  endfunction
+
+  function automatic logic well_formed(input burst_t burst);
+    return burst.words != '0 && burst.words <= BURST_WORDS_W'(BLOCK_WORDS)
+        && BURST_WORDS_W'(burst.beats)
+           == (BURST_WORDS_W'(burst.low_skip) + burst.words + 1'b1) >> 1
+        && burst.high_skip == (BURST_WORDS_W'(burst.low_skip) + burst.words) % 2 == 1;
+  endfunction
+
+  // A burst starts on the half it skips to and stays inside its block
+  function automatic logic placed(input burst_t burst, input pos_t start);
+    return start[0] == burst.low_skip
+        && BURST_WORDS_W'(start[BLOCK_WORD_W-1:0]) + burst.words <= BURST_WORDS_W'(BLOCK_WORDS);
+  endfunction
+
+  function automatic logic [DESC_PTR_W-1:0] desc_add(input logic [DESC_PTR_W-1:0] pointer,
+                                                     input logic [DESC_PTR_W:0] count);
+    logic [DESC_PTR_W+1:0] sum;
+    sum = (DESC_PTR_W + 2)'(pointer) + (DESC_PTR_W + 2)'(count);
+    if (sum >= (DESC_PTR_W + 2)'(CREDITS)) sum = sum - (DESC_PTR_W + 2)'(CREDITS);
+    return DESC_PTR_W'(sum);
+  endfunction
+
+  // Reset in the first two cycles
   logic [1:0] reset_count = '0;
   logic rst_n;
 
@@ -53,673 +109,605 @@ module abq_dma_formal #(
     if (!rst_n) reset_count <= reset_count + 1'b1;
   end
 
-  // Ring of one to three blocks, fixed for the run
-  logic [1:0] size_blocks = 2'd1;
-  logic [POS_W-1:0] size_words;
+  // Ring of one to three blocks, taken in the first reset cycle
+  logic [BLOCK_INDEX_W-1:0] size_blocks;
+  pos_t size;
 
   always_ff @(posedge clk) begin
-    if (!rst_n) size_blocks <= size_choice == 2'd0 ? 2'd1 : size_choice;
+    if (reset_count == 2'd0) begin
+      size_blocks <= size_choice == '0 ? BLOCK_INDEX_W'(1) : BLOCK_INDEX_W'(size_choice);
+    end
   end
 
-  assign size_words = {size_blocks, BLOCK_WORD_W'(0)};
+  assign size = {size_blocks, BLOCK_WORD_W'(0)};
 
-  abq_record_if rec ();
-  abq_dma_ctl_if ctl ();
-  abq_axi_wr_if axi ();
+  // Units
+  logic halt;
+  logic jump;
+  pos_t resume_pos;
+  pos_t host_rd;
+  pos_t ring_wr;
+  logic credit_release;
+  logic loss_valid;
+  logic [MARKER_COUNT_W-1:0] marker_release;
+  logic wb_request;
+  logic wb_taken;
+  logic marker_push;
+  marker_t marker_value;
+  logic [DROP_W-1:0] records_admitted;
+  logic admit_busy;
+  logic axi_busy;
+  logic slot_release;
+  logic pack_desc_valid;
+  burst_t pack_desc;
+  logic b_event;
+  logic [1:0] b_resp;
+  issued_t b_entry;
+  logic [$clog2(MAX_BURSTS + 1)-1:0] outstanding;
+  logic bus_quiet;
+  logic [DROP_W-1:0] loss_records;
+  marker_t loss_marker;
 
-  abq_dma #(
+  abq_dma_admit #(
       .BUFFER_BEATS(BUFFER_BEATS),
-      .MAX_BURSTS(MAX_BURSTS),
-      .OFFSET_W(OFFSET_W),
+      .CREDITS(CREDITS),
+      .POS_W(POS_W),
       .BLOCK_BYTES(BLOCK_BYTES)
-  ) u_dma (
-      .clk  (clk),
+  ) u_admit (
+      .clk(clk),
       .rst_n(rst_n),
-      .rec  (rec),
-      .ctl  (ctl),
-      .axi  (axi)
+      .rec_valid(rec_valid),
+      .rec_word('0),
+      .rec_frame_start(rec_frame_start),
+      .run(run),
+      .size_blocks(size_blocks),
+      .read_pos(host_rd),
+      .irq_timeout(irq_timeout),
+      .now('0),
+      .halt(halt),
+      .jump(jump),
+      .jump_pos(resume_pos),
+      .loss_valid(loss_valid),
+      .loss_records(loss_records),
+      .loss_marker(loss_marker),
+      .slot_release(slot_release),
+      .credit_release(credit_release),
+      .marker_release(marker_release),
+      .pack_word(),
+      .pack_beat_valid(),
+      .pack_beat_slot(),
+      .pack_beat_low(),
+      .pack_beat_high(),
+      .pack_hold_load(),
+      .pack_desc_valid(pack_desc_valid),
+      .pack_desc(pack_desc),
+      .marker_push(marker_push),
+      .marker_value(marker_value),
+      .records_admitted(records_admitted),
+      .drop_ring(),
+      .drop_buffer(),
+      .drop_bus(),
+      .ring_drop_pulse(),
+      .buffer_drop_pulse(),
+      .busy(admit_busy),
+      .intake()
   );
 
-  assign rec.valid = rec_valid;
-  // No record data: the property never reads it
-  assign rec.word = '0;
-  assign rec.frame_start = rec_frame_start;
-  assign rec.mapped_slot = '0;
+  abq_axi_wr_if axi ();
 
-  // Host: RING_RD moves only forward over reported entries
-  logic [POS_W-1:0] host_rd = '0;
-  logic [POS_W-1:0] write_pos;
-  logic host_step;
-  logic [POS_W:0] target_ahead;
-  logic [POS_W:0] write_ahead;
+  abq_dma_axi #(
+      .BUFFER_BEATS(BUFFER_BEATS),
+      .MAX_BURSTS(MAX_BURSTS),
+      .CREDITS(CREDITS),
+      .POS_W(POS_W)
+  ) u_axi (
+      .clk(clk),
+      .rst_n(rst_n),
+      .desc_push(pack_desc_valid),
+      .desc_data(pack_desc),
+      .ring_base(RING_BASE),
+      .size_words(size),
+      .halt(halt),
+      .jump(jump),
+      .jump_pos(resume_pos),
+      .wb_request(wb_request),
+      .wb_addr({WB_BASE[39:4], wb_upper}),
+      .wb_pos(ring_wr),
+      .wb_taken(wb_taken),
+      .bank_busy(bank_busy),
+      .bank_read(),
+      .read_row(),
+      .bank_rdata('0),
+      .axi(axi),
+      .b_event(b_event),
+      .b_resp(b_resp),
+      .b_entry(b_entry),
+      .slot_release(slot_release),
+      .outstanding(outstanding),
+      .bus_quiet(bus_quiet),
+      .busy(axi_busy)
+  );
 
-  assign write_pos = ctl.ring_wr[OFFSET_W-1:3];
+  abq_dma_report #(
+      .POS_W(POS_W)
+  ) u_report (
+      .clk(clk),
+      .rst_n(rst_n),
+      .b_event(b_event),
+      .b_resp(b_resp),
+      .b_entry(b_entry),
+      .run(run),
+      .ring_base(RING_BASE),
+      .size_words(size),
+      .wb_enable(wb_enable),
+      .wb_addr({WB_BASE[39:4], wb_upper}),
+      .irq_count(irq_count),
+      .irq_timeout(irq_timeout),
+      .error_clear(error_clear),
+      .restart(1'b0),
+      .now('0),
+      .marker_push(marker_push),
+      .marker_value(marker_value),
+      .records_admitted(records_admitted),
+      .drained(!admit_busy && !axi_busy),
+      .bus_quiet(bus_quiet),
+      .wb_request(wb_request),
+      .wb_taken(wb_taken),
+      .ring_wr(ring_wr),
+      .ring_pulse(),
+      .error(),
+      .error_pulse(),
+      .error_resp(),
+      .error_addr(),
+      .halt(halt),
+      .jump(jump),
+      .jump_pos(resume_pos),
+      .loss_valid(loss_valid),
+      .loss_records(loss_records),
+      .loss_marker(loss_marker),
+      .credit_release(credit_release),
+      .marker_release(marker_release),
+      .busy()
+  );
 
-  function automatic logic [POS_W:0] ring_ahead(
-      input logic [POS_W-1:0] from, input logic [POS_W-1:0] to, input logic [POS_W-1:0] size);
-    logic [POS_W:0] diff;
-    diff = {1'b0, to} - {1'b0, from};
-    return diff[POS_W] ? diff + {1'b0, size} : diff;
-  endfunction
+  // Error state and completed position, as the invariants name them
+  typedef enum logic [1:0] {
+    STATE_RUN,
+    STATE_COLLECT,
+    STATE_GATHER,
+    STATE_HALT
+  } state_e;
 
-  always_comb begin
-    target_ahead = ring_ahead(host_rd, host_target, size_words);
-    write_ahead = ring_ahead(host_rd, write_pos, size_words);
-    host_step = rst_n && host_move && host_target < size_words && target_ahead <= write_ahead;
-  end
+  state_e state;
+  pos_t   complete;
 
+  assign state = state_e'(u_report.state);
+  assign complete = u_report.complete_raw;
+
+  // Host: RING_RD moves forward over reported entries only
   always_ff @(posedge clk) begin
-    if (!rst_n) host_rd <= '0;
-    else if (host_step) host_rd <= host_target;
+    if (!rst_n) begin
+      host_rd <= '0;
+    end else if (host_move && in_reach(host_rd, host_target, ring_wr, size)) begin
+      host_rd <= host_target;
+    end
   end
 
-  assign ctl.run = run;
-  assign ctl.ring_base = RING_BASE;
-  assign ctl.ring_size = 32'({size_blocks, BLOCK_BYTE_W'(0)});
-  assign ctl.ring_rd = 32'({host_rd, 3'b000});
-  assign ctl.wb_enable = wb_enable;
-  assign ctl.wb_addr = {WB_BASE[39:4], wb_upper, 3'b000};
-  assign ctl.irq_count = irq_count;
-  assign ctl.irq_timeout = irq_timeout;
-  assign ctl.error_clear = error_clear;
-
-  // Subordinate: a B only for a burst whose AW and W beats are all in
+  // Subordinate: counts of AWs, W bursts and Bs, each accepted AW kept at its count. A B comes
+  // only for a burst whose AW and W are both in. The bus is quiet at a rewind, so the counts
+  // restart at 0 with the DMA's issued queue.
   logic aw_fire;
   logic w_fire;
   logic b_fire;
-  logic [2:0] aw_waiting;
-  logic [2:0] w_waiting;
+  count_t aw_count;
+  count_t w_count;
+  count_t b_count;
+  logic [3:0] beat;
+  logic [MAX_BURSTS-1:0][35:0] sub_addr;
+  logic [MAX_BURSTS-1:0][7:0] sub_len;
 
   assign aw_fire = axi.awvalid && axi.awready;
   assign w_fire = axi.wvalid && axi.wready;
   assign b_fire = axi.bvalid && axi.bready;
   assign axi.awready = awready;
   assign axi.wready = wready;
-  assign axi.bvalid = rst_n && bvalid_free && aw_waiting != '0 && w_waiting != '0;
+  assign axi.bvalid = rst_n && bvalid_free && aw_count != b_count && w_count != b_count;
   assign axi.bresp = bresp;
   assign axi.bid = '0;
 
   always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      aw_waiting <= '0;
-      w_waiting  <= '0;
+    if (!rst_n || jump) begin
+      aw_count <= '0;
+      w_count <= '0;
+      b_count <= '0;
+      beat <= '0;
     end else begin
-      aw_waiting <= aw_waiting + 3'(aw_fire) - 3'(b_fire);
-      w_waiting  <= w_waiting + 3'(w_fire && axi.wlast) - 3'(b_fire);
+      if (aw_fire) aw_count <= aw_count + 1'b1;
+      if (w_fire && axi.wlast) w_count <= w_count + 1'b1;
+      if (b_fire) b_count <= b_count + 1'b1;
+      if (w_fire) beat <= axi.wlast ? '0 : beat + 1'b1;
     end
-  end
-
-  // Address of each W beat: the oldest accepted AW still sending, or the AW on offer
-  logic [1:0][39:0] queued_addr;
-  logic [1:0][7:0] queued_len;
-  logic [1:0] queued_count;
-  logic presented_done;
-  logic [3:0] beat;
-  logic w_known;
-  logic aw_queued;
-  logic [39:0] burst_addr;
-  logic [39:0] beat_addr;
-
-  always_comb begin
-    w_known = queued_count != '0 || (axi.awvalid && !presented_done);
-    burst_addr = queued_count != '0 ? queued_addr[0] : axi.awaddr;
-    beat_addr = {burst_addr[39:4] + 36'(beat), 4'b0000};
-    aw_queued = aw_fire && !(queued_count == '0 && (presented_done || (w_fire && axi.wlast)));
   end
 
   always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      queued_count <= '0;
-      presented_done <= 1'b0;
-      beat <= '0;
-    end else begin
-      if (w_fire) beat <= axi.wlast ? '0 : beat + 1'b1;
-      if (aw_fire) presented_done <= 1'b0;
-      else if (w_fire && axi.wlast && queued_count == '0) presented_done <= 1'b1;
-      case ({
-        aw_queued, w_fire && axi.wlast && queued_count != '0
-      })
-        2'b10: begin
-          queued_addr[queued_count[0]] <= axi.awaddr;
-          queued_len[queued_count[0]] <= axi.awlen;
-          queued_count <= queued_count + 1'b1;
-        end
-        2'b01: begin
-          queued_addr[0] <= queued_addr[1];
-          queued_len[0] <= queued_len[1];
-          queued_count <= queued_count - 1'b1;
-        end
-        2'b11: begin
-          queued_addr[0] <= queued_count == 2'd1 ? axi.awaddr : queued_addr[1];
-          queued_len[0] <= queued_count == 2'd1 ? axi.awlen : queued_len[1];
-          queued_addr[1] <= axi.awaddr;
-          queued_len[1] <= axi.awlen;
-        end
-        default: ;
-      endcase
+    if (aw_fire) begin
+      sub_addr[aw_count[SLOT_W-1:0]] <= axi.awaddr[39:4];
+      sub_len[aw_count[SLOT_W-1:0]]  <= axi.awlen;
     end
   end
 
-  // Each written word must lie in the free region
-  logic [1:0] half_written;
-  logic [1:0] half_in_ring;
-  logic [1:0] half_free;
-  logic [POS_W:0] free_ahead;
-
-  assign free_ahead = ring_ahead(
-      write_pos, host_rd == '0 ? size_words - 1'b1 : host_rd - 1'b1, size_words
-  );
+  // The W beat's burst: an accepted AW, or the one on offer
+  count_t w_ahead;
+  logic w_accepted;
+  logic w_known;
+  logic [35:0] beat_addr;
+  logic [7:0] burst_len;
 
   always_comb begin
-    half_written = {|axi.wstrb[15:8], |axi.wstrb[7:0]};
+    w_ahead = aw_count - w_count;
+    w_accepted = w_ahead != '0 && w_ahead <= count_t'(MAX_BURSTS);
+    w_known = w_accepted || (axi.awvalid && w_ahead == '0);
+    beat_addr = (w_accepted ? sub_addr[w_count[SLOT_W-1:0]] : axi.awaddr[39:4]) + 36'(beat);
+    burst_len = w_accepted ? sub_len[w_count[SLOT_W-1:0]] : axi.awlen;
+  end
+
+  // Ring entries the W beat writes, as words ahead of RING_WR
+  logic  [1:0] half_written;
+  dist_t [1:0] half_ahead;
+
+  always_comb begin
     for (int half = 0; half < 2; half++) begin
       logic [40:0] offset;
-      logic [POS_W-1:0] entry;
-      offset = {1'b0, beat_addr} + 41'(8 * half) - {1'b0, RING_BASE};
-      half_in_ring[half] = !offset[40] && offset[39:3] < 37'(size_words);
-      entry = offset[OFFSET_W-1:3];
-      half_free[half] = ring_ahead(write_pos, entry, size_words) < free_ahead;
+      offset = {1'b0, beat_addr, 4'b0000} + 41'(8 * half) - {1'b0, RING_BASE};
+      half_written[half] = w_fire && axi.wstrb[8*half] && !offset[40] && offset[39:3] < 37'(size);
+      half_ahead[half] = ahead(ring_wr, pos_t'(offset[39:3]), size);
     end
   end
 
+  // The property: every ring entry that a W beat writes lies in [RING_WR, RING_RD - 1), every
+  // W beat has its AW and ends its burst where AWLEN says, and no burst leaves its block
+  dist_t room;
+  logic  ring_safe;
 
-  // Lemmas over the DMA's own state, proved with the property. Words from RING_WR onwards:
-  // completed, awaiting B, prefetched (ending at the issue position), queued, being formed
-  // (ending at the admission position), and the admission position short of RING_RD - 1.
-  localparam int unsigned CREDITS = BUFFER_BEATS / BLOCK_BEATS + MAX_BURSTS;
-  localparam int unsigned ISSUED_PTR_W = MAX_BURSTS > 1 ? $clog2(MAX_BURSTS) : 1;
-  localparam int unsigned SUM_W = 8;
-
-  typedef logic [SUM_W-1:0] sum_t;
-
-  function automatic logic [POS_W-1:0] ring_add(input sum_t position, input sum_t words,
-                                                input logic [POS_W-1:0] size);
-    sum_t total;
-    total = position + words;
-    if (total >= sum_t'(size)) total = total - sum_t'(size);
-    if (total >= sum_t'(size)) total = total - sum_t'(size);
-    return POS_W'(total);
-  endfunction
-
-  function automatic logic [POS_W-1:0] ring_sub(input logic [POS_W-1:0] position, input sum_t words,
-                                                input logic [POS_W-1:0] size);
-    sum_t total;
-    total = sum_t'(position) + sum_t'(size) + sum_t'(size) - words;
-    if (total >= sum_t'(size)) total = total - sum_t'(size);
-    if (total >= sum_t'(size)) total = total - sum_t'(size);
-    return POS_W'(total);
-  endfunction
-
-  function automatic logic well_formed(input abq_dma_pkg::burst_t burst);
-    return burst.words != '0 && burst.words <= 6'(BLOCK_WORDS)
-        && 6'(burst.beats) == (6'(burst.low_skip) + burst.words + 6'd1) >> 1
-        && burst.high_skip == ((6'(burst.low_skip) + burst.words) % 6'd2 == 6'd1);
-  endfunction
-
-  // A burst starts on the half its first beat skips to, and stays inside its block
-  function automatic logic placed(input abq_dma_pkg::burst_t burst, input logic [POS_W-1:0] start);
-    return start[0] == burst.low_skip
-        && 6'(start[BLOCK_WORD_W-1:0]) + burst.words <= 6'(BLOCK_WORDS);
-  endfunction
-
-  logic configured;
-  logic [POS_W-1:0] wr;
-  logic [POS_W-1:0] complete;
-  logic [POS_W-1:0] complete_raw;
-  logic [POS_W-1:0] issue_pos;
-  logic [POS_W-1:0] admit_pos;
-  logic [POS_W-1:0] read_last;
-  logic [1:0] report_state;
-  sum_t ahead_complete;
-  sum_t ahead_raw;
-  sum_t ahead_issue;
-  sum_t ahead_admit;
-  sum_t ahead_reported;
-  sum_t free_words;
-  sum_t issued_words;
-  sum_t prefetch_words;
-  sum_t event_words;
-  sum_t queued_words;
-  sum_t packed_words;
-  sum_t open_words;
-  logic chain_ok;
-  logic pipeline_ok;
-  logic w_engine_ok;
-  logic issue_safe;
-  logic unconfigured_ok;
-  logic [2:0] issued_data_count;
-  logic [2:0] lasts_waiting;
-  logic [16:0] lemma_fail;
-  sum_t aw_words;
-  int queue_index;
-  logic [39:0] want_addr;
-  logic [7:0] want_len;
-  int first_place;
-  int segment;
-  int segment_beats;
-  int place_beats[MAX_BURSTS+abq_dma_pkg::W_FIFO_DEPTH+2];
-  logic [MAX_BURSTS+abq_dma_pkg::W_FIFO_DEPTH+1:0] place_low_skip;
-  logic [MAX_BURSTS+abq_dma_pkg::W_FIFO_DEPTH+1:0] place_high_skip;
-  logic [MAX_BURSTS+abq_dma_pkg::W_FIFO_DEPTH+1:0] place_writeback;
-  logic [15:0] want_strb;
-  int w_finished;
-  int wb_count;
-  logic newest_last;
-
-  assign configured = u_dma.size_blocks == size_blocks && size_blocks != '0;
-  assign wr = write_pos;
-  assign complete = u_dma.u_report.complete;
-  assign complete_raw = u_dma.u_report.complete_raw;
-  assign issue_pos = u_dma.u_axi.issue_pos;
-  assign admit_pos = {u_dma.u_admit.pos_block, u_dma.u_admit.pos_word};
-  assign read_last = host_rd == '0 ? size_words - 1'b1 : host_rd - 1'b1;
-  assign report_state = u_dma.u_report.state;
+  assign room = dist_t'(size) - 1'b1 - ahead(host_rd, ring_wr, size);
 
   always_comb begin
-    logic [ISSUED_PTR_W-1:0] entry;
-    logic [ISSUED_PTR_W-1:0] current;
-    logic [POS_W-1:0] start;
-    logic [POS_W-1:0] current_start;
-    int unsigned desc_entry;
-    abq_dma_pkg::burst_t current_burst;
-    logic current_found;
-    logic [POS_W-1:0] word;
-    logic [4:0] beat_index;
-    logic [POS_W+1:0] wrapped_a;
-
-    ahead_complete = sum_t'(ring_ahead(wr, complete, size_words));
-    ahead_raw = sum_t'(ring_ahead(wr, complete_raw, size_words));
-    ahead_issue = sum_t'(ring_ahead(wr, issue_pos, size_words));
-    ahead_admit = sum_t'(ring_ahead(wr, admit_pos, size_words));
-    ahead_reported = sum_t'(ring_ahead(host_rd, wr, size_words));
-    free_words = sum_t'(ring_ahead(admit_pos, read_last, size_words));
-
-    lemma_fail = '0;
-    current_found = 1'b0;
-    current_start = '0;
-    current_burst = '0;
-    current = u_dma.u_axi.issued_w - 1'b1;
-    if (MAX_BURSTS == 1) current = '0;
-
-    // Bursts awaiting B, placed backwards from the prefetched burst
-    prefetch_words = u_dma.u_axi.prefetch_valid ? sum_t'(u_dma.u_axi.prefetch_burst.words) : '0;
-    if (u_dma.u_axi.prefetch_valid) begin
-      start = ring_sub(issue_pos, prefetch_words, size_words);
-      if (!well_formed(
-              u_dma.u_axi.prefetch_burst
-          ) || !placed(
-              u_dma.u_axi.prefetch_burst, start
-          ) || u_dma.u_axi.prefetch_beat != start[POS_W-1:1]) begin
-        lemma_fail[0] = 1'b1;
-      end
-    end
-    issued_words = '0;
-    issued_data_count = '0;
-    for (int back = 0; back < MAX_BURSTS; back++) begin
-      entry = u_dma.u_axi.issued_write - 1'b1 - ISSUED_PTR_W'(back);
-      if (MAX_BURSTS == 1) entry = '0;
-      if (back < int'(u_dma.u_axi.outstanding) && !u_dma.u_axi.issued_mem[entry].writeback) begin
-        issued_words = issued_words + sum_t'(u_dma.u_axi.issued_mem[entry].burst.words);
-        issued_data_count = issued_data_count + 1'b1;
-        start = ring_sub(issue_pos, prefetch_words + issued_words, size_words);
-        if (!well_formed(
-                u_dma.u_axi.issued_mem[entry].burst
-            ) || !placed(
-                u_dma.u_axi.issued_mem[entry].burst, start
-            )) begin
-          lemma_fail[1] = 1'b1;
-        end
-        if (entry == current) begin
-          current_found = 1'b1;
-          current_start = start;
-          current_burst = u_dma.u_axi.issued_mem[entry].burst;
-        end
-      end
-    end
-    event_words = u_dma.u_axi.b_event && !u_dma.u_axi.b_entry.writeback
-        ? sum_t'(u_dma.u_axi.b_entry.burst.words) : '0;
-    if (u_dma.u_axi.b_event && !u_dma.u_axi.b_entry.writeback && (!well_formed(
-            u_dma.u_axi.b_entry.burst
-        ) || (report_state == 2'd0 && !placed(
-            u_dma.u_axi.b_entry.burst, complete_raw
-        )))) begin
-      lemma_fail[2] = 1'b1;
-    end
-
-    // Bursts queued, being pushed and being formed, placed forwards from the issue position
-    queued_words = '0;
-    for (int ahead = 0; ahead < CREDITS; ahead++) begin
-      desc_entry = int'(u_dma.u_axi.desc_read) + ahead;
-      if (desc_entry >= CREDITS) desc_entry = desc_entry - CREDITS;
-      if (ahead < int'(u_dma.u_axi.desc_count)) begin
-        start = ring_add(sum_t'(issue_pos), queued_words, size_words);
-        if (!well_formed(
-                u_dma.u_axi.desc_mem[desc_entry]
-            ) || !placed(
-                u_dma.u_axi.desc_mem[desc_entry], start
-            )) begin
-          lemma_fail[3] = 1'b1;
-        end
-        queued_words = queued_words + sum_t'(u_dma.u_axi.desc_mem[desc_entry].words);
-      end
-    end
-    packed_words = u_dma.u_admit.pack_desc_valid ? sum_t'(u_dma.u_admit.pack_desc.words) : '0;
-    if (u_dma.u_admit.pack_desc_valid) begin
-      start = ring_add(sum_t'(issue_pos), queued_words, size_words);
-      if (!well_formed(u_dma.u_admit.pack_desc) || !placed(u_dma.u_admit.pack_desc, start)) begin
-        lemma_fail[4] = 1'b1;
-      end
-    end
-    open_words = u_dma.u_admit.open_burst.valid ? sum_t'(u_dma.u_admit.open_burst.words) : '0;
-    if (u_dma.u_admit.open_burst.valid) begin
-      start = ring_sub(admit_pos, open_words, size_words);
-      if (open_words == '0 || open_words > sum_t'(BLOCK_WORDS - 1)
-          || start[0] != u_dma.u_admit.open_burst.low_skip
-          || 6'(start[BLOCK_WORD_W-1:0]) + 6'(open_words) > 6'(BLOCK_WORDS - 1)
-          || 6'(u_dma.u_admit.open_burst.beats)
-             != (6'(u_dma.u_admit.open_burst.low_skip) + 6'(open_words) + 6'd1) >> 1) begin
-        lemma_fail[5] = 1'b1;
-      end
-    end
-    if (u_dma.u_admit.slot_open != (u_dma.u_admit.open_burst.valid && admit_pos[0])) begin
-      lemma_fail[6] = 1'b1;
-    end
-
-    // Every position lies inside the ring
-    if (host_rd >= size_words || admit_pos >= size_words || issue_pos >= size_words
-        || wr >= size_words || complete >= size_words || complete_raw >= size_words
-        || (!u_dma.restart
-            && u_dma.u_admit.last_block != (u_dma.u_admit.pos_block == size_blocks - 1'b1))) begin
-      lemma_fail[7] = 1'b1;
-    end
-
-    // The ring is taken once, from the state above
-    if (u_dma.base_blocks != RING_BASE[39:BLOCK_BYTE_W]
-        || (u_dma.restart && (host_rd != '0 || admit_pos != '0 || issue_pos != '0 || wr != '0
-                              || complete != '0 || complete_raw != '0 || report_state != 2'd0
-                              || u_dma.u_report.split_pending || u_dma.u_axi.desc_count != '0
-                              || u_dma.u_axi.prefetch_valid || u_dma.u_axi.outstanding != '0
-                              || u_dma.u_admit.open_burst.valid || u_dma.u_admit.pack_desc_valid
-                              || u_dma.u_admit.slot_open || u_dma.u_report.wb_request
-                              || u_dma.u_report.wb_busy || !u_dma.bus_quiet))) begin
-      lemma_fail[8] = 1'b1;
-    end
-
-    // The error state: the bus is quiet from GATHER on, and from HALT on every pointer stands at
-    // the failing record (admission and issue once the jump has been taken)
-    if (report_state >= 2'd2 && (!u_dma.bus_quiet || u_dma.u_admit.pack_desc_valid)) begin
-      lemma_fail[9] = 1'b1;
-    end
-    if (report_state == 2'd3 && (complete_raw != complete || u_dma.u_report.split_pending
-                                 || u_dma.u_report.jump_pos != complete
-                                 || (!u_dma.jump && (issue_pos != complete
-                                     || admit_pos != complete || u_dma.u_axi.desc_count != '0
-                                     || u_dma.u_axi.prefetch_valid
-                                     || u_dma.u_admit.open_burst.valid
-                                     || u_dma.u_admit.slot_open)))) begin
-      lemma_fail[10] = 1'b1;
-    end
-    if (u_dma.jump && report_state != 2'd3 && !u_dma.restart) begin
-      lemma_fail[11] = 1'b1;
-    end
-
-    // Queue pointers, and every burst credit either free or held by exactly one burst
-    if (size_blocks == '0 || int'(u_dma.u_axi.desc_read) >= CREDITS
-        || int'(u_dma.u_axi.desc_write) >= CREDITS
-        || int'(u_dma.u_axi.desc_count) > CREDITS
-        || (int'(u_dma.u_axi.desc_read) + int'(u_dma.u_axi.desc_count)) % CREDITS
-           != int'(u_dma.u_axi.desc_write)
-        || int'(u_dma.u_axi.outstanding) > MAX_BURSTS
-        || (int'(u_dma.u_axi.issued_b) + int'(u_dma.u_axi.outstanding)) % MAX_BURSTS
-           != int'(u_dma.u_axi.issued_write)
-        || u_dma.u_axi.w_waiting > u_dma.u_axi.outstanding
-        || (int'(u_dma.u_axi.issued_write) + MAX_BURSTS - int'(u_dma.u_axi.w_waiting)) % MAX_BURSTS
-           != int'(u_dma.u_axi.issued_w)
-        || int'(u_dma.u_admit.credits_free) + int'(u_dma.u_axi.desc_count)
-           + int'(u_dma.u_axi.prefetch_valid) + int'(issued_data_count)
-           + int'(u_dma.u_axi.b_event && !u_dma.u_axi.b_entry.writeback)
-           + int'(u_dma.credit_release) + int'(u_dma.u_admit.open_burst.valid)
-           + int'(u_dma.u_admit.pack_desc_valid) != CREDITS) begin
-      lemma_fail[12] = 1'b1;
-    end
-
-    // At most one pointer writeback, requested, issued or answered, while the report side waits
-    wb_count = int'(u_dma.u_report.wb_request) + int'(u_dma.u_axi.b_event && u_dma.u_axi.b_entry.writeback);
-    for (int back = 0; back < MAX_BURSTS; back++) begin
-      entry = u_dma.u_axi.issued_write - 1'b1 - ISSUED_PTR_W'(back);
-      if (MAX_BURSTS == 1) entry = '0;
-      if (back < int'(u_dma.u_axi.outstanding) && u_dma.u_axi.issued_mem[entry].writeback) begin
-        wb_count = wb_count + 1;
-      end
-    end
-    if (wb_count > 1 || (wb_count == 1 && !u_dma.u_report.wb_busy)
-        || (report_state == 2'd0 && u_dma.u_report.wb_busy && wb_count == 0)
-        || (report_state != 2'd0 && u_dma.u_report.wb_request)
-        || (report_state == 2'd3 && u_dma.u_report.wb_busy)) begin
-      lemma_fail[13] = 1'b1;
-    end
-
-    // The subordinate's counts against the DMA's: AWs accepted are the bursts issued less the
-    // one on offer, and W bursts finished are those started less the one being read out and
-    // those whose last beat still waits in the read stage or the W FIFO
-    lasts_waiting = '0;
-    if (u_dma.u_axi.read_valid && u_dma.u_axi.read_last) lasts_waiting = lasts_waiting + 1'b1;
-    for (int slot = 0; slot < abq_dma_pkg::W_FIFO_DEPTH; slot++) begin
-      if (slot < int'(u_dma.u_axi.fifo_count) && u_dma.u_axi.fifo[slot].last) begin
-        lasts_waiting = lasts_waiting + 1'b1;
-      end
-    end
-    newest_last = u_dma.u_axi.read_valid ? u_dma.u_axi.read_last : 1'b0;
-    for (int slot = 0; slot < abq_dma_pkg::W_FIFO_DEPTH; slot++) begin
-      if (!u_dma.u_axi.read_valid && slot == int'(u_dma.u_axi.fifo_count) - 1) begin
-        newest_last = u_dma.u_axi.fifo[slot].last;
-      end
-    end
-    w_finished = int'(u_dma.u_axi.outstanding) - int'(u_dma.u_axi.w_waiting)
-        - int'(u_dma.u_axi.w_active) - int'(lasts_waiting);
-    if (int'(aw_waiting) != int'(u_dma.u_axi.outstanding) - int'(u_dma.u_axi.aw_valid)
-        || w_finished < 0 || int'(w_waiting) != w_finished
-        || int'(queued_count) != int'(aw_waiting) - int'(w_waiting) + int'(presented_done)
-        || (presented_done && (!u_dma.u_axi.aw_valid || queued_count != '0))
-        || (u_dma.u_axi.aw_valid && u_dma.u_axi.outstanding == '0)
-        || ((u_dma.u_axi.fifo_count != '0 || u_dma.u_axi.read_valid) && !u_dma.u_axi.w_active
-            && !newest_last)
-        || int'(u_dma.u_axi.fifo_count) > abq_dma_pkg::W_FIFO_DEPTH
-        || int'(u_dma.u_axi.fifo_count) + int'(u_dma.u_axi.read_valid)
-           > abq_dma_pkg::W_FIFO_DEPTH) begin
-      lemma_fail[14] = 1'b1;
-    end
-
-    // The subordinate's AW queue against the DMA's issued queue, oldest W burst first
-    aw_words = '0;
-    for (int back = 0; back < MAX_BURSTS; back++) begin
-      entry = u_dma.u_axi.issued_write - 1'b1 - ISSUED_PTR_W'(back);
-      if (MAX_BURSTS == 1) entry = '0;
-      want_addr = {WB_BASE[39:4], 4'b0000};
-      want_len = '0;
-      if (!u_dma.u_axi.issued_mem[entry].writeback) begin
-        aw_words = aw_words + sum_t'(u_dma.u_axi.issued_mem[entry].burst.words);
-        start = ring_sub(issue_pos, prefetch_words + aw_words, size_words);
-        want_addr = RING_BASE + {29'd0, start[POS_W-1:1], 4'b0000};
-        want_len = 8'(u_dma.u_axi.issued_mem[entry].burst.beats) - 1'b1;
-      end
-      queue_index = int'(u_dma.u_axi.outstanding) - 1 - back - w_finished;
-      if (back < int'(u_dma.u_axi.outstanding)) begin
-        if (queue_index >= 0 && queue_index < int'(queued_count)
-            && (queued_addr[queue_index][39:4] != want_addr[39:4]
-                || queued_len[queue_index] != want_len)) begin
-          lemma_fail[16] = 1'b1;
-        end
-        if (back == 0 && u_dma.u_axi.aw_valid
-            && (axi.awaddr[39:4] != want_addr[39:4] || axi.awlen != want_len)) begin
-          lemma_fail[16] = 1'b1;
-        end
-      end
-    end
-
-    // W beats against the bursts they belong to. The FIFO and the read stage hold the rest of
-    // the oldest W burst after the subordinate's beat count, then whole bursts, each ending with
-    // its last beat, then the start of the engine's burst, whose other beats are still to issue.
-    for (int place = 0; place < MAX_BURSTS + abq_dma_pkg::W_FIFO_DEPTH + 2; place++) begin
-      place_beats[place] = -1;
-      place_low_skip[place] = 1'b0;
-      place_high_skip[place] = 1'b0;
-      place_writeback[place] = 1'b0;
-    end
-    for (int place = 0; place < MAX_BURSTS; place++) begin
-      entry = u_dma.u_axi.issued_b + ISSUED_PTR_W'(place);
-      if (MAX_BURSTS == 1) entry = '0;
-      if (place < int'(u_dma.u_axi.outstanding)) begin
-        place_beats[place] = u_dma.u_axi.issued_mem[entry].writeback ? 1
-            : int'(u_dma.u_axi.issued_mem[entry].burst.beats);
-        place_writeback[place] = u_dma.u_axi.issued_mem[entry].writeback;
-        place_low_skip[place] = u_dma.u_axi.issued_mem[entry].burst.low_skip;
-        place_high_skip[place] = u_dma.u_axi.issued_mem[entry].burst.high_skip;
-      end
-    end
-    first_place = w_finished < 0 ? 0 : w_finished;
-    segment = 0;
-    segment_beats = int'(beat);
-    for (int slot = 0; slot <= abq_dma_pkg::W_FIFO_DEPTH; slot++) begin
-      logic present;
-      logic last;
-      logic [15:0] strb;
-      present = slot < int'(u_dma.u_axi.fifo_count);
-      last = slot < abq_dma_pkg::W_FIFO_DEPTH ? u_dma.u_axi.fifo[slot].last : 1'b0;
-      strb = slot < abq_dma_pkg::W_FIFO_DEPTH ? u_dma.u_axi.fifo[slot].strb : '0;
-      if (slot == int'(u_dma.u_axi.fifo_count) && u_dma.u_axi.read_valid) begin
-        present = 1'b1;
-        last = u_dma.u_axi.read_last;
-        strb = u_dma.u_axi.read_strb;
-      end
-      if (present) begin
-        // A data beat writes both halves but the skipped ones at the ends of its burst
-        want_strb = 16'hFFFF;
-        if (segment_beats == 0 && place_low_skip[first_place+segment]) want_strb = 16'hFF00;
-        else if (segment_beats == place_beats[first_place+segment] - 1
-                 && place_high_skip[first_place+segment]) want_strb = 16'h00FF;
-        if (place_writeback[first_place+segment] ? strb != 16'hFF00 && strb != 16'h00FF
-            : strb != want_strb) begin
-          lemma_fail[15] = 1'b1;
-        end
-        segment_beats = segment_beats + 1;
-        if (last) begin
-          if (segment_beats != place_beats[first_place + segment]) lemma_fail[15] = 1'b1;
-          segment = segment + 1;
-          segment_beats = 0;
-        end
-      end
-    end
-    if (u_dma.u_axi.w_active) begin
-      if (segment_beats + int'(u_dma.u_axi.w_left) != place_beats[first_place + segment]
-          || first_place + segment != int'(u_dma.u_axi.outstanding) - int'(u_dma.u_axi.w_waiting) - 1
-          || u_dma.u_axi.w_left == '0
-          || u_dma.u_axi.w_writeback != place_writeback[first_place+segment]) begin
-        lemma_fail[15] = 1'b1;
-      end
-    end else if (segment_beats != 0) begin
-      lemma_fail[15] = 1'b1;
-    end
-    if (segment_beats != 0 && !w_known) lemma_fail[15] = 1'b1;
-
-    // The chain of positions
-    chain_ok = ahead_complete + sum_t'(u_dma.u_report.split_pending) == ahead_raw
-        && ahead_issue + queued_words + packed_words + open_words == ahead_admit
-        && ahead_admit + ahead_reported <= sum_t'(size_words) - 1'b1;
-    if (report_state == 2'd0) begin
-      chain_ok = chain_ok && ahead_raw + event_words + issued_words + prefetch_words == ahead_issue;
-    end else begin
-      chain_ok = chain_ok && ahead_raw + issued_words + prefetch_words <= ahead_issue;
-    end
-
-    // Ring room pipeline against the room RING_RD leaves now
-    pipeline_ok = 1'b1;
-    if (!u_dma.jump && u_dma.u_admit.settle == 2'd0 && !u_dma.u_admit.ring_free[POS_W+1]
-        && sum_t'(u_dma.u_admit.ring_free) > free_words) begin
-      pipeline_ok = 1'b0;
-    end
-    if (!u_dma.jump && u_dma.u_admit.settle <= 2'd1 && (u_dma.u_admit.bad_b
-        || sum_t'(u_dma.u_admit.diff_b) > free_words + sum_t'(u_dma.u_admit.taken_b))) begin
-      pipeline_ok = 1'b0;
-    end
-    wrapped_a = u_dma.u_admit.diff_a;
-    if (wrapped_a[POS_W+1]) wrapped_a = wrapped_a + (POS_W + 2)'(size_words);
-    if (!u_dma.jump && u_dma.u_admit.settle <= 2'd2 && (u_dma.u_admit.bad_a
-        || sum_t'(wrapped_a) > free_words + sum_t'(u_dma.u_admit.taken_a))) begin
-      pipeline_ok = 1'b0;
-    end
-
-    // Before a ring is taken every position is 0 and nothing is admitted
-    unconfigured_ok = u_dma.size_blocks == '0 && u_dma.base_blocks == '0 && host_rd == '0
-        && !u_dma.restart && admit_pos == '0 && issue_pos == '0 && wr == '0
-        && complete == '0 && complete_raw == '0 && !u_dma.u_report.split_pending
-        && u_dma.u_axi.desc_count == '0 && !u_dma.u_axi.prefetch_valid
-        && u_dma.u_axi.outstanding == '0 && !u_dma.u_admit.open_burst.valid
-        && !u_dma.u_admit.pack_desc_valid && !u_dma.u_admit.slot_open && report_state == 2'd0
-        && (u_dma.u_admit.settle > 2'd2 || u_dma.u_admit.bad_a)
-        && (u_dma.u_admit.settle > 2'd1 || u_dma.u_admit.bad_b)
-        && (u_dma.u_admit.settle != 2'd0 || $signed(u_dma.u_admit.ring_free) <= 0) &&
-        !u_dma.u_axi.aw_valid && !u_dma.u_report.wb_request && !u_dma.u_report.wb_busy &&
-        u_dma.u_report.unreported == '0 && !u_dma.u_axi.w_active && u_dma.u_axi.w_waiting == '0 &&
-        u_dma.u_axi.fifo_count == '0 && !u_dma.u_axi.read_valid && !u_dma.u_axi.b_event &&
-        aw_waiting == '0 && w_waiting == '0 && queued_count == '0 && !presented_done &&
-        !u_dma.credit_release && int'(u_dma.u_admit.credits_free) == CREDITS;
-
-    // The W engine works on the newest started burst that still awaits its B
-    w_engine_ok = 1'b1;
-    if (u_dma.u_axi.w_active && !u_dma.u_axi.w_writeback) begin
-      if (!current_found || u_dma.u_axi.w_left == '0
-          || u_dma.u_axi.w_left > current_burst.beats
-          || u_dma.u_axi.w_low_skip != current_burst.low_skip
-          || u_dma.u_axi.w_high_skip != current_burst.high_skip
-          || u_dma.u_axi.w_first != (u_dma.u_axi.w_left == current_burst.beats)) begin
-        w_engine_ok = 1'b0;
-      end
-    end
-
-    // Each word the W engine reads out lies behind the admission position
-    issue_safe = 1'b1;
-    beat_index = 5'(current_burst.beats) - 5'(u_dma.u_axi.w_left);
+    ring_safe = !axi.wvalid || (w_known && axi.wlast == (8'(beat) == burst_len));
     for (int half = 0; half < 2; half++) begin
-      word = ring_add(
-        sum_t'(current_start) + sum_t'(2 * beat_index) + sum_t'(half),
-        sum_t'(size_words) - sum_t'(current_burst.low_skip),
-        size_words
-      );
-      if (u_dma.u_axi.issue && !u_dma.u_axi.w_writeback && u_dma.u_axi.issue_strb[8*half]
-          && sum_t'(ring_ahead(
-              wr, word, size_words
-          )) >= ahead_admit) begin
-        issue_safe = 1'b0;
-      end
+      if (half_written[half] && half_ahead[half] >= room) ring_safe = 1'b0;
     end
-  end
-
-  // One property, so that the proof engine gives it all its time
-  logic ring_safe;
-
-  always_comb begin
-    ring_safe = 1'b1;
-    if (axi.wvalid && !w_known) ring_safe = 1'b0;
-    for (int half = 0; half < 2; half++) begin
-      if (w_fire && half_written[half] && half_in_ring[half] && !half_free[half]) ring_safe = 1'b0;
-    end
-    if (aw_waiting > 3'(MAX_BURSTS)) ring_safe = 1'b0;
-    if (axi.awvalid && int'(axi.awaddr[BLOCK_BYTE_W-1:4]) + int'(axi.awlen) >= BLOCK_BEATS) begin
+    if (axi.awvalid && 32'(axi.awaddr[BLOCK_BYTE_W-1:4]) + 32'(axi.awlen) >= BLOCK_BEATS) begin
       ring_safe = 1'b0;
     end
   end
 
-  // The lemmas join the property only where an unbounded engine needs them; a bounded run of the
-  // property alone goes deeper.
+  // Admission: positions, the room estimates and the open burst
+  pos_t  admit_pos;
+  dist_t d_complete;
+  dist_t d_issue;
+  dist_t d_admit;
+  dist_t free_room;
+  logic  admission_ok;
+
+  assign admit_pos = {u_admit.pos_block, u_admit.pos_word};
+
   always_comb begin
-    if (rst_n) begin
-`ifdef RING_LEMMAS
-      assert (ring_safe && lemma_fail[16:11] == '0 && (configured ? lemma_fail == '0 && chain_ok
-              && pipeline_ok && w_engine_ok && issue_safe : unconfigured_ok));
-`else
-      assert (ring_safe);
-`endif
+    room_t estimate;
+    room_t limit;
+    dist_t open_start;
+
+    estimate = '0;
+    open_start = '0;
+
+    d_complete = ahead(ring_wr, complete, size);
+    d_issue = ahead(ring_wr, u_axi.issue_pos, size);
+    d_admit = ahead(ring_wr, admit_pos, size);
+    free_room = room - d_admit;
+    limit = room_t'(free_room);
+
+    admission_ok = size_blocks != '0 && host_rd < size && ring_wr < size && complete < size
+        && u_axi.issue_pos < size && u_admit.pos_block < size_blocks
+        && u_admit.last_block == (u_admit.pos_block == size_blocks - 1'b1)
+        && d_admit <= room;
+
+    // Each stage of the room pipeline, less the words taken since, is at most the room now.
+    // A rewind restarts the pipeline, and settle counts the stages still stale.
+    if (!jump && u_admit.settle == 2'd0 && room_t'(u_admit.ring_free) > limit) begin
+      admission_ok = 1'b0;
+    end
+    if (!jump && u_admit.settle <= 2'd1) begin
+      estimate = room_t'(u_admit.diff_b) - room_t'(u_admit.taken_b);
+      if (u_admit.bad_b || u_admit.diff_b < 0 || room_t'(u_admit.diff_b) >= room_t'(size)
+          || estimate > limit) begin
+        admission_ok = 1'b0;
+      end
+    end
+    if (!jump && u_admit.settle <= 2'd2) begin
+      estimate = room_t'(u_admit.diff_a);
+      if (u_admit.bad_a || estimate < -room_t'(size) || estimate >= room_t'(size)) begin
+        admission_ok = 1'b0;
+      end
+      if (estimate < 0) estimate = estimate + room_t'(size);
+      if (estimate - room_t'(u_admit.taken_a) > limit) admission_ok = 1'b0;
+    end
+
+    // The open burst ends at the admission position, inside its block
+    if (u_admit.slot_open != (u_admit.open_burst.valid && u_admit.pos_word[0])) begin
+      admission_ok = 1'b0;
+    end
+    if (u_admit.open_burst.valid) begin
+      open_start = dist_t'(u_admit.pos_word) - dist_t'(u_admit.open_burst.words);
+      if (u_admit.open_burst.words == '0
+          || BURST_WORDS_W'(u_admit.pos_word) < u_admit.open_burst.words
+          || open_start[0] != u_admit.open_burst.low_skip
+          || BURST_WORDS_W'(u_admit.open_burst.beats)
+             != (BURST_WORDS_W'(u_admit.open_burst.low_skip) + u_admit.open_burst.words + 1'b1)
+             >> 1) begin
+        admission_ok = 1'b0;
+      end
+    end
+  end
+
+  // Bursts, in ring order from the completed position to the admission position: answered,
+  // awaiting B, prefetched, queued, passed to the queue and open
+  dist_t event_words;
+  dist_t issued_words;
+  dist_t prefetch_words;
+  dist_t queued_words;
+  dist_t packed_words;
+  dist_t open_words;
+  logic [MAX_BURSTS-1:0][35:0] slot_addr;
+  logic [MAX_BURSTS-1:0][7:0] slot_len;
+  logic [MAX_BURSTS-1:0][BURST_BEATS_W-1:0] slot_beats;
+  logic [COUNT_W-1:0] data_slots;
+  count_t loaded;
+  count_t started;
+  logic bursts_ok;
+
+  always_comb begin
+    pos_t position;
+    int unsigned entry;
+    logic fits;
+    logic [DESC_PTR_W-1:0] desc_end;
+    dist_t d_record;
+    logic [7:0] credits;
+
+    loaded = aw_count + count_t'(u_axi.aw_valid);
+    started = loaded - count_t'(u_axi.w_waiting);
+    bursts_ok = 1'b1;
+
+    event_words = b_event && !b_entry.writeback ? dist_t'(b_entry.burst.words) : '0;
+    if (b_event && !b_entry.writeback && !well_formed(b_entry.burst)) bursts_ok = 1'b0;
+
+    prefetch_words = u_axi.prefetch_valid ? dist_t'(u_axi.prefetch_burst.words) : '0;
+    position = ring_add(ring_wr, d_issue - prefetch_words, size);
+    fits = well_formed(u_axi.prefetch_burst) && placed(u_axi.prefetch_burst, position);
+    if (u_axi.prefetch_valid && (!fits || u_axi.prefetch_beat != position[POS_W-1:1])) begin
+      bursts_ok = 1'b0;
+    end
+
+    // Issued bursts: each ends where the next newer one starts
+    issued_words = '0;
+    data_slots   = '0;
+    for (int slot = 0; slot < MAX_BURSTS; slot++) begin
+      issued_t held_entry;
+      logic [SLOT_W-1:0] back;
+      dist_t newer_words;
+      held_entry = u_axi.issued_mem[slot];
+      back = SLOT_W'(loaded - 1'b1 - count_t'(slot));
+      slot_beats[slot] = held_entry.writeback ? BURST_BEATS_W'(1) : held_entry.burst.beats;
+      slot_len[slot] = 8'(slot_beats[slot] - 1'b1);
+      newer_words = '0;
+      for (int other = 0; other < MAX_BURSTS; other++) begin
+        if (SLOT_W'(loaded - 1'b1 - count_t'(other)) <= back
+            && !u_axi.issued_mem[other].writeback) begin
+          newer_words = newer_words + dist_t'(u_axi.issued_mem[other].burst.words);
+        end
+      end
+      position = ring_add(ring_wr, d_issue - prefetch_words - newer_words, size);
+      slot_addr[slot] = held_entry.writeback ? WB_BASE[39:4]
+          : RING_BASE[39:4] + 36'(position[POS_W-1:1]);
+      if (32'(back) < 32'(outstanding) && !held_entry.writeback) begin
+        issued_words = issued_words + dist_t'(held_entry.burst.words);
+        data_slots   = data_slots + 1'b1;
+        if (!well_formed(held_entry.burst) || !placed(held_entry.burst, position)) begin
+          bursts_ok = 1'b0;
+        end
+      end
+    end
+
+    // Queued bursts, oldest first
+    queued_words = '0;
+    for (int index = 0; index < CREDITS; index++) begin
+      entry = int'(u_axi.desc_read) + index;
+      if (entry >= CREDITS) entry = entry - CREDITS;
+      if (index < int'(u_axi.desc_count)) begin
+        position = ring_add(ring_wr, d_issue + queued_words, size);
+        if (!well_formed(u_axi.desc_mem[entry]) || !placed(u_axi.desc_mem[entry], position)) begin
+          bursts_ok = 1'b0;
+        end
+        queued_words = queued_words + dist_t'(u_axi.desc_mem[entry].words);
+      end
+    end
+
+    packed_words = pack_desc_valid ? dist_t'(pack_desc.words) : '0;
+    position = ring_add(ring_wr, d_issue + queued_words, size);
+    if (pack_desc_valid && (!well_formed(pack_desc) || !placed(pack_desc, position))) begin
+      bursts_ok = 1'b0;
+    end
+    open_words = u_admit.open_burst.valid ? dist_t'(u_admit.open_burst.words) : '0;
+
+    // The chain of positions. After a failing B the completed position stops, and the bursts
+    // after it keep their places.
+    if (d_issue + queued_words + packed_words + open_words != d_admit
+        || d_complete + event_words + issued_words + prefetch_words > d_issue
+        || (state == STATE_RUN
+            && d_complete + event_words + issued_words + prefetch_words != d_issue)) begin
+      bursts_ok = 1'b0;
+    end
+
+    // Queue pointers, and each burst credit free or held by exactly one burst
+    credits = 8'(u_admit.credits_free) + 8'(u_axi.desc_count) + 8'(u_axi.prefetch_valid)
+        + 8'(data_slots) + 8'(b_event && !b_entry.writeback) + 8'(credit_release)
+        + 8'(u_admit.open_burst.valid) + 8'(pack_desc_valid);
+    desc_end = desc_add(u_axi.desc_read, u_axi.desc_count);
+    if (u_axi.desc_count > CREDITS || u_axi.desc_read >= CREDITS || u_axi.desc_write != desc_end
+        || credits != 8'(CREDITS)) begin
+      bursts_ok = 1'b0;
+    end
+    if (outstanding > MAX_BURSTS || count_t'(outstanding) != loaded - b_count
+        || u_axi.issued_write != SLOT_W'(loaded) || u_axi.issued_b != SLOT_W'(b_count)
+        || u_axi.issued_w != SLOT_W'(started) || u_axi.w_waiting > outstanding
+        || count_t'(w_count - b_count) > count_t'(started - b_count)
+        || (u_axi.aw_valid && outstanding == '0)) begin
+      bursts_ok = 1'b0;
+    end
+
+    // From the gather on the bus is quiet, and after the rewind everything stands at the
+    // resumed position
+    if (jump && state != STATE_HALT) bursts_ok = 1'b0;
+    if (state >= STATE_GATHER && (!bus_quiet || credit_release)) bursts_ok = 1'b0;
+    if (state == STATE_HALT && !jump
+        && (u_axi.desc_count != '0 || u_axi.prefetch_valid || pack_desc_valid
+            || u_admit.open_burst.valid || u_admit.slot_open || admit_pos != u_axi.issue_pos
+            || admit_pos != complete)) begin
+      bursts_ok = 1'b0;
+    end
+
+    // RING_WR, then the end of the last whole record, then the completed position
+    d_record = ahead(ring_wr, u_report.complete, size);
+    if (u_report.complete >= size || d_record + dist_t'(u_report.split_pending) != d_complete
+        || (state == STATE_HALT && (u_report.split_pending || u_report.jump_pos != complete))) begin
+      bursts_ok = 1'b0;
+    end
+  end
+
+  // The bus: AWs against the issued bursts, and the W beats in flight, oldest first (the FIFO,
+  // then the read stage). Each beat follows the one before it in its burst, or starts the next
+  // burst after a last beat, and the W engine goes on from the newest.
+  logic bus_ok;
+
+  function automatic logic [15:0] data_strobe(input burst_t burst,
+                                              input logic [BURST_BEATS_W-1:0] index);
+    if (index == '0 && burst.low_skip) return 16'hFF00;
+    if (index == burst.beats - 1'b1 && burst.high_skip) return 16'h00FF;
+    return 16'hFFFF;
+  endfunction
+
+  always_comb begin
+    logic [SLOT_W-1:0] slot;
+    count_t burst;
+    logic [BURST_BEATS_W-1:0] index;
+    logic present;
+    logic last;
+    logic [15:0] strb;
+    logic [15:0] want_strb;
+    issued_t held_entry;
+
+    bus_ok = 1'b1;
+    want_strb = '0;
+    slot = SLOT_W'(loaded - 1'b1);
+    if (u_axi.aw_valid && (u_axi.aw_addr[39:4] != slot_addr[slot] || u_axi.aw_len != slot_len[slot]))
+    begin
+      bus_ok = 1'b0;
+    end
+    for (int back = 0; back < MAX_BURSTS; back++) begin
+      slot = SLOT_W'(b_count + count_t'(back));
+      if (back < int'(outstanding) - int'(u_axi.aw_valid)
+          && (sub_addr[slot] != slot_addr[slot] || sub_len[slot] != slot_len[slot])) begin
+        bus_ok = 1'b0;
+      end
+    end
+
+    if (32'(u_axi.fifo_count) + 32'(u_axi.read_valid) > W_FIFO_DEPTH) bus_ok = 1'b0;
+    burst = w_count;
+    index = BURST_BEATS_W'(beat);
+    for (int place = 0; place < PLACES; place++) begin
+      present = place < int'(u_axi.fifo_count);
+      last = u_axi.fifo[place%W_FIFO_DEPTH].last;
+      strb = u_axi.fifo[place%W_FIFO_DEPTH].strb;
+      if (place == int'(u_axi.fifo_count) && u_axi.read_valid) begin
+        present = 1'b1;
+        last = u_axi.read_last;
+        strb = u_axi.read_strb;
+      end
+      if (present) begin
+        slot = SLOT_W'(burst);
+        held_entry = u_axi.issued_mem[slot];
+        want_strb = data_strobe(held_entry.burst, index);
+        if (count_t'(burst - b_count) >= count_t'(started - b_count)
+            || index >= slot_beats[slot] || last != (index == slot_beats[slot] - 1'b1)
+            || (held_entry.writeback ? strb != 16'hFF00 && strb != 16'h00FF : strb != want_strb))
+        begin
+          bus_ok = 1'b0;
+        end
+        if (last) begin
+          burst = burst + 1'b1;
+          index = '0;
+        end else begin
+          index = index + 1'b1;
+        end
+      end
+    end
+
+    slot = SLOT_W'(started - 1'b1);
+    held_entry = u_axi.issued_mem[slot];
+    if (u_axi.w_active) begin
+      if (burst != started - 1'b1 || u_axi.w_left == '0 || u_axi.w_left > slot_beats[slot]
+          || index != slot_beats[slot] - u_axi.w_left
+          || u_axi.w_first != (u_axi.w_left == slot_beats[slot])
+          || u_axi.w_writeback != held_entry.writeback
+          || (!held_entry.writeback && (u_axi.w_low_skip != held_entry.burst.low_skip
+                                        || u_axi.w_high_skip != held_entry.burst.high_skip))) begin
+        bus_ok = 1'b0;
+      end
+    end else if (burst != started || index != '0) begin
+      bus_ok = 1'b0;
+    end
+  end
+
+  // Each task asserts its groups, and every group is assumed in the cycle before, so the
+  // tasks together make one step of the induction
+  logic [3:0] holds;
+  logic [3:0] held = '1;
+
+  always_comb begin
+    holds[0] = !rst_n || ring_safe;
+    holds[1] = (reset_count == 2'd0 || reset_count == 2'd3 || size_blocks != '0)
+        && (!rst_n || admission_ok);
+    holds[2] = !rst_n || bursts_ok;
+    holds[3] = !rst_n || bus_ok;
+  end
+
+  always_ff @(posedge clk) begin
+    held <= holds;
+  end
+
+  always_comb begin
+    if (!COVER) begin
+      assume (&held);
+      if (PROVE[0]) a_property : assert (holds[0]);
+      if (PROVE[1]) a_admission : assert (holds[1]);
+      if (PROVE[2]) a_bursts : assert (holds[2]);
+      if (PROVE[3]) a_bus : assert (holds[3]);
+    end
+  end
+
+  // Reachable: a full ring, a write to the last free entry, and a rewind past RING_WR
+  logic edge_written;
+
+  always_comb begin
+    edge_written = 1'b0;
+    for (int half = 0; half < 2; half++) begin
+      if (half_written[half] && half_ahead[half] == room - 1'b1) edge_written = 1'b1;
+    end
+  end
+
+  always_comb begin
+    if (COVER && rst_n) begin
+      c_full : cover (state == STATE_RUN && free_room == '0 && d_admit != '0);
+      c_edge : cover (edge_written && room == dist_t'(size) - 1'b1);
+      c_rewind : cover (jump && resume_pos != ring_wr);
     end
   end
 
