@@ -5,7 +5,8 @@ discrete-variable QKD, written in SystemVerilog for one 384 MHz clock on
 ASAP7. It time-stamps eight SNSPD inputs and a classical pilot through
 external delay lines, recovers the transmitter's slot grid from the
 pilot, numbers slots and frames, and writes one 64-bit record per
-detection into a host ring over AXI4.
+detection into a host ring over AXI4. This is release 1.0: every feature
+below is built, and no data corruption or hang is known.
 
 ```
  lat_therm[9] x 192, lat_hit[9]
@@ -41,7 +42,8 @@ with the tests that cover them. Firmware uses
 - Pilot acquisition over +/-25 ppm in seven coarse passes and a final
   pass that measures the frequency from phase drift, with a 16-tap
   correlator (its reset template is a pilot pulse) and parabolic
-  interpolation.
+  interpolation. The specification states the frequency accuracy
+  against the dwell and the pilot jitter.
 - A type-2 servo with pull-in gear, lock detector, holdover, coasting,
   photon-aided correction under a narrow gate and the DCO word, or
   open-loop epochs from a programmed slot period.
@@ -50,7 +52,9 @@ with the tests that cover them. Firmware uses
   frame start.
 - Frame sync with a 65,536-bin slot histogram and an occupancy map, a
   16-lane correlator that reads only the counted words, pilot-aligned or
-  all-offsets acquisition, slip correction and reacquisition.
+  all-offsets acquisition, tracking of offsets -2 to +2 that corrects
+  one- and two-slot slips only on a lead that grows with the counts, and
+  reacquisition.
 - Statistics: counts, gate efficiency, residual-phase histograms that
   take one bin per cycle for each input, and an atomic snapshot.
   Histogram updates lost to a full queue, in stats or frame sync, are
@@ -78,17 +82,18 @@ writes are in dv/tests/cases/, the reference model is dv/model/, and the
 deliberate test bugs of `make mutants` are listed in
 dv/mutants/mutants.tsv.
 
-The whole block is about 609,000 cells, far past the 40,000 at which the
+The whole block is about 614,000 cells, far past the 40,000 at which the
 layout flow takes a block in one piece, so `make pnr` lays it out unit
 by unit: each unit of abq_top is synthesized and laid out as its own top
 with syn/config.mk and syn/abq_unit.sdc (384 MHz; data inputs arrive at
 50% of the period and outputs are due at 50%, and for hold a unit border
 gets 2% of the period on both sides, so inputs change no earlier than
 52 ps after the edge and outputs hold that long; `rst_n` keeps the
-block's 20% and 5%). syn/check_layout.py fails a unit
-on negative setup slack at the slow corner, negative hold slack at the
-fast corner, any router DRC, an unrouted net, or a report it cannot
-find or parse.
+block's 20% and 5%). Synthesis keeps register polarity, so that every
+register of a layout pairs with its RTL source in `make equiv`.
+syn/check_layout.py fails a unit on negative setup slack at the slow
+corner, negative hold slack at the fast corner, any router DRC, an
+unrouted net, or a report it cannot find or parse.
 
 ## Measured results
 
@@ -105,43 +110,44 @@ build/test/ (FIGURE lines, or check.log for top-level tests).
 | slot-phase error over 10 ms at the top, 30 ps RMS jitter, 1% missing pilots, BW 1 kHz | 5 ps RMS, 25 ps peak | 0.87 ps RMS, 3.19 ps peak | `make driver-sequence` (`top_tracking_10ms`) |
 | slot-phase error over 10 ms on the loop bench, BW 100 Hz / 1 kHz / 10 kHz | 5 ps RMS, 25 ps peak | 0.51 / 0.81 / 2.63 ps RMS, 2.98 / 2.85 / 9.95 ps peak | `servo_tracking_100`, `_1000`, `_10000` |
 | 200 us pilot dropout at the top with RUN = 1 | no slot slip, lock held | lock held (LOCK_LOSS 0), no slip, 2.11 ps RMS after it | `top_pilot_dropout` |
-| the driver sequence from cold with 2^20 calibration hits per input | passes | passes: CAL DONE at cycle 41,645,689 (model 41,645,686), lock at 1003.8 us, 8,508 records checked, 1.68 ps RMS | `make driver-sequence` (`top_driver_sequence_full`, 656 s beside a CI run) |
+| the driver sequence from cold with 2^20 calibration hits per input | passes | passes: CAL DONE at cycle 41,645,689 (model 41,645,686), lock at 1003.8 us, 8,508 records checked, 1.68 ps RMS | `make driver-sequence` (`top_driver_sequence_full`; both runs 724 s beside layouts) |
 | acquisition hand-off on the unit, -20 / 0 / +20 ppm | | 854.9 / 853.0 / 851.5 us, frequency error -7 / +5 / +25 ppb | `acq_full_m20`, `acq_full_0`, `acq_full_p20` |
+| acquired frequency against the specification's accuracy, DWELL_US 10 / 25 / 100 | every draw within the stated bound (1,700 / 600 / 100 ppb) | 326 to 373 / 104 to 133 / 26.9 ppb RMS over 40 to 100 draws each, largest 1,085 / 354 / 57.5 ppb | `acq_spread_*` |
 | frame sync, pilot-aligned, 100 seeded acquisitions | 98 within 64 frames, no false lock | 100, no false lock; 100 noise-only runs never lock | `fsync_figure`, `fsync_figure_noise` |
 | frame sync, all offsets, 100 seeded acquisitions | 98 within 64 frames, no false lock | 100, no false lock; 100 noise-only runs never lock | `fsync_figure_all`, `fsync_figure_all_noise` |
-| frame-sync tracking at the figure light, 2,000 locked frames | no false slip | none (WINDOW 4), none in 4,000 frames (WINDOW 16) | `fsync_track_figure`, `fsync_track_figure_w16` |
+| frame-sync tracking at the figure light and the reset FS_TRACK (WINDOW 32, BAD 9) | no wrong-way or false slip; one-slot steps corrected within 6 windows, two-slot errors within 8 (the specification's bounds) | 2,200 one-slot steps and 2,100 two-slot steps all corrected the right way, within 4 and 5 windows; 20 steps right after locks in each mode; no false slip or lock loss in 10,000 locked frames | `fsync_steps_*`, `fsync_hold_figure` |
+| frame-sync tracking at WINDOW 4 and 16 | no wrong-way or false slip | 20 of 20 steps right at each; no false slip in 2,000 and 4,000 locked frames | `fsync_slip_figure`, `fsync_slip_figure_w16`, `fsync_track_figure`, `fsync_track_figure_w16` |
 | correlator surfaces against `scipy.signal.correlate` | every score equal | equal, acquisition (2,048 scores a round) and frame sync | `acq_scan_surface`, `fsync_surface_*` |
-| synthesis at 384 MHz, slow corner, 15% (390.6 ps) held back on every path | every register path keeps 390 ps, every port meets its budget | 609,319 cells; worst register path 38.2 ps beyond the margin by the synthesis estimate and 241.8 ps by the router's timing; ports meet their budgets even with the margin held back (worst +3.7 ps, `rst_n` to `m_axi_bready`) | `make synth` (154 s on 3 threads) |
-| gate-level test of the synthesized block, from X | passes, control outputs known after reset | `top_smoke` passes, no X on the control outputs | `make gls` (91 s, on the 609,319-cell netlist of `make synth`) |
-| layout at 384 MHz, unit by unit, slow and fast corners | every net routed, no DRC, no negative setup or hold slack | all eleven units meet: every net routed, no DRC, worst setup +13.0 ps (abq_frame_sync), worst hold +8.4 ps (abq_servo) | `make pnr` (table below) |
-| each routed unit equal to its RTL | every unit proved | ten of eleven proved; the servo's check gives no answer | `make equiv` (table below) |
-| proofs (merge order, no loss or duplicate; one whole table per event; frame-sync progress; saturation) | decided | all four pass: merge by k-induction (36-bit times), tables unbounded, progress by k-induction of depth 4 at full size, saturation by k-induction of depth 4 | `make formal` |
-| proof that the ring never writes past the host read pointer | decided | undecided: bounded to 22 cycles (no full ring or wrap), abc pdr at frame 13 at its 5-minute limit (302 s) | `make formal-ring` |
-| line and branch coverage of the RTL, and the cover points | 90% each, every cover point hit | 98.0% of lines (1040/1061), 98.0% of branches (1360/1388), 70 of 70 cover bins | `make coverage` |
+| synthesis at 384 MHz, slow corner, 15% (390.6 ps) held back on every path | every register path keeps 390 ps, every port meets its budget | 614,008 cells; every register path keeps the margin, worst +36.4 ps by the synthesis estimate and none under it by the router's timing; ports meet their budgets with the margin held back (worst +43.6 ps, `rst_n` to `m_axi_wvalid`) | `make synth` (330 s on 3 threads) |
+| gate-level test of the synthesized block, from X | passes, control outputs known after reset | `top_smoke` passes, no X on the control outputs | `make gls` (96 s, on the netlist of `make synth`) |
+| layout at 384 MHz, unit by unit, slow and fast corners | every net routed, no DRC, no negative setup or hold slack | all eleven units meet: every net routed, no DRC, worst setup +26.6 ps (abq_dma), worst hold +9.1 ps (abq_stats) | `make pnr` (table below) |
+| each routed unit equal to its RTL | every unit proved | all eleven proved | `make equiv` (table below) |
+| proofs (merge order, no loss or duplicate; the ring never writes past the host read pointer; one whole table per event; frame-sync progress; saturation) | decided | all five pass: the ring by k-induction of depth 1 over the admission, AXI and report units (unbounded), merge by k-induction (36-bit times), tables unbounded, progress by k-induction of depth 4 at full size, saturation by k-induction of depth 4 | `make formal` |
+| line and branch coverage of the RTL, and the cover points | 90% each, every cover point hit | 97.9% of lines (1061/1084), 98.0% of branches (1398/1426), 70 of 70 cover bins | `make coverage` |
 | mutants (deliberate test bugs) | 30, every one killed or at most two proved equivalent | 28 killed, 2 proved equivalent by Yosys and waived | `make mutants` |
 
 Layout figures, from `make pnr` (one `make pnr-unit UNIT=<unit>` each,
 ASAP7 at 384 MHz, setup at the slow corner WC and hold at the fast
 corner BC) and `make equiv` (one `make equiv-unit UNIT=<unit>` each,
-with no reset named, so each proof holds from any power-up state; the
-checker's own time). Every layout ran on the unit's RTL as it is
-in this tree (build/units/<unit>.rtl.commit records the commit), with
-two layouts at a time on 3 or 4 threads each, so the run times are
-rough.
+with no reset named, so every power-up state of the layout acts as some
+power-up state of the RTL; the checker's own time). Cells are counted
+after synthesis, and a layout run includes its synthesis. abq_csr, abq_stats and abq_frame_sync were laid out from this release's RTL. The other eight units were laid out from RTL whose files they read are the release's, beside a package that held constants they do not use (build/units/<unit>.rtl.commit records the commit and the uncommitted files).
+Two or three layouts ran at a time on 3 or 4 threads each, beside
+simulations, so the run times are rough.
 
 | Unit | Cells | Setup slack WC | Hold slack BC | DRC, unrouted nets | Layout run | Equivalence |
 |---|---|---|---|---|---|---|
-| abq_timebase | 294 | +637.1 ps | +27.3 ps | 0, 0 | 133 s | proved (1 s) |
-| abq_tdc_fe | 1,197 | +1056.4 ps | +18.7 ps | 0, 0 | 152 s | proved (1 s) |
-| abq_csr | 11,888 | +393.5 ps | +31.4 ps | 0, 0 | 145 s | proved (10 s) |
-| abq_slot_map | 18,213 | +514.4 ps | +11.8 ps | 0, 0 | 209 s | proved (20 s) |
-| abq_dma | 23,136 | +58.3 ps | +16.0 ps | 0, 0 | 166 s | proved (16 s) |
-| abq_servo | 30,044 | +131.0 ps | +8.4 ps | 0, 0 | 301 s | no answer (exit 2) |
-| abq_stats | 66,519 | +795.4 ps | +11.2 ps | 0, 0 | 285 s | proved (43 s) |
-| abq_frame_sync | 75,812 | +13.0 ps | +13.3 ps | 0, 0 | 928 s | proved (79 s) |
-| abq_merge | 78,538 | +139.6 ps | +28.0 ps | 0, 0 | 593 s | proved (57 s) |
-| abq_pilot_acq | 106,966 | +152.7 ps | +18.5 ps | 0, 0 | 404 s | proved (112 s) |
-| abq_tdc_cal | 194,047 | +99.1 ps | +11.4 ps | 0, 0 | 464 s | proved (89 s) |
+| abq_timebase | 287 | +707.8 ps | +28.8 ps | 0, 0 | 146 s | proved (1 s) |
+| abq_tdc_fe | 1,394 | +1056.8 ps | +24.1 ps | 0, 0 | 120 s | proved (8 s) |
+| abq_csr | 12,194 | +419.2 ps | +31.6 ps | 0, 0 | 197 s | proved (24 s) |
+| abq_slot_map | 19,837 | +375.1 ps | +17.2 ps | 0, 0 | 224 s | proved (102 s) |
+| abq_dma | 22,081 | +26.6 ps | +15.5 ps | 0, 0 | 957 s | proved (54 s) |
+| abq_servo | 31,088 | +73.0 ps | +13.6 ps | 0, 0 | 1052 s | proved (117 s) |
+| abq_stats | 64,059 | +768.1 ps | +9.1 ps | 0, 0 | 320 s | proved (59 s) |
+| abq_merge | 78,114 | +83.7 ps | +26.8 ps | 0, 0 | 799 s | proved (112 s) |
+| abq_frame_sync | 81,557 | +45.0 ps | +16.3 ps | 0, 0 | 1022 s | proved (103 s) |
+| abq_pilot_acq | 108,921 | +56.9 ps | +19.5 ps | 0, 0 | 799 s | proved (204 s) |
+| abq_tdc_cal | 195,334 | +107.2 ps | +21.0 ps | 0, 0 | 860 s | proved (100 s) |
 
 The calibration unit's first layout missed setup by 68.6 ps on a path
 with no register, from the front ends' busy through the calibration to
@@ -151,53 +157,63 @@ status one cycle old as before, and the second layout meets. The first
 layout of abq_frame_sync likewise missed by 58.5 ps on a path from
 ENABLE to the loss pulse, which now leaves from a flop.
 
+The servo's equivalence check used to give no answer. Its spread
+multipliers registered every carry chunk down each row, although a
+chunk's carry is zero once the chunk is added and nothing reads it
+again, and synthesis removed about 1,000 such constant bits. The rows
+now keep only the carries still to be added, and the check proves the
+servo. Register polarity alone did not help: the old RTL with polarity
+kept still gave no answer after 30 minutes. Synthesis still removes 229
+constant register bits of the servo. None is dead, since each is loaded
+and read, but always with the same value (36 bits of the open-loop
+bundle, 80 compressor carries and 39 bits of the multipliers' piece
+products and rows, the zero low words of the frequency limits, and 10
+bits that never leave their reset value). Keeping register polarity puts
+an inverter behind many flip-flops, because ASAP7's flip-flops have only
+an inverted output, and setup slack fell in most units (abq_dma from
++58.3 to +26.6 ps).
+
 ## Known issues
 
-- The ring proof (`formal/dma_ring.sby`, the ring never writes past the
-  host read pointer) does not decide. At 32-byte blocks, a 4-beat
-  buffer, two bursts outstanding and rings of one to three blocks, its
-  bounded task passes 22 cycles from reset, which reaches neither a full
-  ring nor a wrap, and abc pdr with the harness lemmas gave no answer
-  (frame 19 after 7 minutes; on the current DMA, frame 13 at the task's
-  5-minute limit; 1-induction with yices gave none in 5). It therefore
-  runs apart under `make formal-ring`, where it fails, and CI's
-  `make formal` leaves it out. The same property runs as an
-  assertion in every DMA and top-level simulation.
+- The ring proof (`formal/dma_ring.sby`) fixes the ring from reset, so
+  a change of ring is not covered, and it leaves out record data, the
+  packer and the buffer banks. Its cover run reaches a full ring and a
+  rewind past RING_WR after a bus error in 20 cycles, but no wrap.
 - Timing across unit borders is checked by no layout beyond the port
   budgets of syn/abq_unit.sdc (half the period each way, 2% of the
   period for hold on both sides), which leave out clock skew between
   units. Five units (abq_stats, abq_frame_sync, abq_merge,
   abq_pilot_acq, abq_tdc_cal) are past the 40,000 cells at which the
   flow should take them at reduced sizes; they were laid out whole.
-- `make equiv` proves ten of the eleven laid-out units equal to their
-  RTL. The servo's check gives no answer (exit 2): twice on its earlier
-  layout, then on this one with the reset named and a one-hour budget
-  (no relation between the registers found, 1,703 registers without a
-  partner) and without it (stopped after 388 s, asking for the reset).
-  Synthesis keeps 4,743 of the servo's 6,618 registers inverted and
-  removes about 1,250 unreset ones by choosing their power-up value,
-  which is the likely cause; synthesizing with register polarity kept
-  was not tried. Every proof compares the RAM macros at their pins only.
-- `fsync_slip_figure` fails: at the figure light level a tracking window
-  of 4 frames holds about 2 marker hits, and in one of 20 one-slot steps
-  a dark count gave the wrong neighbour the larger lead, so the offset
-  slipped the wrong way. With WINDOW 16 all 20 steps slip the right way
-  (`fsync_slip_figure_w16`), and the documents advise it.
-- `acq_short_p18p8` fails in Verilator only: a 10 us dwell gives the
-  final pass a frequency spread of about 190 ppb over draws of the pilot
-  jitter, so the bench's 250 ppb bound fails on about one draw in five.
-  The two simulators draw different jitter. The specification states no
-  short-dwell accuracy.
+  Every equivalence proof compares the RAM macros at their pins only.
+- `acq_short_p18p8` fails in Verilator only: its bench bound of 250 ppb
+  is tighter than the specification's accuracy for a 10 us dwell
+  (450 ppb RMS, 1,700 ppb bound), and a 10 us dwell gives this offset a
+  spread of about 190 ppb, so the bound fails on about one draw in five.
+  Verilator's draw gives -350 ppb and the simulator's +45 ppb, both
+  within the stated bound. The stated accuracy comes from a Monte Carlo
+  model of the estimator (dv/acq/acq_accuracy.py), rounded up, and the
+  design measures 5% to 18% better than it at 10 and 25 us.
+- With FS_TRACK at its reset values (WINDOW 32, BAD 9) a marker that is
+  gone for good drops LOCKED only after at least 288 frames (about
+  7.5 ms at LEN 65,536). A BAD of 9 is what lets a step's slip come
+  before the bad windows drop lock. The per-window figures in
+  doc/architecture.rst come from a Monte Carlo model of the rule that is
+  not kept in the project; the `fsync_steps_*` and `fsync_hold_figure`
+  tests check the stated bounds by simulation. The top-level frame-sync
+  tests write WINDOW 4 and BAD 3, and no top-level test makes a two-slot
+  slip, which only the unit bench exercises.
 - The merge proof holds by induction for the first 2^22 cycles after
   reset, because it cuts times to 36 bits; doc/architecture.rst lists
   what the cut leaves out (the 48 and 60-bit wraps, times 2^34 u or more
   apart, time-base loads, ready low two cycles running, mid-run resets).
   It takes about 9 minutes of CI's run.
-- CI aims at half an hour. A dry run of .ci/run from a fresh clone took
-  33 minutes on 8 cores with nothing else running. Lint, the tests and
-  the coverage run in Verilator took 26 of them (the top-level bench
-  runs about 5,000 cycles a second there), and the merge proof most of
-  the rest.
+- CI aims at half an hour. The last dry run of .ci/run from a fresh clone
+  took 33 minutes on 8 cores, before this release added the ring proof
+  (about a minute), the frame-sync step tests and the acquisition spread
+  tests. On this release `make test` took 289 s and `make coverage`
+  2,665 s, each with three jobs beside layout runs; .ci/run was not
+  timed on it alone.
 - The stats residual histograms take one bin per cycle for each input,
   so an input loses updates only where its cycles with two records on
   two bins outnumber its cycles with none by 31 (counted in
