@@ -380,3 +380,72 @@ Second review
      - low
      - Specification only. RESID_DATA is named beside TBL_DATA.
      - top-level ``top_statistics`` (reads RESID_DATA with wait states)
+
+Gate generator
+--------------
+
+The gate generator was reviewed before its RTL was written, by a
+reviewer who had no part in its plan and read the product requirements,
+the plan and the specification's sections on epochs, latency, slot
+mapping and the watermark.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 5 33 8 30 24
+
+   * - Id
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - GG1
+     - Closed loop, GATE_DELAY = -65,536 u: epoch k + 1 reaches the
+       unit up to 5 cycles after E_(k+1), but gate (k + 1, 0) must
+       leave about 7 cycles after it and needs several pipeline stages,
+       so the first gates of every period were late. At -131,072 u 44%
+       of the gates were lost. With positive delays, gates of period k
+       not yet computed when epoch k + 1 arrived had no slot offset to
+       use.
+     - high
+     - Each period is computed from the epoch in use with a slot offset
+       s + 256n, n = -1 to 2. The specification states the reach and
+       shows with the worst watermark lag that every GATE_DELAY is
+       reached while the merge backlog stays below 13 cycles.
+     - top-level ``top_gate_closed_limits``
+   * - GG2
+     - N = 4, OFFSET 3 to 0 committed with MIN_GAP = 0: slot 255 of
+       period k and slots 0 and 4 of period k + 1 started in one cycle,
+       and one of the three was lost uncounted.
+     - medium
+     - The effective minimum gap is never below 2,048 u, so at most two
+       gates start in a cycle, and a gate closer than that is dropped
+       and counted in LATE.
+     - top-level ``top_gate_commit_close``; gate unit tests; proof
+       ``formal/gate_gen.sby``
+   * - GG3
+     - N = 4, GATE_LEAD = 16, HOLDOFF of 16 gates: the hit reaches the
+       unit cycles after its port cycle, when the gates of the next 49
+       ns are already out, so the held gates fell 49 to 75 ns after the
+       avalanche.
+     - medium
+     - The hold-off is a window of GATE_HOLDOFF cycles from the hit's
+       port cycle, and gates in it not yet emitted are held and
+       counted. The specification states the blind span.
+     - top-level ``top_gate_holdoff``
+   * - GG4
+     - GATE_DELAY = -40,000 u on one input and +40,000 u on another:
+       the inputs reach a pilot boundary about 20 cycles apart, so one
+       commit cycle of a shared width gave one input 16 gates of a
+       period at the other width.
+     - low
+     - gate_width[i] changes with input i's first gate of the committed
+       period.
+     - top-level ``top_gate_width``
+   * - GG5
+     - At N = 4 an input gets 625 M gates/s, and a wrapping 32-bit
+       counter read 1.96e9 for 6.25e9 gates over a 10 s interval.
+     - low
+     - GATES, HELD and LATE saturate like every snapshot count, and the
+       specification gives the longest exact snapshot interval (6.8 s).
+     - gate unit test at an 8-bit counter width
+

@@ -101,6 +101,19 @@ Ports
      - out
      - 1
      - level interrupt
+   * - ``gate_valid[i][n]``
+     - out
+     - 8 x 2
+     - gate n of data input i starts in the cycle 8 cycles ahead (see
+       `Gate generator`_)
+   * - ``gate_code[i][n]``
+     - out
+     - 8 x 2 x 12
+     - fine position of that gate's start in its cycle
+   * - ``gate_width[i]``
+     - out
+     - 8 x 16
+     - GATE_WIDTH of input i, changed with the first gate of a period
 
 Time
 ----
@@ -978,11 +991,11 @@ error state, and a write to its RESP bits is ignored.
      -
    * - 0x010
      - IRQ_CAUSE
-     - W1C, [15:0] causes (see `Interrupts`_)
+     - W1C, [16:0] causes (see `Interrupts`_)
      - 0
    * - 0x014
      - IRQ_MASK
-     - [15:0] enables
+     - [16:0] enables
      - 0
    * - 0x018
      - CH_EN
@@ -1313,6 +1326,46 @@ error state, and a write to its RESP bits is ignored.
        their AWVALID rises until the cycle after their B handshake. A
        read returns the values of its setup cycle.
      -
+   * - 0x800
+     - GATE_CTRL
+     - [0] ENABLE, shadowed [7:4] PITCH_LOG2 (values below 2 act as 2,
+       above 8 as 8), shadowed [15:8] OFFSET (taken modulo N), shadowed
+       [23:16] MASK (bit i gates data input i)
+     - 0, 4, 0, 0xFF
+   * - 0x804
+     - GATE_STAT
+     - RO. [0] RUNNING, [1] WAITING
+     -
+   * - 0x808
+     - GATE_HOLDOFF
+     - [15:0] cycles
+     - 0
+   * - 0x80C
+     - GATE_MIN_GAP
+     - shadowed [15:0] fine units, values below 2048 act as 2048
+     - 0
+   * - 0x820 + 4i
+     - GATE_DELAY0..7
+     - shadowed [17:0] signed delay of data input i, fine units, read
+       sign-extended
+     - 0
+   * - 0x840 + 4i
+     - GATE_WIDTH0..7
+     - shadowed [15:0] width of data input i, fine units
+     - 0
+   * - 0x860 + 4i
+     - GATE_GATES0..7
+     - RO, gates of input i emitted in the last snapshot's interval,
+       saturating
+     - 0
+   * - 0x880 + 4i
+     - GATE_HELD0..7
+     - RO, gates of input i held off in that interval, saturating
+     - 0
+   * - 0x8A0 + 4i
+     - GATE_LATE0..7
+     - RO, gates of input i dropped in that interval, saturating
+     - 0
 
 Commands act within 16 cycles of the write that gives them. That covers
 the SC bits, OFFSET_ARM, RING_RD and the clear of DMA_ERR, and a read in
@@ -1392,6 +1445,9 @@ is registered, so it follows the registers by one cycle.
      - HIST_DROP
      - a histogram update was lost, in stats (STATS_HIST_DROP) or in
        frame sync (FS_HIST_DROP)
+   * - 16
+     - GATE_LATE
+     - the gate generator dropped a gate (GATE_LATE0..7)
 
 Frame sync
 ----------
@@ -1598,6 +1654,220 @@ sends two records on two bins in every cycle for 400 cycles, starting
 with an empty queue, fills it in 31 cycles and gets 431 of its 800
 records into its bins. STATS_HIST_DROP shows the other 369.
 
+Gate generator
+--------------
+
+A receiver built with gated InGaAs APDs arms each detector only in short
+gates that must sit on the slots where photons arrive. The gate
+generator computes those gates from the epochs and emits, for each data
+input, the gates that start in a coming cycle as 12-bit fine codes. An
+external programmable delay line per input turns a code into an edge,
+and the gate driver makes the pulse. The block has no clock at the slot
+rate, so a gate is always a cycle and a code, never an edge of a clock.
+Records, timing and every other register behave the same whether the
+gate generator runs or not, and after reset it is disabled.
+
+Gate times
+~~~~~~~~~~
+
+The gates fall on slots s_j = OFFSET + j x N of every pilot period, with
+the pitch N = 2^PITCH_LOG2 (4 to 256) and j = 0 to 256/N - 1. The same
+pattern serves all eight data inputs. A gate is named by its pilot
+period k and its number j, and each input has its own gate (k, j).
+
+The time of gate (k, j) of input i is computed from one epoch r, with
+its 60-bit time E_r, its 22-bit fraction f_r and its slot period T_r
+(10.22 fine units), as
+
+   T = ({E_r, f_r} + (256 x (k - r) + s_j) x T_r + GATE_DELAY[i] x 2^22) >> 22   (mod 2^60)
+
+where k - r is -1, 0, 1 or 2 and GATE_DELAY is a signed 18-bit value in
+fine units (about +/-83 ns). So a time keeps the epoch's fraction until
+the final rounding down to a whole fine unit. Epochs are numbered as the
+unit sees them published, and k counts pilot periods on the same scale.
+
+A gate with time T is emitted in the cycle in which ``count`` equals
+(T >> 12) - GATE_LEAD, with GATE_LEAD = 8 cycles, and its code is
+T[11:0]. So every gate leaves the block exactly 8 cycles ahead of the
+cycle it starts in, on the timestamp scale, and the fixed delay of the
+external path is absorbed in GATE_DELAY. For example, at the nominal
+slot period and GATE_DELAY = -1,000 u, slot 9 of an epoch at
+4,096,000.5 u (count 1000 plus half a fine unit) starts at
+4,096,000.5 + 9 x 629.1456 - 1,000 = 4,100,662.8 u, which rounds down
+to 4,100,662 u. It is emitted in the cycle with count 1001 - 8 = 993
+with code 4,100,662 - 1001 x 4096 = 566.
+
+Up to two gates of an input start in one cycle. ``gate_valid[i][0]``
+and ``gate_code[i][0]`` carry the earlier one, ``[i][1]`` the later one,
+and a single gate always uses ``[i][0]``. At N = 4 and +25 ppm the gates
+of one input are 2,516 u apart, so two gates in a cycle are normal
+there and every input can run at that rate for as long as it likes.
+
+``gate_width[i]`` is GATE_WIDTH[i] of the pilot period of the last gate
+that input i emitted, so it changes in the cycle in which the first gate
+of a period with a new width is on the port. The block does not time the
+width and does not check it against the pitch. It reads 0 after reset
+and while the gate generator is disabled, until the first gate, and a
+write that clears ENABLE sets it to 0 in the same cycle as it stops the
+gates (s + 4 below). An epoch restart or a time-base load leaves it as
+it is. All three ports are registers with a synchronous reset, so they
+read 0 from the first clock edge at which ``rst_n`` is low.
+
+Which epoch a gate uses
+~~~~~~~~~~~~~~~~~~~~~~~
+
+The gate generator watches the epochs that the servo publishes to the
+slot map. An epoch published in cycle p comes into use in cycle p + 16
+(GATE_EPOCH_DELAY) and stays in use until the next one does. The
+settings below are seen 8 cycles after they are written: a write with
+its setup phase in cycle s is seen from cycle s + 8.
+
+Each input handles its gates in order of (k, j), at most three in a
+cycle. In cycle c the next gate of input i, with emission cycle e, is
+handled as follows:
+
+- e after c + 4 (GATE_LOOK): the input waits for a later cycle.
+- e before c + 4: the gate is dropped and counted in LATE.
+- e = c + 4, but T is less than max(GATE_MIN_GAP, 2,048) fine units
+  after the time of the input's previous gate that was not dropped: the
+  gate is dropped and counted in LATE.
+- e = c + 4 otherwise: the gate is taken and is emitted in cycle e,
+  unless the hold-off below holds it.
+
+After a dropped or taken gate the next gate is looked at in the same
+cycle, up to three gates. Because the effective minimum gap is at least
+half a cycle, at most two gates are ever taken for one cycle. Every gate
+(k, j) is emitted at most once, and never in any cycle but its own
+emission cycle.
+
+All gates of one pilot period of one input are computed from one epoch
+and one set of settings, those in use and seen in the cycle in which
+the period's first gate is handled. While an input waits on the first
+gate of a period, that gate's time is computed anew in every cycle from
+the epoch and settings of that cycle. Once it is handled, a newer epoch
+or setting only reaches the next period. In closed loop the epochs
+after lock differ from each other's extrapolation by a small fraction
+of a picosecond, so a gate moves to another cycle only when it lies
+that close to a cycle boundary, and it is then dropped as LATE if it
+moved to an earlier cycle. A first gate that would need k - r above 2
+waits until a newer epoch is in use. A first gate that would need k - r
+below -1 is dropped as LATE, and so is every other gate of its period.
+
+The reach of an epoch is from the start of the pilot period before it
+to the end of the second period after it, because k - r runs from -1 to
+2. The first gate of period k is handled 12 cycles before it starts,
+and its slot lies at most 32 cycles after that start, for the most
+negative GATE_DELAY, so the first gate of period k + 2 can be handled as
+early as 44 cycles before E_(k+2), which is 34.6 cycles after E_k. In
+closed loop epoch k is published about 5 cycles after the count has
+passed E_k, plus the merge backlog B in cycles (the watermark lags the
+count by 9 cycles when the merge is empty), and it comes into use 16
+cycles later, 21 + B cycles after E_k. So the epoch in use for that gate
+is k or newer, within reach, while B stays below 13 cycles. At the full detection rate
+of 320 M detections/s the merge backlog is a few cycles. In open loop
+the epoch is published half a pilot period early, and the most positive
+GATE_DELAY with the largest OFFSET then needs k - r = -1, which the
+reach covers.
+
+Starting and stopping
+~~~~~~~~~~~~~~~~~~~~~
+
+Gates start from the first epoch published after GATE_CTRL.ENABLE is
+set, after an epoch restart (SERVO_CTRL.RESTART or an acquisition
+hand-off) or after a time-base load. When that epoch comes into use, in
+cycle c0, each input starts with its first gate whose emission cycle is
+at or after c0 + 4. Earlier gates are neither emitted nor counted. If
+that gate is not the first of its period, its period takes the epoch and
+settings in use and seen in cycle c0. An input starts with no previous
+gate for the minimum gap.
+GATE_STAT.WAITING is set while the gate generator is enabled and has no
+epoch in use, and RUNNING while it has one.
+
+A write that sets ENABLE, with its setup phase in cycle s, lets gates
+start from an epoch published in cycle s + 3 or later. A write that
+clears ENABLE leaves no gate on the ports from cycle s + 4 on. Gates
+of the cycles before are emitted normally, and the gates already taken
+for later cycles are dropped without being counted.
+
+An epoch restart stops the gates at once: no gate is emitted after the
+cycle in which the servo signals the restart to the slot map, and the
+gates already taken are dropped without being counted. A time-base load
+(TB_CTRL.LOAD taken) stops the gates in the same way, and they wait for
+an epoch restart and then for the first epoch after it, because the old
+epochs no longer match the count. In holdover and coast the servo keeps
+publishing epochs, so the gates run on and none is lost.
+
+The unit sees a load in the first cycle with the loaded count, and that
+cycle plays the part of the restart cycle. The gates on the ports in it
+were taken for the count before the load, and they are emitted and
+counted. A load seen in the cycle of a restart waits for a later
+restart. An epoch published in the cycle of a restart is ignored, as
+the slot map ignores it. In the cycle that stops the gates (s + 3 for a
+write that clears ENABLE, the restart cycle or the first cycle with a
+loaded count) and after it, no gate is handled, so none is counted in
+LATE.
+
+Changing the settings
+~~~~~~~~~~~~~~~~~~~~~
+
+PITCH_LOG2, OFFSET, the input mask, GATE_MIN_GAP, GATE_DELAY and
+GATE_WIDTH are shadowed. Each input takes them per pilot period, as
+seen in the cycle in which the period's first gate is handled (see
+above). So one pilot period of one input never mixes two patterns,
+delays, gaps or widths, and inputs with different delays change in
+different cycles. Firmware that changes several of these registers
+together writes them within a few cycles of each other, well away from
+the boundaries it cares about. GATE_HOLDOFF is taken by each hit as it
+reaches the unit, and ENABLE acts as above.
+
+A masked input (its GATE_CTRL.MASK bit clear) still steps through its
+gates, but emits none and counts none. A gate of a masked period never
+counts as a previous gate for the minimum gap.
+
+A commit can bring gates closer than the pitch. For example, at N = 4 a
+change of OFFSET from 3 to 0 puts slot 0 of the new period one slot
+after slot 255 of the old one, and that gate is dropped as LATE. A
+smaller GATE_DELAY moves the first gates of the new period before the
+last gates of the old one, and every gate closer than the gap to the
+last gate kept is dropped as LATE.
+
+Hold-off after a detection
+~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+A gated APD afterpulses after every avalanche, so gates are held off
+for a while after a detection. A hit taken by the front end of data
+input i (after CH_EN, see `The delay lines`_) with port cycle h reaches
+the gate generator in cycle h + 6. From then on, every gate of input i
+that is still to be emitted and whose time T has (T >> 12) below
+h + GATE_HOLDOFF is held. A held gate is not emitted, counts in HELD and
+still counts as the previous gate for the minimum gap. GATE_HOLDOFF = 0
+holds nothing. The hit takes GATE_HOLDOFF as the register holds it
+in cycle h + 5, so from a write whose setup phase is in cycle h + 3 or
+earlier. A hit's window closes for good in the first cycle whose gates
+it does not hold, so a later time-base load never opens it again.
+
+Gates emitted before cycle h + 6 cannot be recalled, and they start up
+to cycle h + 6 + GATE_LEAD = h + 14. The detection itself lies up to one
+cycle before its port cycle, so the blind span after a detection is up
+to 15 cycles (39 ns), whatever GATE_DELAY is. Hold-off windows shorter
+than that hold nothing.
+
+Counters and the interrupt
+~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+Each data input has three counts, GATES for emitted gates, HELD and
+LATE. They belong to the stats snapshot: a gate counts in the interval
+of the cycle in which it is on the port (GATES), would have been on the
+port (HELD) or is dropped (LATE), and the registers GATE_GATES0..7,
+GATE_HELD0..7 and GATE_LATE0..7 show the counts of the last snapshot's
+interval together with the other snapshot counts. The counts saturate at
+2^32 - 1. At N = 4 and +25 ppm an input is gated 625 M times a second,
+so GATE_GATES stays exact for snapshot intervals up to 6.8 s.
+
+Every dropped gate sets the GATE_LATE cause (bit 16) within 4 cycles, so
+firmware learns of a delay setting that does not fit or of an epoch that
+jumped.
+
 Where requests meet
 -------------------
 
@@ -1658,6 +1928,18 @@ Where requests meet
        next pilot gives a new epoch 0. The frame number continues, and
        the next frame starts at the first m = d after the new epoch 0.
        "Frames" gives the slot in frame until then.
+   * - a hit that reaches the gate generator in the emission cycle of
+       a gate inside its hold-off window
+     - the gate is held
+   * - a write to a shadowed gate register near the cycle in which an
+       input handles the first gate of a period
+     - the period uses the new value when that cycle is s + 8 or later,
+       for the setup cycle s of the write
+   * - an epoch restart or a time-base load in the cycle in which an
+       epoch is published
+     - the gates stop, and that epoch does not start them
+   * - SNAPSHOT in the cycle of a gate on the port, held or dropped
+     - the gate counts in the new interval, like a record
    * - reset in mid-traffic
      - every outstanding AXI write is abandoned, records in flight are
        lost, and the tables are refilled with the linear table

@@ -4,6 +4,7 @@ interface abq_stats_ctl_if;
 
   logic snapshot;
   logic snapshot_pulse;
+  logic take;
   logic [NUM_DATA_INPUTS-1:0][31:0] count;
   logic [NUM_DATA_INPUTS-1:0][31:0] gated;
   logic [31:0] slips;
@@ -34,6 +35,7 @@ interface abq_stats_ctl_if;
   modport stats(
       input snapshot,
       output snapshot_pulse,
+      output take,
       output count,
       output gated,
       output slips,
@@ -46,4 +48,8 @@ interface abq_stats_ctl_if;
       output resid_ack,
       output resid_rdata
   );
+
+  // Gate generator counts join the snapshot; take is high in the cycle after
+  // the take cycle, so that no path runs through the stats unit
+  modport gate(input take);
 endinterface

@@ -63,6 +63,23 @@ package abq_pkg;
   localparam int unsigned MAX_BURSTS = 16;
   localparam int unsigned DMA_BUFFER_BEATS = 512;
 
+  // Gate generator
+  localparam int unsigned GATES_PER_CYCLE = 2;
+  localparam int unsigned GATE_LEAD = 8;
+  localparam int unsigned GATE_LOOK = 4;
+  localparam int unsigned GATE_EPOCH_DELAY = 16;
+  localparam int unsigned GATE_HIT_LATENCY = 6;
+  localparam int unsigned GATE_GAP_FLOOR = 2048;
+  localparam int unsigned GATE_PITCH_W = 4;
+  localparam int unsigned GATE_PITCH_MIN = 2;
+  localparam int unsigned GATE_PITCH_MAX = 8;
+  localparam int unsigned GATE_OFFSET_W = 8;
+  localparam int unsigned GATE_DELAY_W = 18;
+  localparam int unsigned GATE_WIDTH_W = 16;
+  localparam int unsigned GATE_HOLDOFF_W = 16;
+  localparam int unsigned GATE_GAP_W = 16;
+  localparam int unsigned GATE_COUNT_W = 32;
+
   typedef logic [TIME_W-1:0] time_t;
   typedef logic [COARSE_W-1:0] coarse_t;
   typedef logic [INPUT_W-1:0] input_id_t;
@@ -282,11 +299,21 @@ package abq_pkg;
   localparam logic [APB_ADDR_W-1:0] REG_DROP_BUS = 16'h073C;
   localparam logic [APB_ADDR_W-1:0] REG_DMA_STAT = 16'h0740;
 
+  localparam logic [APB_ADDR_W-1:0] REG_GATE_CTRL = 16'h0800;
+  localparam logic [APB_ADDR_W-1:0] REG_GATE_STAT = 16'h0804;
+  localparam logic [APB_ADDR_W-1:0] REG_GATE_HOLDOFF = 16'h0808;
+  localparam logic [APB_ADDR_W-1:0] REG_GATE_MIN_GAP = 16'h080C;
+  localparam logic [APB_ADDR_W-1:0] REG_GATE_DELAY0 = 16'h0820;
+  localparam logic [APB_ADDR_W-1:0] REG_GATE_WIDTH0 = 16'h0840;
+  localparam logic [APB_ADDR_W-1:0] REG_GATE_GATES0 = 16'h0860;
+  localparam logic [APB_ADDR_W-1:0] REG_GATE_HELD0 = 16'h0880;
+  localparam logic [APB_ADDR_W-1:0] REG_GATE_LATE0 = 16'h08A0;
+
   localparam logic [31:0] ID_VALUE = 32'h4142_514B;
   localparam logic [31:0] VERSION_VALUE = 32'h0001_0000;
 
   // Interrupt causes
-  localparam int unsigned IRQ_W = 16;
+  localparam int unsigned IRQ_W = 17;
   localparam int unsigned IRQ_RING = 0;
   localparam int unsigned IRQ_DMA_ERROR = 1;
   localparam int unsigned IRQ_RING_DROP = 2;
@@ -303,5 +330,6 @@ package abq_pkg;
   localparam int unsigned IRQ_SLIP = 13;
   localparam int unsigned IRQ_SNAPSHOT = 14;
   localparam int unsigned IRQ_HIST_DROP = 15;
+  localparam int unsigned IRQ_GATE_LATE = 16;
 
 endpackage

@@ -284,6 +284,7 @@ module abq_stats #(
   assign ctl.hist_drops = 32'(drops_snap);
   assign ctl.hist_drop_pulse = drop_pulse;
   assign ctl.snapshot_pulse = snapshot_pulse;
+  assign ctl.take = take_q;
   assign ctl.resid_ack = resid_ack;
   assign ctl.resid_rdata = resid_rdata;
 
