@@ -489,6 +489,82 @@ extra two-record cycles and checks that nothing is lost,
 ``stats_overflow`` checks the loss count and that the bins and
 STATS_HIST_DROP add up to the count.
 
+Gate generator
+--------------
+
+abq_gate_gen has one walker per data input, one shared precompute, a
+start unit per input and an output stage per input. Every time inside it
+is kept relative to the count: a gate's value is its time minus
+(count + 12) x 4096 in 24.22 fixed point, so the gate is due (e = c + 4)
+exactly when the whole part of that value lies in [0, 4096). The value
+drops by 4096 u every cycle, which only touches the bits above the fine
+field, and every compare is made on 24-bit whole parts.
+
+The precompute (abq_gate_table) builds, for the epoch in use and the
+pattern seen in a cycle, the times of gates 0 to 3 of the progression
+that starts at slot OFFSET of periods r - 1 to r + 2, without the
+per-input delay. That takes OFFSET x T_r as two 4 x 32 products, the
+step N x T_r as a shift, and sixteen adds, over five stages. Its inputs
+are the epoch that will be in use five cycles later and the settings
+register one cycle later, which is why settings are seen six cycles
+after the register changes (s + 8 for a write whose setup phase is
+cycle s) and why an epoch waits 16 cycles before use. All inputs share
+the table, because only the delay differs between them.
+
+A walker holds the next gate of its locked period as one value L0, the
+locked step and the number of gates left in the period, and the period
+number of the next first gate relative to the epoch in use (-8 to 3).
+In each cycle it forms four candidates as a pair of operands: L0 plus 0
+to 3 steps while inside the locked period, then table entries plus the
+delay. The whole part of each candidate comes from one 24-bit add of the
+operand whole parts and the carry of their fractions, and the gap checks
+(against the previous gate kept and between candidates) are 24-bit adds
+of the same parts, so every compare is one add stage from registers. The
+decision over three candidates is then a few gates, and the next L0 is a
+mux of the candidate sums, which were computed in parallel. This loop is
+the longest path of the unit: clock to output, about five mux levels
+into the operands, a 24-bit carry chain, the decision and the next-state
+mux.
+
+The start (abq_gate_start) runs from six cycles before the epoch comes
+into use (c0). It takes the time left from slot 0 of period r - 1 to
+(c0 + 12) x 4096, multiplies its whole part by the top 16 bits of R (two
+20 x 8 products), rounds the slot up onto the pattern and multiplies the
+slot by T_r to get L0. The truncated reciprocal can put the slot up to
+two below the true one, so the gate found is the first gate or the one
+before it. The walker skips a late gate without counting it in c0, which
+costs one of its three candidates there, and at most two gates can be
+due in c0 anyway.
+
+The output stage is a fixed delay of three cycles and the port register,
+because every gate taken in cycle c is emitted in c + 4. A hit leaves
+the front end four cycles after its port cycle and one more register
+makes it act on the port register's input in h + 5, that is on the port
+from h + 6 (GATE_HIT_LATENCY). Both gates of a port cycle start in the
+same cycle, so the hold-off holds both or neither. The hold-off keeps
+only the latest end of the open windows, because a later end covers
+every earlier one.
+
+The counts (abq_gate_count) register each cycle's emitted, held and
+dropped gates and add them one cycle later. The stats unit hands over
+its take a cycle late too, from a register, so the copy still splits the
+counts at the take cycle of the records' snapshot, and no path runs from
+the register file through the stats unit into the gate generator.
+
+A stop (ENABLE seen low, an epoch restart or a count that did not step
+by one) clears the output stage and the start in the same cycle. The
+count is an input like any other, so the first cycle with a loaded count
+still shows the gates that were taken for the count before it.
+
+The bound checker (abq_gate_gen_chk) follows each gate's place in its
+input's sequence from the walker to the port. ``formal/gate_gen.sby``
+proves on one walker and its output stage, with the table, settings,
+count and hits free, that no input takes three gates for one cycle and
+that no identity is emitted twice, by k-induction of depth 6 (about a
+minute). The unit testbench (dv/gate) checks every port cycle, the status
+and the counts against a reference model written from the specification,
+which steps through gate identities one by one.
+
 DMA
 ---
 

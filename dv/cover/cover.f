@@ -3,3 +3,4 @@ abq_servo_cover.sv
 abq_merge_cover.sv
 abq_cal_cover.sv
 abq_fsync_cover.sv
+abq_gate_cover.sv

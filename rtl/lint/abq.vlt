@@ -20,3 +20,10 @@ lint_off -rule UNUSEDSIGNAL -file "*rtl/if/abq_dma_ctl_if.sv" -match "*'ring_siz
 lint_off -rule UNUSEDSIGNAL -file "*rtl/if/abq_dma_ctl_if.sv" -match "*'ring_rd'[2:0]*"
 lint_off -rule UNUSEDSIGNAL -file "*rtl/if/abq_dma_ctl_if.sv" -match "*'ring_wr'[2:0]*"
 lint_off -rule UNUSEDSIGNAL -file "*rtl/if/abq_dma_ctl_if.sv" -match "*'wb_addr'[2:0]*"
+
+// The gate generator gathers each walker's handled and taken candidates, the
+// gates taken and the running counts only for its bound checker
+lint_off -rule UNUSEDSIGNAL -file "*rtl/gate/abq_gate_gen.sv" -match "*'handled'*"
+lint_off -rule UNUSEDSIGNAL -file "*rtl/gate/abq_gate_gen.sv" -match "*'taken_candidates'*"
+lint_off -rule UNUSEDSIGNAL -file "*rtl/gate/abq_gate_gen.sv" -match "*'taken_valid'*"
+lint_off -rule UNUSEDSIGNAL -file "*rtl/gate/abq_gate_gen.sv" -match "*'live_counts'*"

@@ -1,0 +1,153 @@
+// Assertions on the gate generator: port slots, gate identities, the quiet
+// ports while stopped and the counts
+module abq_gate_gen_chk #(
+    parameter int unsigned COUNT_W = abq_pkg::GATE_COUNT_W
+) (
+    input logic clk,
+    input logic rst_n,
+    input logic enable_q,
+    input logic stop,
+    input logic take,
+    input logic [abq_pkg::NUM_DATA_INPUTS-1:0] start_valid,
+    input logic [abq_pkg::NUM_DATA_INPUTS-1:0][1:0] handled,
+    input logic [abq_pkg::NUM_DATA_INPUTS-1:0][2:0] taken_candidates,
+    input logic [abq_pkg::NUM_DATA_INPUTS-1:0][abq_pkg::GATES_PER_CYCLE-1:0] taken_valid,
+    input logic [abq_pkg::NUM_DATA_INPUTS-1:0][2:0][abq_pkg::GATE_COUNT_W-1:0] live_counts,
+    input logic [abq_pkg::NUM_DATA_INPUTS-1:0][abq_pkg::GATES_PER_CYCLE-1:0] gate_valid,
+    input logic [abq_pkg::NUM_DATA_INPUTS-1:0][abq_pkg::GATES_PER_CYCLE-1:0][abq_pkg::FINE_W-1:0] gate_code,
+    input logic [abq_pkg::NUM_DATA_INPUTS-1:0][abq_pkg::GATE_WIDTH_W-1:0] gate_width
+);
+  import abq_pkg::*;
+
+  localparam int unsigned ID_W = 40;
+
+  logic previous_rst_n;
+  logic previous_enable_q;
+
+  // The first edge has no previous cycle, so its ports are still the power-up state
+  bit first_edge_done = 1'b0;
+  logic [1:0] take_pipe;
+
+  // A count restarts at the edge that ends the cycle of the stats unit's
+  // take, which comes one cycle after the take cycle
+  always_ff @(posedge clk) begin
+    previous_rst_n <= rst_n;
+    previous_enable_q <= enable_q;
+    first_edge_done <= 1'b1;
+    take_pipe <= {take_pipe[0], take};
+  end
+
+  for (genvar i = 0; i < NUM_DATA_INPUTS; i++) begin : g_input
+    // Identities: the place of a gate in its input's sequence since the start
+    logic [ID_W-1:0] position;
+    logic [GATES_PER_CYCLE-1:0][ID_W-1:0] taken_id;
+    logic [GATE_LOOK-1:0][GATES_PER_CYCLE-1:0][ID_W-1:0] id_pipe;
+    logic [ID_W-1:0] last_id;
+    logic emitted_any;
+    logic [2:0][GATE_COUNT_W-1:0] previous_live;
+
+    always_comb begin
+      logic [1:0] slot;
+      slot = '0;
+      taken_id = '0;
+      for (int k = 0; k < 3; k++) begin
+        if (taken_candidates[i][k] && slot < 2'(GATES_PER_CYCLE)) begin
+          taken_id[slot[0]] = position + ID_W'(k);
+          slot = slot + 1'b1;
+        end
+      end
+    end
+
+    always_ff @(posedge clk) begin
+      if (!rst_n || start_valid[i]) begin
+        position <= '0;
+        emitted_any <= 1'b0;
+        last_id <= '0;
+      end else begin
+        position <= position + ID_W'(handled[i]);
+        if (gate_valid[i][1]) begin
+          last_id <= id_pipe[GATE_LOOK-1][1];
+          emitted_any <= 1'b1;
+        end else if (gate_valid[i][0]) begin
+          last_id <= id_pipe[GATE_LOOK-1][0];
+          emitted_any <= 1'b1;
+        end
+      end
+      id_pipe <= {id_pipe[GATE_LOOK-2:0], taken_id};
+      previous_live <= live_counts[i];
+    end
+
+    second_with_first :
+    assert property (@(posedge clk) disable iff (!rst_n) gate_valid[i][1] |-> gate_valid[i][0])
+    else $error("gate: input %0d has a second gate without a first", i);
+
+    codes_in_order :
+    assert property (@(posedge clk) disable iff (!rst_n) gate_valid[i][1]
+        |-> gate_code[i][0] < gate_code[i][1])
+    else $error("gate: input %0d emits its two gates out of order", i);
+
+    two_taken_at_most :
+    assert property (@(posedge clk) disable iff (!rst_n) $countones(taken_candidates[i]) <= 2)
+    else $error("gate: input %0d takes three gates for one cycle", i);
+
+    taken_within_handled :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        (taken_candidates[i] >> handled[i]) == '0)
+    else $error("gate: input %0d takes a gate it did not handle", i);
+
+    identity_once :
+    assert property (@(posedge clk) disable iff (!rst_n) gate_valid[i][0] && emitted_any
+        |-> id_pipe[GATE_LOOK-1][0] > last_id)
+    else $error("gate: input %0d emits a gate identity again", i);
+
+    identity_order :
+    assert property (@(posedge clk) disable iff (!rst_n) gate_valid[i][1]
+        |-> id_pipe[GATE_LOOK-1][1] > id_pipe[GATE_LOOK-1][0])
+    else $error("gate: input %0d emits one gate identity twice in a cycle", i);
+
+    quiet_after_reset :
+    assert property (@(posedge clk) first_edge_done && !previous_rst_n |-> gate_valid[i] == '0
+        && gate_code[i] == '0 && gate_width[i] == '0)
+    else $error("gate: input %0d drives its port right after reset", i);
+
+    quiet_while_disabled :
+    assert property (@(posedge clk) disable iff (!rst_n) previous_rst_n && !previous_enable_q
+        |-> gate_valid[i] == '0 && gate_code[i] == '0 && gate_width[i] == '0)
+    else $error("gate: input %0d drives its port while disabled", i);
+
+    no_take_while_stopped :
+    assert property (@(posedge clk) disable iff (!rst_n) stop |-> taken_valid[i] == '0)
+    else $error("gate: input %0d takes a gate in a stop cycle", i);
+
+    for (genvar kind = 0; kind < 3; kind++) begin : g_kind
+      count_rises :
+      assert property (@(posedge clk) disable iff (!rst_n) previous_rst_n && !take_pipe[0]
+          |-> live_counts[i][kind] >= previous_live[kind])
+      else $error("gate: count %0d of input %0d fell outside a take", kind, i);
+
+      count_bounded :
+      assert property (@(posedge clk) disable iff (!rst_n)
+          live_counts[i][kind] <= GATE_COUNT_W'((64'd1 << COUNT_W) - 1))
+      else $error("gate: count %0d of input %0d passed its width", kind, i);
+    end
+  end
+
+endmodule
+
+bind abq_gate_gen abq_gate_gen_chk #(
+    .COUNT_W(COUNT_W)
+) u_abq_gate_gen_chk (
+    .clk(clk),
+    .rst_n(rst_n),
+    .enable_q(enable_q),
+    .stop(stop),
+    .take(snapshot.take),
+    .start_valid(start_valid),
+    .handled(handled),
+    .taken_candidates(taken_candidates),
+    .taken_valid(taken_valid),
+    .live_counts(live_counts),
+    .gate_valid(gate_valid),
+    .gate_code(gate_code),
+    .gate_width(gate_width)
+);
