@@ -18,6 +18,7 @@ if/abq_residual_if.sv
 if/abq_servo_ctl_if.sv
 if/abq_slot_ctl_if.sv
 if/abq_stats_ctl_if.sv
+if/abq_gate_ctl_if.sv
 if/abq_acq_handoff_if.sv
 if/abq_tdc_ctl_if.sv
 if/abq_timed_event_if.sv
@@ -64,6 +65,7 @@ csr/abq_csr_servo.sv
 csr/abq_csr_slot.sv
 csr/abq_csr_dma.sv
 csr/abq_csr_stats.sv
+csr/abq_csr_gate.sv
 csr/abq_csr.sv
 fsync/abq_fsync_hist.sv
 fsync/abq_fsync_corr.sv
@@ -83,4 +85,10 @@ acq/abq_acq_control.sv
 acq/abq_pilot_acq.sv
 stats/abq_stats_hist.sv
 stats/abq_stats.sv
+gate/abq_gate_table.sv
+gate/abq_gate_start.sv
+gate/abq_gate_walker.sv
+gate/abq_gate_out.sv
+gate/abq_gate_count.sv
+gate/abq_gate_gen.sv
 abq_top.sv

@@ -5,7 +5,8 @@
 // nine streams onto two lanes, and the slot map turns each detection into a
 // record for the DMA. The servo publishes the epochs the slot map needs from
 // the pilot, after the acquisition has found it, frame sync finds the frame
-// offset from the records, and the register file drives every unit.
+// offset from the records, the gate generator places the detector gates on
+// the epochs, and the register file drives every unit.
 module abq_top (
     input logic clk,
     input logic rst_n,
@@ -50,7 +51,12 @@ module abq_top (
     output logic signed [abq_pkg::DCO_W-1:0] dco_word,
     output logic                             dco_strobe,
 
-    output logic irq
+    output logic irq,
+
+    // Gates
+    output logic [abq_pkg::NUM_DATA_INPUTS-1:0][abq_pkg::GATES_PER_CYCLE-1:0] gate_valid,
+    output logic [abq_pkg::NUM_DATA_INPUTS-1:0][abq_pkg::GATES_PER_CYCLE-1:0][abq_pkg::FINE_W-1:0] gate_code,
+    output logic [abq_pkg::NUM_DATA_INPUTS-1:0][abq_pkg::GATE_WIDTH_W-1:0] gate_width
 );
   import abq_pkg::*;
 
@@ -76,6 +82,7 @@ module abq_top (
   abq_fsync_ctl_if fsync_ctl ();
   abq_stats_ctl_if stats_ctl ();
   abq_acq_handoff_if acq_handoff ();
+  abq_gate_ctl_if gate_ctl ();
 
   // APB
   assign apb.psel = psel;
@@ -220,6 +227,20 @@ module abq_top (
       .ctl(stats_ctl)
   );
 
+  // Gates for the detectors
+  abq_gate_gen u_gate_gen (
+      .clk       (clk),
+      .rst_n     (rst_n),
+      .count     (count),
+      .epoch     (epoch),
+      .raw       (raw),
+      .snapshot  (stats_ctl),
+      .ctl       (gate_ctl),
+      .gate_valid(gate_valid),
+      .gate_code (gate_code),
+      .gate_width(gate_width)
+  );
+
   // Registers and interrupt
   abq_csr u_csr (
       .clk  (clk),
@@ -232,6 +253,7 @@ module abq_top (
       .dma  (dma_ctl),
       .fsync(fsync_ctl),
       .stats(stats_ctl),
+      .gate (gate_ctl),
       .irq  (irq)
   );
 

@@ -45,7 +45,7 @@
 /* Interrupt causes, in IRQ_CAUSE (write 1 to clear) and IRQ_MASK */
 #define ABQ_IRQ_CAUSE 0x010u
 #define ABQ_IRQ_MASK 0x014u
-#define ABQ_IRQ_CAUSE_ALL_MASK 0x0000FFFFu
+#define ABQ_IRQ_CAUSE_ALL_MASK 0x0001FFFFu
 #define ABQ_IRQ_CAUSE_RING_SHIFT 0u
 #define ABQ_IRQ_CAUSE_RING_MASK 0x00000001u
 #define ABQ_IRQ_CAUSE_DMA_ERROR_SHIFT 1u
@@ -78,6 +78,8 @@
 #define ABQ_IRQ_CAUSE_SNAPSHOT_MASK 0x00004000u
 #define ABQ_IRQ_CAUSE_HIST_DROP_SHIFT 15u
 #define ABQ_IRQ_CAUSE_HIST_DROP_MASK 0x00008000u
+#define ABQ_IRQ_CAUSE_GATE_LATE_SHIFT 16u
+#define ABQ_IRQ_CAUSE_GATE_LATE_MASK 0x00010000u
 
 /* Inputs and time base */
 #define ABQ_CH_EN 0x018u
@@ -402,5 +404,44 @@
 #define ABQ_DMA_STAT_ERROR_MASK 0x00000002u
 #define ABQ_DMA_STAT_BURSTS_OUTSTANDING_SHIFT 4u
 #define ABQ_DMA_STAT_BURSTS_OUTSTANDING_MASK 0x000001F0u
+
+/* Gate generator (all but ENABLE and GATE_HOLDOFF are taken per pilot period) */
+#define ABQ_GATE_CTRL 0x800u
+#define ABQ_GATE_CTRL_ENABLE_SHIFT 0u
+#define ABQ_GATE_CTRL_ENABLE_MASK 0x00000001u
+#define ABQ_GATE_CTRL_PITCH_LOG2_SHIFT 4u
+#define ABQ_GATE_CTRL_PITCH_LOG2_MASK 0x000000F0u
+#define ABQ_GATE_CTRL_OFFSET_SHIFT 8u
+#define ABQ_GATE_CTRL_OFFSET_MASK 0x0000FF00u
+#define ABQ_GATE_CTRL_MASK_SHIFT 16u
+#define ABQ_GATE_CTRL_MASK_MASK 0x00FF0000u
+
+#define ABQ_GATE_STAT 0x804u
+#define ABQ_GATE_STAT_RUNNING_SHIFT 0u
+#define ABQ_GATE_STAT_RUNNING_MASK 0x00000001u
+#define ABQ_GATE_STAT_WAITING_SHIFT 1u
+#define ABQ_GATE_STAT_WAITING_MASK 0x00000002u
+
+#define ABQ_GATE_HOLDOFF 0x808u
+#define ABQ_GATE_HOLDOFF_CYCLES_SHIFT 0u
+#define ABQ_GATE_HOLDOFF_CYCLES_MASK 0x0000FFFFu
+
+/* Fine units; values below 2048 act as 2048 */
+#define ABQ_GATE_MIN_GAP 0x80Cu
+#define ABQ_GATE_MIN_GAP_SHIFT 0u
+#define ABQ_GATE_MIN_GAP_MASK 0x0000FFFFu
+
+/* Per data input i = 0..7, in fine units; GATE_DELAY is signed and reads sign-extended */
+#define ABQ_GATE_DELAY(i) (0x820u + 4u * (unsigned)(i))
+#define ABQ_GATE_DELAY_SHIFT 0u
+#define ABQ_GATE_DELAY_MASK 0x0003FFFFu
+#define ABQ_GATE_WIDTH(i) (0x840u + 4u * (unsigned)(i))
+#define ABQ_GATE_WIDTH_SHIFT 0u
+#define ABQ_GATE_WIDTH_MASK 0x0000FFFFu
+
+/* Gates emitted, held off and dropped per data input in the last snapshot's interval, saturating */
+#define ABQ_GATE_GATES(i) (0x860u + 4u * (unsigned)(i))
+#define ABQ_GATE_HELD(i) (0x880u + 4u * (unsigned)(i))
+#define ABQ_GATE_LATE(i) (0x8A0u + 4u * (unsigned)(i))
 
 #endif /* ABQ_REGS_H */

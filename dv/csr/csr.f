@@ -7,12 +7,14 @@
 ../../rtl/if/abq_dma_ctl_if.sv
 ../../rtl/if/abq_fsync_ctl_if.sv
 ../../rtl/if/abq_stats_ctl_if.sv
+../../rtl/if/abq_gate_ctl_if.sv
 ../../rtl/csr/abq_csr_irq.sv
 ../../rtl/csr/abq_csr_tdc.sv
 ../../rtl/csr/abq_csr_servo.sv
 ../../rtl/csr/abq_csr_slot.sv
 ../../rtl/csr/abq_csr_dma.sv
 ../../rtl/csr/abq_csr_stats.sv
+../../rtl/csr/abq_csr_gate.sv
 ../../rtl/csr/abq_csr.sv
 ../../rtl/chk/abq_csr_chk.sv
 tb_abq_csr_if.sv

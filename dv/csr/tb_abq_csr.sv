@@ -18,7 +18,7 @@ module tb_abq_csr;
   localparam logic [31:0] PRESET_OVERFLOW = 32'hFFFF_FFFD;
   localparam logic [31:0] PRESET_DEAD_TIME = 32'hFFFF_FFFE;
   localparam logic [31:0] PRESET_FS_DROP = 32'hFFFF_FFFC;
-  localparam logic [31:0] CAUSE_ALL = 32'hFFFF;
+  localparam logic [31:0] CAUSE_ALL = 32'h1_FFFF;
 
   typedef enum int {
     KIND_RW,
@@ -27,6 +27,7 @@ module tb_abq_csr;
     KIND_W1C,
     KIND_GUARDED,
     KIND_SKEW,
+    KIND_DELAY,
     KIND_ARM,
     KIND_DMA_ERR,
     KIND_TABLE,
@@ -66,6 +67,7 @@ module tb_abq_csr;
   abq_dma_ctl_if dma ();
   abq_fsync_ctl_if fsync ();
   abq_stats_ctl_if stats ();
+  abq_gate_ctl_if gate ();
 
   abq_csr dut (
       .clk  (bench.clk),
@@ -78,6 +80,7 @@ module tb_abq_csr;
       .dma  (dma),
       .fsync(fsync),
       .stats(stats),
+      .gate (gate),
       .irq  (bench.irq)
   );
 
@@ -117,6 +120,7 @@ module tb_abq_csr;
     virtual abq_dma_ctl_if dma;
     virtual abq_fsync_ctl_if fsync;
     virtual abq_stats_ctl_if stats;
+    virtual abq_gate_ctl_if gate;
 
     // Bench state
     reg_desc_t regs[$];
@@ -185,6 +189,7 @@ module tb_abq_csr;
       fsync.fs_slip_pulse = cause_source[13];
       stats.snapshot_pulse = cause_source[14];
       stats.hist_drop_pulse = cause_source[15];
+      gate.late_pulse = cause_source[16];
       fsync.fs_hist_drop_pulse = fs_drop_source;
       tdc.dead_time_drop = dead_time_source;
     endfunction
@@ -465,6 +470,17 @@ module tb_abq_csr;
       add_reg("RESID_ADDR", 16'h6C8, KIND_RW, 32'h0, 32'h7FF);
       add_reg("RESID_DATA", 16'h6CC, KIND_RESID, 32'h0, 32'h0);
       add_reg("STATS_HIST_DROP", 16'h6D0, KIND_RO, '0, '0);
+      add_reg("GATE_CTRL", 16'h800, KIND_RW, 32'h00FF_0040, 32'h00FF_FFF1);
+      add_reg("GATE_STAT", 16'h804, KIND_RO, '0, '0);
+      add_reg("GATE_HOLDOFF", 16'h808, KIND_RW, 32'h0, 32'hFFFF);
+      add_reg("GATE_MIN_GAP", 16'h80C, KIND_RW, 32'h0, 32'hFFFF);
+      for (int i = 0; i < NUM_DATA_INPUTS; i++) begin
+        add_reg($sformatf("GATE_DELAY%0d", i), 16'h820 + 16'(4 * i), KIND_DELAY, 32'h0, 32'h3_FFFF);
+        add_reg($sformatf("GATE_WIDTH%0d", i), 16'h840 + 16'(4 * i), KIND_RW, 32'h0, 32'hFFFF);
+        add_reg($sformatf("GATE_GATES%0d", i), 16'h860 + 16'(4 * i), KIND_RO, '0, '0);
+        add_reg($sformatf("GATE_HELD%0d", i), 16'h880 + 16'(4 * i), KIND_RO, '0, '0);
+        add_reg($sformatf("GATE_LATE%0d", i), 16'h8A0 + 16'(4 * i), KIND_RO, '0, '0);
+      end
     endfunction
 
     function int find_reg(logic [APB_ADDR_W-1:0] addr);
@@ -475,7 +491,7 @@ module tb_abq_csr;
     endfunction
 
     function logic is_stored(reg_kind_e kind);
-      return kind inside {KIND_RW, KIND_GUARDED, KIND_SKEW, KIND_ARM};
+      return kind inside {KIND_RW, KIND_GUARDED, KIND_SKEW, KIND_DELAY, KIND_ARM};
     endfunction
 
     function void reset_mirror();
@@ -489,11 +505,19 @@ module tb_abq_csr;
       return {{18{value[13]}}, value[13:0]};
     endfunction
 
+    function logic [31:0] sign_extend18(logic [31:0] value);
+      return {{14{value[17]}}, value[17:0]};
+    endfunction
+
     // What a read of a stored register returns
     function logic [31:0] stored_image(int index);
       logic [31:0] value;
       value = mirror[regs[index].addr];
-      return regs[index].kind == KIND_SKEW ? sign_extend14(value) : value;
+      case (regs[index].kind)
+        KIND_SKEW: return sign_extend14(value);
+        KIND_DELAY: return sign_extend18(value);
+        default: return value;
+      endcase
     endfunction
 
     // What a read of a status register returns, from the values the bench drives
@@ -558,10 +582,14 @@ module tb_abq_csr;
         16'h6C0: image = stats.slips;
         16'h6C4: image = stats.lock_losses;
         16'h6D0: image = stats.hist_drops;
+        16'h804: image = {30'd0, gate.waiting, gate.running};
         default: begin
           for (int i = 0; i < NUM_DATA_INPUTS; i++) begin
             if (addr == 16'h640 + 16'(4 * i)) image = stats.count[i];
             if (addr == 16'h680 + 16'(4 * i)) image = stats.gated[i];
+            if (addr == 16'h860 + 16'(4 * i)) image = gate.gates[i];
+            if (addr == 16'h880 + 16'(4 * i)) image = gate.held[i];
+            if (addr == 16'h8A0 + 16'(4 * i)) image = gate.late[i];
           end
           for (int i = 0; i < 9; i++) begin
             if (addr == 16'h080 + 16'(4 * i)) image = overflow_model[i];
@@ -619,6 +647,9 @@ module tb_abq_csr;
         16'h720: image = {16'd0, dma.irq_count};
         16'h724: image = {8'd0, dma.irq_timeout};
         16'h6C8: image = {21'd0, stats.resid_input, stats.resid_bin};
+        16'h800: image = {8'd0, gate.mask, gate.offset, gate.pitch_log2, 3'd0, gate.enable};
+        16'h808: image = {16'd0, gate.holdoff};
+        16'h80C: image = {16'd0, gate.min_gap};
         default: begin
           for (int i = 0; i < 9; i++) begin
             if (addr == 16'h040 + 16'(4 * i)) image = {18'd0, tdc.skew[i]};
@@ -630,6 +661,10 @@ module tb_abq_csr;
           end
           for (int i = 0; i < 32; i++) begin
             if (addr == 16'h580 + 16'(4 * i)) image = fsync.marker[32*i+:32];
+          end
+          for (int i = 0; i < NUM_DATA_INPUTS; i++) begin
+            if (addr == 16'h820 + 16'(4 * i)) image = {14'd0, gate.delay[i]};
+            if (addr == 16'h840 + 16'(4 * i)) image = {16'd0, gate.width[i]};
           end
         end
       endcase
@@ -681,6 +716,13 @@ module tb_abq_csr;
       stats.slips = $urandom;
       stats.lock_losses = $urandom;
       stats.hist_drops = $urandom;
+      gate.running = 1'($urandom);
+      gate.waiting = 1'($urandom);
+      for (int i = 0; i < NUM_DATA_INPUTS; i++) begin
+        gate.gates[i] = $urandom;
+        gate.held[i]  = $urandom;
+        gate.late[i]  = $urandom;
+      end
     endtask
 
     // Every bench task returns just after a falling edge
@@ -848,7 +890,7 @@ module tb_abq_csr;
       apply_reset(4);
       foreach (regs[i]) begin
         case (regs[i].kind)
-          KIND_RW, KIND_GUARDED, KIND_SKEW, KIND_ARM: begin
+          KIND_RW, KIND_GUARDED, KIND_SKEW, KIND_DELAY, KIND_ARM: begin
             read_expect(regs[i].addr, regs[i].reset, regs[i].name);
             if (has_interface_image(regs[i].addr)) begin
               expect_equal({regs[i].name, " at its interface after reset"}, interface_image(
@@ -932,7 +974,7 @@ module tb_abq_csr;
       $display("test decode");
       apply_reset(2);
       clear_pulse_counts();
-      for (int word = 0; word < 'h800 / 4; word++) begin
+      for (int word = 0; word < 'h8C0 / 4; word++) begin
         addr = APB_ADDR_W'(4 * word);
         if (addr == 16'h134 || addr == 16'h6CC) continue;
         mapped = find_reg(addr) >= 0;
@@ -947,7 +989,7 @@ module tb_abq_csr;
       end
       repeat (200) begin
         addr = APB_ADDR_W'($urandom);
-        if (addr[1:0] == 2'b00 && addr < 16'h800) continue;
+        if (addr[1:0] == 2'b00 && (addr < 16'h800 || find_reg(addr) >= 0)) continue;
         write_expect(addr, $urandom, 4'($urandom), 1'b1);
         apb_read(addr, rdata, slverr);
         expect_equal($sformatf("read 0x%04h PSLVERR", addr), 32'(slverr), 1);
@@ -1797,7 +1839,7 @@ module tb_abq_csr;
         if ($urandom_range(0, 5) == 0)
           pulse_causes('0, NUM_INPUTS'($urandom), NUM_INPUTS'($urandom));
         case (regs[index].kind)
-          KIND_RW, KIND_GUARDED, KIND_SKEW, KIND_ARM: begin
+          KIND_RW, KIND_GUARDED, KIND_SKEW, KIND_DELAY, KIND_ARM: begin
             write_stored(index, $urandom, 4'($urandom));
           end
           KIND_RO: begin
@@ -1826,6 +1868,109 @@ module tb_abq_csr;
       end
     endtask
 
+    // A write with its setup in cycle s shows on the gate interface from
+    // cycle s + 2, and not in cycle s + 1
+    task gate_write_timing(int index, logic [31:0] wdata, logic [3:0] strobe);
+      logic [APB_ADDR_W-1:0] addr;
+      logic [31:0] old_value;
+      logic [31:0] new_value;
+      addr = regs[index].addr;
+      old_value = mirror[addr];
+      new_value = ((old_value & ~strobe_mask(strobe)) | (wdata & strobe_mask(strobe))) &
+          regs[index].mask;
+      apb.psel = 1'b1;
+      apb.penable = 1'b0;
+      apb.pwrite = 1'b1;
+      apb.paddr = addr;
+      apb.pwdata = wdata;
+      apb.pstrb = strobe;
+      expect_equal({regs[index].name, " at its interface in the setup cycle"},
+                   interface_image(addr), old_value);
+      @(negedge bench.clk);
+      apb.penable = 1'b1;
+      expect_equal({regs[index].name, " PREADY in the access cycle"}, 32'(apb.pready), 1);
+      expect_equal({regs[index].name, " PSLVERR"}, 32'(apb.pslverr), 0);
+      expect_equal({regs[index].name, " at its interface in cycle s + 1"}, interface_image(addr),
+                   old_value);
+      @(negedge bench.clk);
+      bus_idle();
+      expect_equal({regs[index].name, " at its interface in cycle s + 2"}, interface_image(addr),
+                   new_value);
+      mirror[addr] = new_value;
+      read_expect(addr, stored_image(index), regs[index].name);
+    endtask
+
+    // Gate generator registers: interface timing, sign extension, status,
+    // counts and the GATE_LATE cause
+    task test_gate();
+      logic [31:0] want;
+      $display("test gate");
+      apply_reset(2);
+      foreach (regs[i]) begin
+        if (regs[i].addr < 16'h800 || !is_stored(regs[i].kind)) continue;
+        gate_write_timing(i, $urandom, 4'hF);
+        gate_write_timing(i, $urandom, 4'($urandom));
+        gate_write_timing(i, 32'hFFFF_FFFF, 4'hF);
+        gate_write_timing(i, $urandom, 4'($urandom));
+      end
+
+      // GATE_DELAY reads sign-extended from bit 17, and takes byte 2 alone
+      for (int i = 0; i < NUM_DATA_INPUTS; i++) begin
+        write_stored(find_reg(16'h820 + 16'(4 * i)), 32'h0002_0000, 4'hF);
+        read_expect(16'h820 + 16'(4 * i), 32'hFFFE_0000, $sformatf("GATE_DELAY%0d negative", i));
+        write_stored(find_reg(16'h820 + 16'(4 * i)), 32'h0001_0000, 4'h4);
+        read_expect(16'h820 + 16'(4 * i), 32'h0001_0000, $sformatf("GATE_DELAY%0d byte 2", i));
+        write_stored(find_reg(16'h820 + 16'(4 * i)), 32'h0003_FFFF, 4'hF);
+        read_expect(16'h820 + 16'(4 * i), 32'hFFFF_FFFF, $sformatf("GATE_DELAY%0d of -1", i));
+        expect_equal($sformatf("GATE_DELAY%0d at its interface", i), 32'(gate.delay[i]),
+                     32'h3_FFFF);
+      end
+
+      // Status and counts follow the unit and refuse writes
+      repeat (3) begin
+        randomize_status();
+        read_expect(16'h804, {30'd0, gate.waiting, gate.running}, "GATE_STAT");
+        for (int i = 0; i < NUM_DATA_INPUTS; i++) begin
+          read_expect(16'h860 + 16'(4 * i), gate.gates[i], $sformatf("GATE_GATES%0d", i));
+          read_expect(16'h880 + 16'(4 * i), gate.held[i], $sformatf("GATE_HELD%0d", i));
+          read_expect(16'h8A0 + 16'(4 * i), gate.late[i], $sformatf("GATE_LATE%0d", i));
+        end
+      end
+      write_expect(16'h804, 32'h3, 4'hF, 1'b1);
+      write_expect(16'h860, 32'h0, 4'hF, 1'b1);
+      write_expect(16'h89C, 32'h0, 4'h1, 1'b1);
+      write_expect(16'h8BC, 32'h0, 4'h8, 1'b1);
+      read_expect(16'h8BC, gate.late[7], "GATE_LATE7 after a refused write");
+
+      // Holes in the window
+      for (int addr = 'h810; addr < 'h820; addr += 4) begin
+        write_expect(APB_ADDR_W'(addr), $urandom, 4'hF, 1'b1);
+      end
+      write_expect(16'h802, 32'h1, 4'hF, 1'b1);
+      write_expect(16'h8C0, 32'h1, 4'hF, 1'b1);
+      read_expect(16'h800, mirror[16'h800], "GATE_CTRL after writes to holes");
+
+      // A late pulse sets its cause in the next cycle and raises irq a cycle later
+      write_expect(16'h014, 32'(1) << IRQ_GATE_LATE, 4'hF, 1'b0);
+      read_expect(16'h010, 32'h0, "IRQ_CAUSE before a late pulse");
+      gate.late_pulse = 1'b1;
+      @(negedge bench.clk);
+      gate.late_pulse = 1'b0;
+      expect_equal("GATE_LATE cause in the cycle after the pulse", 32'(dut.irq_cause), 32'h1_0000);
+      expect_equal("irq in the cycle after the pulse", 32'(bench.irq), 0);
+      @(negedge bench.clk);
+      expect_equal("irq two cycles after the pulse", 32'(bench.irq), 1);
+      read_expect(16'h010, 32'h1_0000, "GATE_LATE cause");
+      write_expect(16'h010, 32'h1_0000, 4'h3, 1'b0);
+      read_expect(16'h010, 32'h1_0000, "GATE_LATE cause after a clear without byte 2");
+      write_expect(16'h010, 32'h1_0000, 4'h4, 1'b0);
+      want = 32'h0;
+      read_expect(16'h010, want, "GATE_LATE cause cleared");
+      idle(1);
+      expect_equal("irq after the clear", 32'(bench.irq), 0);
+      write_expect(16'h014, 32'h0, 4'hF, 1'b0);
+    endtask
+
     function logic selected(string name);
       return test_name == "all" || test_name == name;
     endfunction
@@ -1833,7 +1978,8 @@ module tb_abq_csr;
     function new(virtual tb_abq_csr_if bench, virtual abq_apb_if apb, virtual abq_tdc_ctl_if tdc,
                  virtual abq_merge_ctl_if merge, virtual abq_servo_ctl_if servo,
                  virtual abq_slot_ctl_if slot, virtual abq_dma_ctl_if dma,
-                 virtual abq_fsync_ctl_if fsync, virtual abq_stats_ctl_if stats);
+                 virtual abq_fsync_ctl_if fsync, virtual abq_stats_ctl_if stats,
+                 virtual abq_gate_ctl_if gate);
       this.bench = bench;
       this.apb   = apb;
       this.tdc   = tdc;
@@ -1843,6 +1989,7 @@ module tb_abq_csr;
       this.dma   = dma;
       this.fsync = fsync;
       this.stats = stats;
+      this.gate  = gate;
     endfunction
 
     task run();
@@ -1916,6 +2063,7 @@ module tb_abq_csr;
       if (selected("hist_drop")) test_hist_drop();
       if (selected("skew_guard")) test_skew_guard();
       if (selected("skew_timing")) test_skew_timing();
+      if (selected("gate")) test_gate();
       if (selected("random")) test_random();
 
       idle(4);
@@ -1932,7 +2080,7 @@ module tb_abq_csr;
 
   initial begin
     csr_bench test_bench;
-    test_bench = new(bench, apb, tdc, merge, servo, slot, dma, fsync, stats);
+    test_bench = new(bench, apb, tdc, merge, servo, slot, dma, fsync, stats, gate);
     test_bench.run();
   end
 

@@ -9,8 +9,8 @@ PKG_PATH = os.path.join(os.path.dirname(os.path.abspath(__file__)), "..", "..", 
 # Field layout: register -> field -> (lsb, width)
 FIELDS = {
     "RUN": {"RUN": (0, 1)},
-    "IRQ_CAUSE": {"CAUSE": (0, 16)},
-    "IRQ_MASK": {"MASK": (0, 16)},
+    "IRQ_CAUSE": {"CAUSE": (0, 17)},
+    "IRQ_MASK": {"MASK": (0, 17)},
     "CH_EN": {"CH_EN": (0, 9)},
     "DEAD_TIME": {"CYCLES": (0, 8)},
     "PRELOAD_LO": {"VALUE": (0, 32)},
@@ -63,7 +63,7 @@ COMMAND_BITS = {
     "ACQ_CTRL": 0x3,
     "SERVO_CTRL": 0x2,
     "DMA_ERR": 0x1,
-    "IRQ_CAUSE": 0xFFFF,
+    "IRQ_CAUSE": 0x1FFFF,
 }
 
 RESET_VALUES = {

@@ -17,6 +17,7 @@ module abq_csr (
     abq_dma_ctl_if.csr dma,
     abq_fsync_ctl_if.csr fsync,
     abq_stats_ctl_if.csr stats,
+    abq_gate_ctl_if.csr gate,
     output logic irq
 );
   import abq_pkg::*;
@@ -62,6 +63,9 @@ module abq_csr (
   logic [APB_DATA_W-1:0] stats_rdata;
   logic stats_hit;
   logic stats_error;
+  logic [APB_DATA_W-1:0] gate_rdata;
+  logic gate_hit;
+  logic gate_error;
 
   logic table_hit;
   logic table_done;
@@ -131,10 +135,10 @@ module abq_csr (
   assign apb.prdata = rdata_q;
 
   assign read_data = core_rdata | irq_rdata | tdc_rdata | servo_rdata | slot_rdata | dma_rdata
-      | stats_rdata;
+      | stats_rdata | gate_rdata;
   assign access_error = !(core_hit || irq_hit || tdc_hit || servo_hit || slot_hit || dma_hit
-      || stats_hit) || (apb.pwrite && core_hit && core_read_only)
-      || tdc_error || servo_error || slot_error || dma_error || stats_error;
+      || stats_hit || gate_hit) || (apb.pwrite && core_hit && core_read_only)
+      || tdc_error || servo_error || slot_error || dma_error || stats_error || gate_error;
 
   // Identity, RUN and STATUS
   always_comb begin
@@ -190,6 +194,7 @@ module abq_csr (
     cause_set[IRQ_SLIP] = fsync.fs_slip_pulse;
     cause_set[IRQ_SNAPSHOT] = stats.snapshot_pulse;
     cause_set[IRQ_HIST_DROP] = stats.hist_drop_pulse || fs_hist_drop;
+    cause_set[IRQ_GATE_LATE] = gate.late_pulse;
   end
 
   abq_csr_irq u_irq (
@@ -292,6 +297,20 @@ module abq_csr (
       .resid_done  (resid_done),
       .resid_rdata (resid_rdata),
       .stats       (stats)
+  );
+
+  abq_csr_gate u_gate (
+      .clk         (clk),
+      .rst_n       (rst_n),
+      .addr        (apb.paddr),
+      .write       (apb.pwrite),
+      .wdata       (apb.pwdata),
+      .wmask       (wmask),
+      .write_commit(write_commit),
+      .rdata       (gate_rdata),
+      .hit         (gate_hit),
+      .error       (gate_error),
+      .gate        (gate)
   );
 
 endmodule
