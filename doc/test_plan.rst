@@ -99,6 +99,67 @@ Features and tests
    * - Reset in traffic, random initial state
      - ``*_reset*``, ``*_random_init``, ``*_randinit``
      - ``top_reset_mid``, ``top_random_init``
+   * - Gate times, pitch, offset and delay commits, two gates in a cycle
+     - ``gate_nominal``, ``gate_ppm_plus``, ``gate_ppm_minus``,
+       ``gate_pitches``, ``gate_delay_limits``, ``gate_two_per_cycle``,
+       ``gate_commits``, ``gate_random*``, ``gate_all``
+     - ``top_gate_open_pitch``, ``top_gate_width``
+   * - Gate generator left disabled, and its registers
+     - ``csr_gate``
+     - ``top_gate_disabled``
+   * - Gates in closed loop at the delay limits under a merge backlog
+     - none
+     - ``top_gate_closed_limits``
+   * - Gates brought together by a commit, LATE and its cause
+     - none
+     - ``top_gate_commit_close``
+   * - Gate hold-off after detections
+     - ``gate_holdoff``
+     - ``top_gate_holdoff``
+   * - Gates across epoch restarts, a hand-off and the count wrap
+     - ``gate_restart``, ``gate_jump``
+     - ``top_gate_restart``, ``top_gate_wrap``
+   * - Gates through a reset and from random initial state
+     - ``gate_reset_mid``, ``gate_random_init``
+     - ``top_gate_reset``, ``top_gate_random_init``
+   * - Gate counters saturating at a narrow width
+     - ``gate_saturation``
+     - none
+   * - Gates on the true slot grid, pilot dropout and tracking
+     - none
+     - ``top_gate_dropout_short``, ``top_gate_tracking_short``
+   * - Gates through a 200 us pilot dropout at N = 4 on all eight inputs,
+       with two gates in many cycles. The loop runs at BW_HZ = 20,000 on a
+       pilot with 10 ps RMS jitter and no frequency offset. From the cycle
+       in which LOCK_STAT first reads locked to the end of the run, every
+       gated slot gets one gate, no gate is LATE or HELD, LOCK_LOSS stays
+       0, and the gates lie within 5 ps RMS and 25 ps peak of the true
+       slot grid.
+     - none
+     - ``top_gate_dropout`` (outside CI)
+   * - Gates over 10 ms of tracking at N = 64 and OFFSET = 63 (slots 63,
+       127, 191 and 255) on inputs 3 and 4, which hold the most negative
+       and the most positive GATE_DELAY. The other six inputs are masked,
+       which keeps the log and the model small. The pilot is acquired and
+       tracked at BW_HZ = 1,000, offset by 3 ppm, with 30 ps RMS jitter
+       and 1 % of pilots missing. From the cycle in which LOCK_STAT first
+       reads locked, for at least 10 ms, every gated slot gets one gate
+       and the gates lie within 5 ps RMS and 25 ps peak of the true slot
+       grid.
+     - none
+     - ``top_gate_tracking_10ms`` (outside CI)
+
+The gate tests check the gate ports cycle by cycle against the gate model
+in dv/model/gates.py. The testbench logs every cycle with a gate, every
+strobe, write and count jump, and a monitor bound to the epoch interface
+logs every publish and restart. In open loop the model also predicts the
+epochs from SLOT_PERIOD and the first pilot and holds the monitored ones
+to that. The model then places every gate from those epochs by the rules
+of the specification, so the gates, their codes, ``gate_width`` and the
+GATES, HELD and LATE counts of each snapshot must match exactly. The
+closed-loop tests also hold each gate, less its GATE_DELAY, to the true
+slot grid of the pilot source after lock: 5 ps RMS and 25 ps peak, every
+gated slot once.
 
 Cover points
 ------------
@@ -190,6 +251,11 @@ The proofs run with ``make formal``. Each file gives its size and depth.
    * - formal/servo_sat.sby
      - accumulators saturate rather than wrap
      - both accumulators; k-induction of depth 4
+   * - formal/gate_gen.sby
+     - no input of the gate generator takes three gates for one cycle,
+       and no gate is emitted twice or out of order
+     - one walker and its output stage at full width, with the shared
+       precompute, settings, count and hits free; k-induction of depth 6
 
 Coverage
 --------

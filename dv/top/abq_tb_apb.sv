@@ -26,6 +26,9 @@ module abq_tb_apb
   longint transfers = 0;
   int most_waits = 0;
 
+  // Setup cycle of the transfer in progress
+  longint setup_cycle = -1;
+
   // Cycle of the last completed access to the interrupt registers
   longint irq_write_cycle = -100;
 
@@ -58,7 +61,7 @@ module abq_tb_apb
     end else if (irq_at[(abq_tb_pkg::cycle+7)%4] === 1'b1) begin
       abq_tb_pkg::fail(
           $sformatf(
-          "irq was high with IRQ_CAUSE 0x%08h and IRQ_MASK 0x%04h", value, abq_tb_pkg::irq_mask()));
+          "irq was high with IRQ_CAUSE 0x%08h and IRQ_MASK 0x%05h", value, abq_tb_pkg::irq_mask()));
     end
   endfunction
 
@@ -101,6 +104,7 @@ module abq_tb_apb
                              input logic [APB_DATA_W-1:0] data,
                              input logic [APB_DATA_W/8-1:0] strobe);
     #1;
+    setup_cycle = abq_tb_pkg::cycle;
     psel = 1'b1;
     penable = 1'b0;
     pwrite = write;
@@ -168,6 +172,10 @@ module abq_tb_apb
       @(posedge clk);
     end
     if (write && error === 1'b0) record_write(address, data, strobe);
+    if (write) begin
+      abq_tb_pkg::gate_log($sformatf("write %0d %0h %0h %0h %0d", setup_cycle, address, data,
+                                     strobe, error === 1'b0 ? 0 : 1));
+    end
     if (address != REG_TBL_DATA && address != REG_RESID_DATA && !may_wait && waited > 0) begin
       abq_tb_pkg::fail($sformatf("%0d wait states on 0x%03h", waited, address));
     end
@@ -210,7 +218,7 @@ module abq_tb_apb
     if (abq_tb_pkg::cycle == irq_check_cycle && rst_n === 1'b1 &&
         abq_tb_pkg::cycle - irq_write_cycle > 2 && irq !== 1'b1) begin
       abq_tb_pkg::fail($sformatf(
-                       "irq is low after IRQ_CAUSE read 0x%08h with IRQ_MASK 0x%04h",
+                       "irq is low after IRQ_CAUSE read 0x%08h with IRQ_MASK 0x%05h",
                        irq_cause_read,
                        abq_tb_pkg::irq_mask()
                        ));

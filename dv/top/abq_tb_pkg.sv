@@ -38,6 +38,13 @@ package abq_tb_pkg;
     if (seen_fd != 0) $fdisplay(seen_fd, "%s", line);
   endfunction
 
+  // Gate ports, epochs, strobes and writes, for the gate model
+  int gate_fd = 0;
+
+  function automatic void gate_log(input string line);
+    if (gate_fd != 0) $fdisplay(gate_fd, "%s", line);
+  endfunction
+
   // Register mirror
   function automatic logic [31:0] reset_value(input logic [APB_ADDR_W-1:0] address);
     case (address)

@@ -347,6 +347,11 @@ module abq_tb_script
     abq_tb_pkg::seen_fd = $fopen({directory, "/seen.txt"}, "w");
     if (abq_tb_pkg::seen_fd == 0)
       abq_tb_pkg::fail($sformatf("cannot write %s/seen.txt", directory));
+    if ($test$plusargs("gate_log")) begin
+      abq_tb_pkg::gate_fd = $fopen({directory, "/gates.txt"}, "w");
+      if (abq_tb_pkg::gate_fd == 0)
+        abq_tb_pkg::fail($sformatf("cannot write %s/gates.txt", directory));
+    end
     u_latch.start(directory);
     load_script({directory, "/script.txt"});
     cycle_bound += longint'(settle + drain_bound) + 100000;

@@ -43,6 +43,9 @@ module tb_abq_top;
   logic signed [DCO_W-1:0] dco_word;
   logic dco_strobe;
   logic irq;
+  logic [NUM_DATA_INPUTS-1:0][GATES_PER_CYCLE-1:0] gate_valid;
+  logic [NUM_DATA_INPUTS-1:0][GATES_PER_CYCLE-1:0][FINE_W-1:0] gate_code;
+  logic [NUM_DATA_INPUTS-1:0][GATE_WIDTH_W-1:0] gate_width;
 
   longint max_cycles = 0;
 
@@ -94,7 +97,10 @@ module tb_abq_top;
       .m_axi_bready(m_axi_bready),
       .dco_word(dco_word),
       .dco_strobe(dco_strobe),
-      .irq(irq)
+      .irq(irq),
+      .gate_valid(gate_valid),
+      .gate_code(gate_code),
+      .gate_width(gate_width)
   );
 
   abq_tb_latch u_latch (
@@ -179,6 +185,46 @@ module tb_abq_top;
     mask_before = abq_tb_pkg::irq_mask();
   end
 
+  // Gate ports, data strobes and count jumps, logged for the gate model
+  logic [NUM_DATA_INPUTS-1:0][GATE_WIDTH_W-1:0] width_before = '0;
+  coarse_t count_before = '0;
+
+  always @(negedge clk) begin
+    if (abq_tb_pkg::cycle >= 0 && rst_n !== 1'b1) begin
+      abq_tb_pkg::gate_log($sformatf("reset %0d", abq_tb_pkg::cycle));
+    end else if (rst_n === 1'b1) begin
+      if (abq_tb_pkg::count_mirror != count_before + 1'b1) begin
+        abq_tb_pkg::gate_log($sformatf("count %0d %0d", abq_tb_pkg::cycle,
+                                       abq_tb_pkg::count_mirror));
+      end
+      if (lat_hit[NUM_DATA_INPUTS-1:0] != '0) begin
+        abq_tb_pkg::gate_log($sformatf("hit %0d %0h", abq_tb_pkg::cycle,
+                                       lat_hit[NUM_DATA_INPUTS-1:0]));
+      end
+      for (int i = 0; i < NUM_DATA_INPUTS; i++) begin
+        if (gate_valid[i] !== '0) begin
+          abq_tb_pkg::gate_log($sformatf(
+                               "gate %0d %0d %0d %b %0d %0d %0d",
+                               abq_tb_pkg::cycle,
+                               abq_tb_pkg::count_mirror,
+                               i,
+                               gate_valid[i],
+                               gate_code[i][0],
+                               gate_code[i][1],
+                               gate_width[i]
+                               ));
+        end
+      end
+    end
+    for (int i = 0; i < NUM_DATA_INPUTS; i++) begin
+      if (abq_tb_pkg::cycle >= 0 && gate_width[i] !== width_before[i]) begin
+        abq_tb_pkg::gate_log($sformatf("width %0d %0d %0d", abq_tb_pkg::cycle, i, gate_width[i]));
+      end
+    end
+    width_before = gate_width;
+    count_before = abq_tb_pkg::count_mirror;
+  end
+
   // Cycle watchdog
   always @(posedge clk) begin
     if (max_cycles == 0 && abq_tb_pkg::cycle == 0) begin
@@ -200,6 +246,8 @@ module tb_abq_top;
     u_dco.summary();
     if (abq_tb_pkg::seen_fd != 0) $fclose(abq_tb_pkg::seen_fd);
     abq_tb_pkg::seen_fd = 0;
+    if (abq_tb_pkg::gate_fd != 0) $fclose(abq_tb_pkg::gate_fd);
+    abq_tb_pkg::gate_fd = 0;
     if (abq_tb_pkg::errors == 0) $display("TEST PASSED");
     else $display("TEST FAILED with %0d errors", abq_tb_pkg::errors);
     $finish;

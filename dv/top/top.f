@@ -7,5 +7,6 @@ abq_tb_axi_mem.sv
 abq_tb_host.sv
 abq_tb_dco.sv
 abq_tb_script.sv
+abq_tb_epoch_monitor.sv
 tb_abq_top.sv
 -F ../cover/cover.f

@@ -1,0 +1,410 @@
+"""Top-level gate cases: the record path as usual, plus the gate stream against the gate model."""
+
+import math
+import os
+
+import datapath
+import gates
+import runs
+from checker import check as check_stream
+from stimulus import PILOT_INPUT, TICKS_PER_U
+
+U_PS = 1e12 / 384e6 / 4096
+GATE_GATES0 = 0x860
+GATE_HELD0 = 0x880
+GATE_LATE0 = 0x8A0
+GATE_STAT = 0x804
+DATA_INPUTS = 8
+# Cycles a logged read may start after its mark
+READ_SLACK = 40
+
+
+def expand_script(case):
+    steps = []
+    names = []
+    for step in case["script"]:
+        if step[0] == "gate_counts":
+            name = step[1]
+            names.append(name)
+            steps.append(["mark", "gate_snapshot_" + name])
+            steps.append(["wr", "STATS_CTRL", 1])
+            steps.append(["wait", 60])
+            for kind, base in (("gates", GATE_GATES0), ("held", GATE_HELD0),
+                               ("late", GATE_LATE0)):
+                for index in range(DATA_INPUTS):
+                    steps.append(["rd_log", "0x%x" % (base + 4 * index),
+                                  "%s_%s%d" % (name, kind, index)])
+        elif step[0] == "gate_irq":
+            steps.append(["mark", "gate_irq_" + step[1]])
+            steps.append(["rd_log", "IRQ_CAUSE", "%s_irq" % step[1]])
+        elif step[0] == "gate_stat":
+            steps.append(["mark", "gate_stat_" + step[1]])
+            steps.append(["rd_log", "0x%x" % GATE_STAT, "%s_stat" % step[1]])
+        else:
+            steps.append(step)
+    return steps, names
+
+
+def generate(case, case_path, out_dir):
+    case = dict(case)
+    case["script"], names = expand_script(case)
+    delays = runs.delays_of(case)
+    first = {}
+    original = datapath.Epochs
+
+    class Recorded(original):
+        def __init__(self, first_time, period):
+            super().__init__(first_time, period)
+            first.setdefault("time", int(first_time))
+            first.setdefault("period", int(period))
+
+    # Closed-loop and restart cases keep RUN = 0, so they expect no record at all
+    def no_records(build_case, build_delays, hits, script):
+        expected = datapath.Expected()
+        expected.segment = datapath.Segment(script)
+        expected.counts = datapath.CountMap(expected.segment)
+        return expected
+
+    records = case.get("gate_checks", {}).get("records", True)
+    datapath.Epochs = Recorded
+    try:
+        runs.run_core(case, case_path, out_dir, build=None if records else no_records)
+    finally:
+        datapath.Epochs = original
+
+    info = {"snapshots": names, "checks": case.get("gate_checks", {}),
+            "open_loop": first}
+    pilot = case.get("pilot")
+    grid = case.get("gate_checks", {}).get("grid")
+    if pilot and grid:
+        from stimulus import pilot_grid
+        origin, period = pilot_grid(pilot)
+        skew = 0
+        for step in case["script"]:
+            if step[0] == "skew_ideal" and int(step[1]) == PILOT_INPUT:
+                skew = -int(round(delays[PILOT_INPUT][0] / TICKS_PER_U))
+        info["grid"] = {"origin_u": (origin + int(delays[PILOT_INPUT][0])) / TICKS_PER_U,
+                        "skew_u": skew, "slot_u": period / TICKS_PER_U / 256.0}
+    runs.write_json(out_dir, "gates_expected.json", info)
+    runs.append_meta(out_dir, [("extension", "gate_cases")])
+    return 0
+
+
+def marks(out_dir, kind="mark"):
+    found = {}
+    for text in runs.logged_events(out_dir):
+        fields = text.split()
+        if fields[0] == kind:
+            found[fields[1]] = int(fields[2])
+    return found
+
+
+def port_rows(model):
+    rows = {}
+    for gate in model.emitted:
+        key = (gate["cycle"], gate["input"])
+        row = rows.setdefault(key, {"valid": [0, 0], "code": [0, 0], "gates": [None, None]})
+        row["valid"][gate["port"]] = 1
+        row["code"][gate["port"]] = gate["code"]
+        row["gates"][gate["port"]] = gate
+        row["width"] = gate["width"]
+    return rows
+
+
+def compare_ports(log, model, failures):
+    expected = port_rows(model)
+    seen = {}
+    for cycle, count, index, valid0, valid1, code0, code1, width in log.gates:
+        seen[(cycle, index)] = (count, valid0, valid1, code0 if valid0 else 0,
+                                code1 if valid1 else 0, width)
+    mismatches = []
+    for key in sorted(set(expected) | set(seen)):
+        want = expected.get(key)
+        got = seen.get(key)
+        want_tuple = None if want is None else (want["valid"][0], want["valid"][1],
+                                                want["code"][0], want["code"][1],
+                                                want["width"])
+        got_tuple = None if got is None else got[1:]
+        if want_tuple != got_tuple:
+            detail = ""
+            if want is not None:
+                detail = " ".join("(k %d, j %d, T %d)" % (g["identity"][0], g["identity"][1],
+                                                          g["time"])
+                                  for g in want["gates"] if g is not None)
+            mismatches.append("cycle %d input %d: seen %s, model %s %s" % (
+                key[0], key[1], got_tuple, want_tuple, detail))
+    print("  gate cycles: %d seen, %d in the model, %d differ" %
+          (len(seen), len(expected), len(mismatches)))
+    for line in mismatches[:12]:
+        print("    " + line)
+    if mismatches:
+        failures.append("%d gate cycles differ from the model, first: %s" %
+                        (len(mismatches), mismatches[0]))
+    for cycle, count, index, *_ in log.gates:
+        if model.count(cycle) != count:
+            failures.append("count %d in cycle %d, the count map says %d" %
+                            (count, cycle, model.count(cycle)))
+            break
+
+
+def port_invariants(log, failures):
+    problems = []
+    last_time = {}
+    breaks = sorted(set(log.resets) | {c for c, _ in log.counts})
+    for cycle, count, index, valid0, valid1, code0, code1, width in log.gates:
+        while breaks and breaks[0] <= cycle:
+            breaks.pop(0)
+            last_time = {}
+        if valid1 and not valid0:
+            problems.append("cycle %d input %d: gate on [1] without [0]" % (cycle, index))
+        if valid0 and valid1 and code1 - code0 < gates.GAP_FLOOR:
+            problems.append("cycle %d input %d: codes %d, %d out of order or closer than %d" %
+                            (cycle, index, code0, code1, gates.GAP_FLOOR))
+        for valid, code in ((valid0, code0), (valid1, code1)):
+            if not valid:
+                continue
+            time = ((count + gates.GATE_LEAD) << 12) + code
+            if index in last_time:
+                step = gates.signed(time - last_time[index], 60)
+                if step < gates.GAP_FLOOR:
+                    problems.append("cycle %d input %d: gate %d u after the one before" %
+                                    (cycle, index, step))
+            last_time[index] = time
+    for line in problems[:8]:
+        print("    " + line)
+    failures.extend(problems[:8])
+
+
+def compare_counts(out_dir, log, model, info, failures):
+    names = info["snapshots"]
+    if not names:
+        return
+    takes = [setup + 2 for setup, address, data, strobe, error in log.writes
+             if address == gates.REG_STATS_CTRL and not error and data & 1]
+    if len(takes) != len(names):
+        failures.append("%d snapshot writes logged for %d gate_counts steps" %
+                        (len(takes), len(names)))
+        return
+    resets = sorted(log.resets)
+    logged = dict(runs.logged_registers(out_dir))
+    previous = -1
+    for name, take in zip(names, takes):
+        start = max([previous] + [r + 1 for r in resets if r < take])
+        for kind in ("gates", "held", "late"):
+            for index in range(DATA_INPUTS):
+                want = sum(values[index] for cycle, values in model.counts[kind].items()
+                           if start <= cycle < take)
+                label = "%s_%s%d" % (name, kind, index)
+                got = logged.get(label)
+                if got is None:
+                    failures.append("read %s was not logged" % label)
+                elif got != want:
+                    failures.append("%s reads %d, the model counts %d (cycles %d..%d)" %
+                                    (label, got, want, start, take - 1))
+        row = " ".join("%d/%d/%d" % (logged.get("%s_gates%d" % (name, i), -1),
+                                     logged.get("%s_held%d" % (name, i), -1),
+                                     logged.get("%s_late%d" % (name, i), -1))
+                       for i in range(DATA_INPUTS))
+        print("  snapshot %s at cycle %d, gates/held/late per input: %s" % (name, take, row))
+        previous = take
+
+
+def compare_irq(out_dir, log, model, failures):
+    logged = dict(runs.logged_registers(out_dir))
+    found = marks(out_dir)
+    clears = [setup for setup, address, data, strobe, error in log.writes
+              if address == gates.REG_IRQ_CAUSE and not error and (data >> 16) & 1]
+    clears += sorted(log.resets)
+    late_cycles = sorted(c for c, values in model.counts["late"].items() if sum(values))
+    for mark, cycle in sorted(found.items()):
+        if not mark.startswith("gate_irq_"):
+            continue
+        name = mark[len("gate_irq_"):]
+        value = logged.get("%s_irq" % name)
+        if value is None:
+            failures.append("IRQ_CAUSE read %s was not logged" % name)
+            continue
+        since = max([c for c in clears if c < cycle], default=-1)
+        sure = [c for c in late_cycles if since + 2 < c <= cycle - 6]
+        unsure = [c for c in late_cycles if cycle - 6 < c <= cycle + READ_SLACK or
+                  since - 2 <= c <= since + 2]
+        bit = (value >> 16) & 1
+        print("  IRQ_CAUSE %s at cycle %d reads GATE_LATE %d, the model drops %d gates before" %
+              (name, cycle, bit, len(sure)))
+        if unsure:
+            print("    a drop lies within the read's own slack, so the bit is not checked")
+            continue
+        if bit != int(bool(sure)):
+            failures.append("IRQ_CAUSE.GATE_LATE reads %d at cycle %d, the model drops %d gates"
+                            " since cycle %d" % (bit, cycle, len(sure), since))
+
+
+def compare_open_loop(log, info, failures):
+    first = info.get("open_loop", {})
+    if not first or not log.publishes:
+        return
+    since = max(log.resets, default=-1)
+    restarts = sorted(c for c in log.restarts if c > since)
+    run = [p for p in log.publishes
+           if p["cycle"] > since and (not restarts or p["cycle"] < restarts[0])]
+    if not run:
+        return
+    period = first["period"]
+    base = first["time"] << gates.FRACTION_BITS
+    wrong = 0
+    for number, epoch in enumerate(run):
+        value = (base + number * 256 * period) & ((1 << 82) - 1)
+        want = (value >> gates.FRACTION_BITS, value & ((1 << 22) - 1), period,
+                (1 << 63) // period)
+        got = (epoch["epoch"], epoch["fraction"], epoch["period"], epoch["recip"])
+        if want != got:
+            wrong += 1
+            if wrong == 1:
+                failures.append("open-loop epoch %d published in cycle %d is %s, predicted %s" %
+                                (number, epoch["cycle"], got, want))
+    print("  open-loop epochs: %d monitored after the last reset and before any restart, %d differ"
+          " from the prediction" %
+          (len(run), wrong))
+
+
+def check_grid(out_dir, log, model, info, failures):
+    grid = info.get("grid")
+    checks = info["checks"]
+    if not grid:
+        return
+    start = checks["grid"].get("from_cycle", 0)
+
+    # Start at a polled event, such as the cycle in which LOCK_STAT first read locked
+    event = checks["grid"].get("from_event")
+    if event:
+        polled = marks(out_dir, "polled").get(event)
+        if polled is None:
+            failures.append("no polled %s event to start the slot grid from" % event)
+            return
+        start = max(start, polled)
+    origin = grid["origin_u"] + grid["skew_u"]
+    slot = grid["slot_u"]
+    matched = [g for g in model.emitted if g["cycle"] >= start]
+    seen = {(c, i) for c, _, i, *_ in log.gates}
+    errors = []
+    offsets = set()
+    per_input = {}
+    per_error = {}
+    for gate in matched:
+        if (gate["cycle"], gate["input"]) not in seen:
+            continue
+        count_offset = model.count(gate["cycle"]) - gate["cycle"]
+        position = (gate["time"] - gate["delay"] - origin - 4096 * count_offset) / slot
+        nearest = round(position)
+        errors.append((position - nearest) * slot * U_PS)
+        per_error.setdefault(gate["input"], []).append(errors[-1])
+        k, j = gate["identity"]
+        offsets.add(nearest - (256 * k + gate["slot"]))
+        per_input.setdefault(gate["input"], []).append((nearest, k, j, gate["pitch"]))
+    if not errors:
+        failures.append("no gate after cycle %d to hold against the slot grid" % start)
+        return
+    rms = math.sqrt(sum(e * e for e in errors) / len(errors))
+    peak = max(abs(e) for e in errors)
+    rms_limit = checks["grid"].get("rms_ps", 5.0)
+    peak_limit = checks["grid"].get("peak_ps", 25.1)
+    last = max(g["cycle"] for g in matched)
+    print("  slot grid: %d gates in cycles %d..%d (%.3f ms), error %.2f ps RMS, %.2f ps peak" %
+          (len(errors), start, last, (last - start) / 384e3, rms, peak))
+    for index, values in sorted(per_error.items()):
+        print("    input %d: %d gates, %.2f ps RMS, %.2f ps peak" %
+              (index, len(values), math.sqrt(sum(e * e for e in values) / len(values)),
+               max(abs(e) for e in values)))
+    span_ms = checks["grid"].get("span_ms", 0.0)
+    if (last - start) / 384e3 < span_ms:
+        failures.append("the slot grid is held over %.3f ms, less than %.1f ms" %
+                        ((last - start) / 384e3, span_ms))
+    if rms > rms_limit:
+        failures.append("gate error %.2f ps RMS against the grid, limit %.1f" % (rms, rms_limit))
+    if peak > peak_limit:
+        failures.append("gate error %.2f ps peak against the grid, limit %.1f" %
+                        (peak, peak_limit))
+    if len(offsets) != 1:
+        failures.append("gates fall on %d different whole-period offsets of the grid" %
+                        len(offsets))
+    # Each gate is the one after the gate before, on the slot its identity names
+    for index, slots in sorted(per_input.items()):
+        for (first, k1, j1, pitch), (second, k2, j2, _) in zip(slots, slots[1:]):
+            following = (k2, j2) == (k1, j1 + 1) or (k2 == k1 + 1 and j2 == 0 and
+                                                     j1 == 256 // pitch - 1)
+            if not following or second <= first:
+                failures.append("input %d: gate (%d, %d) on slot %d follows (%d, %d) on slot %d" %
+                                (index, k2, j2, second, k1, j1, first))
+                break
+
+
+def check_expectations(log, model, info, failures):
+    checks = info["checks"]
+    totals = {kind: [0] * DATA_INPUTS for kind in model.counts}
+    for kind, table in model.counts.items():
+        for values in table.values():
+            totals[kind] = [a + b for a, b in zip(totals[kind], values)]
+    print("  model totals per input: gates %s, held %s, late %s" %
+          (totals["gates"], totals["held"], totals["late"]))
+    if checks.get("no_gates"):
+        if log.gates:
+            failures.append("%d cycles with a gate although the generator stays disabled" %
+                            len(log.gates))
+        if any(w for _, _, w in log.widths):
+            failures.append("gate_width changes although the generator stays disabled")
+    for index in checks.get("gated_inputs", []):
+        if totals["gates"][index] == 0:
+            failures.append("the model emits no gate on input %d" % index)
+    if checks.get("no_late") and sum(totals["late"]):
+        failures.append("the model drops %d gates as LATE" % sum(totals["late"]))
+    if checks.get("late") and not sum(totals["late"]):
+        failures.append("the case meant to drop gates, but the model drops none")
+    if checks.get("held") and not sum(totals["held"]):
+        failures.append("the case meant to hold gates off, but the model holds none")
+    if checks.get("two_per_cycle"):
+        pairs = sum(1 for g in log.gates if g[4])
+        print("  cycles with two gates of one input: %d" % pairs)
+        if not pairs:
+            failures.append("no cycle with two gates of one input")
+
+
+def check_widths(log, model, failures):
+    want = [(c, i, w) for c, i, w in model.width_changes if w]
+    got = [(c, i, w) for c, i, w in log.widths if w]
+    if want != got:
+        first = next(((a, b) for a, b in zip(want, got) if a != b),
+                     (want[len(got)] if len(want) > len(got) else None,
+                      got[len(want)] if len(got) > len(want) else None))
+        failures.append("gate_width changes differ: %d seen, %d in the model, first "
+                        "model %s seen %s" % (len(got), len(want), first[0], first[1]))
+    print("  gate_width changes to a width: %d seen, %d in the model" % (len(got), len(want)))
+
+
+def check(out_dir):
+    print("record stream against the model:")
+    passed = check_stream(out_dir)
+    info = runs.read_json(out_dir, "gates_expected.json")
+    failures = []
+    path = os.path.join(out_dir, "gates.txt")
+    if not os.path.exists(path):
+        print("FAIL: %s is missing" % path)
+        return False
+    log = gates.Log(path)
+    failures.extend(log.problems[:8])
+    print("gate stream against the gate model:")
+    print("  %d epochs published, %d restarts, %d strobe cycles, %d writes logged" %
+          (len(log.publishes), len(log.restarts), len(log.hits), len(log.writes)))
+    model = gates.Model(log).run()
+    compare_ports(log, model, failures)
+    port_invariants(log, failures)
+    check_widths(log, model, failures)
+    compare_counts(out_dir, log, model, info, failures)
+    compare_irq(out_dir, log, model, failures)
+    compare_open_loop(log, info, failures)
+    check_grid(out_dir, log, model, info, failures)
+    check_expectations(log, model, info, failures)
+    for line in failures:
+        print("FAIL: " + line)
+    if passed and not failures:
+        print("GATE CHECK PASSED")
+    return passed and not failures
