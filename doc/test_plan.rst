@@ -217,6 +217,21 @@ as hit when any test of the set hits it.
        (down from 0, up from LEN - 1)
      - ``fsync_acquire_*``, ``fsync_noise_*``, ``fsync_lost_relock``,
        ``fsync_slip_plus``, ``fsync_slip_minus``, ``fsync_slip_wrap``
+   * - ``input_cycle_cg`` (abq_gate_gen)
+     - one and two gates on the port in a cycle for each input, one and
+       two gates held in a cycle, and a cycle with a dropped gate
+     - ``gate_*``, ``top_gate_open_pitch``, ``top_gate_holdoff``,
+       ``top_gate_commit_close``
+   * - ``settings_cg``, ``width_cg`` (abq_gate_gen)
+     - every PITCH_LOG2 from 2 to 8 while gates run, hold-off on and
+       off, negative and positive delays, a masked input, and gate_width
+       changing to a width and back to 0
+     - ``gate_pitches``, ``gate_delay_limits``, ``gate_holdoff``,
+       ``top_gate_open_pitch``, ``top_gate_width``
+   * - ``stop_cg`` (abq_gate_gen)
+     - a run of gates ended by clearing ENABLE, by an epoch restart and
+       by a time-base load
+     - ``gate_restart``, ``gate_jump``, ``top_gate_restart``
 
 Frame starts always leave as a pair, first word on lane 0 and second
 word on lane 1, so the other two lane and kind pairs have no bin.

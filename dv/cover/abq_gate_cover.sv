@@ -90,8 +90,8 @@ module abq_gate_cover
         negative = 1'b0;
         positive = 1'b0;
         for (int i = 0; i < NUM_DATA_INPUTS; i++) begin
-          negative |= delay[i] < 0;
-          positive |= delay[i] > 0;
+          negative |= $signed(delay[i]) < 0;
+          positive |= $signed(delay[i]) > 0;
         end
         settings.sample(pitch_log2, holdoff != '0, negative, positive, mask != '1);
         if (!enable) stop.sample(STOP_DISABLE);

@@ -10,5 +10,6 @@
 ../../rtl/gate/abq_gate_count.sv
 ../../rtl/gate/abq_gate_gen.sv
 ../../rtl/chk/abq_gate_gen_chk.sv
+../cover/abq_gate_cover.sv
 tb_abq_gate_gen.sv
 tb_abq_gate_gen_narrow.sv
