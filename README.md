@@ -269,9 +269,9 @@ an inverted output, and setup slack fell in most units (abq_dma from
   passed, `make coverage` 300 passed and 1 known failure in Verilator,
   which is most of the time (the top-level bench runs about 5,000
   cycles a second there). That run failed on one mutant row of the gate
-  counter whose line a late change had renamed; the row was followed to
-  the new line and rerun alone (killed), and .ci/run was not repeated
-  whole after it.
+  counter whose line a late change had renamed. The row was followed to
+  the new line, and `make mutants` on the final tree then gave 34 killed
+  and 2 waived; .ci/run was not repeated whole after it.
 - The stats residual histograms take one bin per cycle for each input,
   so an input loses updates only where its cycles with two records on
   two bins outnumber its cycles with none by 31 (counted in
