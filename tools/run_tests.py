@@ -18,6 +18,7 @@ from pathlib import Path
 
 PASS_LINE = "TEST PASSED"
 DEFAULT_TIMEOUT = 600
+BUILD_TIMEOUT = 1800
 
 
 @dataclass
@@ -237,10 +238,14 @@ def run_one(root, test, out_dir, timeout=DEFAULT_TIMEOUT, sim="poppy", threads=1
         if ending not in ("finish", "fatal"):
             return done("error", f"simulator exit {code}, ended by {ending or 'nothing'}")
     else:
+        # The bench is built once and shared, so the wait for it is charged to
+        # the build's own limit, not to whichever test asked for it first
+        waited = time.monotonic()
         build_code, build_dir = verilator_binary(root, test, out_root or out_dir.parent,
-                                                 threads, deadline)
+                                                 threads, waited + BUILD_TIMEOUT)
         if build_code is None:
             return done("timeout", "verilator build")
+        deadline += time.monotonic() - waited
         if build_code != 0:
             return done("build", f"see {build_dir / 'build.log'}")
         command = [build_dir / "sim", f"+verilator+seed+{test.seed}"]
