@@ -498,43 +498,88 @@ is kept relative to the count: a gate's value is its time minus
 (count + 12) x 4096 in 24.22 fixed point, so the gate is due (e = c + 4)
 exactly when the whole part of that value lies in [0, 4096). The value
 drops by 4096 u every cycle, which only touches the bits above the fine
-field, and every compare is made on 24-bit whole parts.
+field, and every compare is made on 24-bit whole parts. The 24 whole
+bits reach about 2,048 cycles each way, which is why the unit stops for
+an epoch more than 1,024 cycles from the count (see below).
 
 The precompute (abq_gate_table) builds, for the epoch in use and the
 pattern seen in a cycle, the times of gates 0 to 3 of the progression
 that starts at slot OFFSET of periods r - 1 to r + 2, without the
-per-input delay. That takes OFFSET x T_r as two 4 x 32 products, the
-step N x T_r as a shift, and sixteen adds, over five stages. Its inputs
-are the epoch that will be in use five cycles later and the settings
-register one cycle later, which is why settings are seen six cycles
-after the register changes (s + 8 for a write whose setup phase is
-cycle s) and why an epoch waits 16 cycles before use. All inputs share
-the table, because only the delay differs between them.
+per-input delay, and the times of slot 0 of the same four periods. That
+takes OFFSET x T_r as two 4 x 32 products, the step N x T_r as a shift,
+and twenty adds, over five stages. Its inputs are the epoch that will be
+in use five cycles later and the settings register one cycle later,
+which is why settings are seen six cycles after the register changes
+(s + 8 for a write whose setup phase is cycle s) and why an epoch waits
+16 cycles before use. All inputs share the table, because only the
+delay differs between their seen sets. The table also hands out T_r of
+the next cycle, once and three times.
 
 A walker holds the next gate of its locked period as one value L0, the
 locked step and the number of gates left in the period, and the period
 number of the next first gate relative to the epoch in use (-8 to 3).
-In each cycle it forms four candidates as a pair of operands: L0 plus 0
-to 3 steps while inside the locked period, then table entries plus the
-delay. The whole part of each candidate comes from one 24-bit add of the
-operand whole parts and the carry of their fractions, and the gap checks
-(against the previous gate kept and between candidates) are 24-bit adds
-of the same parts, so every compare is one add stage from registers. The
-decision over three candidates is then a few gates, and the next L0 is a
-mux of the candidate sums, which were computed in parallel. This loop is
-the longest path of the unit: clock to output, about five mux levels
-into the operands, a 24-bit carry chain, the decision and the next-state
-mux.
+It also holds its committed set (pitch, offset, mask, gap, delay and
+width), under which its periods run. In each cycle it forms four
+candidates as pairs of operands under three readings. All three start
+with L0 plus 0 to 3 steps while inside the locked period. Past it, the
+committed reading takes slot 0 of each period from the table plus a
+per-input part, the first seen reading takes table entries plus the
+seen delay from the first boundary on, and the second seen reading does
+the same from the committed set's second boundary on (only possible at
+N = 128 and 256), with committed candidates before it. The per-input
+part is OFFSET x T + x N T plus the delay for x = 0 to 3, registered a
+cycle ahead from the committed offset, pitch and delay (or those of a
+start) and the next cycle's T_r with one 8 x 32 product. On a commit
+the walker loads the same part for the seen set instead, which the unit
+computes once for all inputs (its delay added per input), so the
+committed candidates are right in the very next cycle.
 
-The start (abq_gate_start) runs from six cycles before the epoch comes
-into use (c0). It takes the time left from slot 0 of period r - 1 to
-(c0 + 12) x 4096, multiplies its whole part by the top 16 bits of R (two
-20 x 8 products), rounds the slot up onto the pattern and multiplies the
-slot by T_r to get L0. The truncated reciprocal can put the slot up to
-two below the true one, so the gate found is the first gate or the one
-before it. The walker skips a late gate without counting it in c0, which
-costs one of its three candidates there, and at most two gates can be
-due in c0 anyway.
+The whole part of each candidate comes from one 24-bit add of the
+operand whole parts and the carry of their fractions, and the gap
+checks (against the previous gate kept and between candidates) are
+24-bit adds of the same parts, for the three readings in parallel, so
+every compare is one add stage from registers. The decision then walks
+the three candidates in order in the committed reading. At each of the
+first two boundaries of that reading it tests the seen set's first gate
+in the matching seen reading (not late, clear of the previous gate by
+the seen gap), and once a test passes it reads that seen reading for
+the rest of the cycle. The next L0 is a mux of the candidate sums, which
+were computed in parallel. This loop is the longest path of the unit:
+clock to output, about five mux levels into the operands, a 24-bit
+carry chain, the decision with the set test and the next-state mux.
+
+A third boundary in one cycle can only follow a gate more than a pilot
+period late, so two seen readings suffice and the specification says
+so. A set committed while the
+input waits on its first gate stays committed, so a second write that
+is not takeable leaves the input on a gate that is not late. A change
+that moves the pattern earlier than the last kept gate plus the gap
+never passes the test (the same test fails at every boundary), and the
+specification gives firmware a sequence through the mask bit for it.
+
+The start (abq_gate_start) runs from seven cycles before the epoch comes
+into use (c0). It first takes the epoch's part of the time left from
+slot 0 of period r - 1 to (c0 + 12) x 4096, and a cycle later subtracts
+the delay as seen in c0. It multiplies the whole part by the top 16
+bits of R (two 20 x 8 products), rounds the slot up onto the pattern in
+the same stage as it adds the products, multiplies the slot by T_r to
+get L0 and registers L0 before the walker takes it. The truncated
+reciprocal can put the slot up to two below the true one, so the gate
+found is the first gate or the one before it. The walker skips a late
+gate without counting it in c0, which costs one of its three candidates
+there, and at most two gates can be due in c0 anyway. The register
+after the final add takes the path from the start's time left to the
+walker's L0 off the walker's loop. The start begins a cycle earlier
+inside the 16-cycle epoch delay for it, with its own copy of the
+epoch, and the settings still enter as seen in c0, so nothing at the
+ports moves.
+
+The reach check keeps the cycle of the epoch in use two cycles ahead
+and compares it with the count then, so the verdict for a cycle is a
+register. A run stops like an epoch restart when the epoch in use
+leaves reach, and a start is dropped in the cycle before c0 when its
+epoch is out of reach in c0. Either raises the GATE_LATE cause without
+a count.
 
 The output stage is a fixed delay of three cycles and the port register,
 because every gate taken in cycle c is emitted in c + 4. A hit leaves
@@ -551,19 +596,23 @@ its take a cycle late too, from a register, so the copy still splits the
 counts at the take cycle of the records' snapshot, and no path runs from
 the register file through the stats unit into the gate generator.
 
-A stop (ENABLE seen low, an epoch restart or a count that did not step
-by one) clears the output stage and the start in the same cycle. The
-count is an input like any other, so the first cycle with a loaded count
-still shows the gates that were taken for the count before it.
+A stop (ENABLE seen low, an epoch restart, a count that did not step by
+one, or an epoch out of reach) clears the output stage and the start in
+the same cycle. The count is an input like any other, so the first
+cycle with a loaded count still shows the gates that were taken for the
+count before it.
 
 The bound checker (abq_gate_gen_chk) follows each gate's place in its
-input's sequence from the walker to the port. ``formal/gate_gen.sby``
-proves on one walker and its output stage, with the table, settings,
-count and hits free, that no input takes three gates for one cycle and
-that no identity is emitted twice, by k-induction of depth 6 (about a
-minute). The unit testbench (dv/gate) checks every port cycle, the status
-and the counts against a reference model written from the specification,
-which steps through gate identities one by one.
+input's sequence from the walker to the port, and follows the epoch in
+use from the publishes to check that no gate is taken while it is out
+of reach. ``formal/gate_gen.sby`` proves on one walker and its output
+stage, with the table, both sets, settings, count and hits free, that
+no input takes three gates for one cycle and that no identity is
+emitted twice, by k-induction of depth 6 (about three minutes). The unit
+testbench (dv/gate) checks every port cycle, the status and the counts
+against a reference model written from the specification, which steps
+through gate identities one by one and keeps each input's committed
+set.
 
 DMA
 ---

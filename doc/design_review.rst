@@ -448,4 +448,44 @@ mapping and the watermark.
      - GATES, HELD and LATE saturate like every snapshot count, and the
        specification gives the longest exact snapshot interval (6.8 s).
      - gate unit test at an 8-bit counter width
+   * - GG6
+     - A PITCH_LOG2 or OFFSET change seen while an input waited on the
+       first gate of a period applied to that period, so gates of the new
+       pattern already in the past were dropped and counted in LATE (up
+       to 139 per input at the mid-period pitch changes of
+       ``top_gate_open_pitch``). A legal commit looked like a timing
+       fault.
+     - medium
+     - Each input runs every period under a committed set of the
+       shadowed settings and takes the seen set at a period's first gate
+       only if that gate is still takeable under it (not late, clear of
+       the previous gate by the gap), also while it waits on the gate.
+       The walker forms its candidates under both sets. A change that
+       moves the pattern earlier than the last kept gate plus the gap
+       is never taken while the input is unmasked, and the
+       specification gives firmware a sequence through the mask bit.
+     - gate unit tests ``gate_commit_legal``, ``gate_commit_legal_fast``,
+       ``gate_commit_legal_slow`` (no LATE over 150 changes each),
+       ``gate_commit_blocked``, ``gate_commits``, ``gate_random*``
+   * - GG7
+     - The unit keeps times relative to the count in 46 bits, so an
+       epoch more than about 2,048 cycles from the count gives wrong
+       gate times, and the specification did not state the limit.
+     - medium
+     - An epoch is in reach while its cycle lies within 1,024 cycles of
+       the count. The unit checks the epoch in use every cycle and at a
+       start, stops the gates as for a restart when it is out of reach,
+       shows WAITING and raises the GATE_LATE cause without a count.
+     - gate unit test ``gate_reach``; checker ``taken_within_reach``
+   * - GG8
+     - The reach of GG1 holds only while the merge backlog stays below
+       13 cycles, and the specification did not say what a larger
+       backlog does.
+     - low
+     - Specification only. It states exactly which first gates wait
+       for their epoch and are dropped as LATE (emission cycle before
+       p + 20 for the publish cycle p of the epoch they need), that the
+       rest of their period is taken and that none is emitted wrong.
+       LATE begins at a backlog of 14 cycles for the worst settings.
+     - a top-level test that drives the merge to its largest backlog
 

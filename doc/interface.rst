@@ -856,6 +856,11 @@ Both are byte offsets in steps of 8 bytes, one record word per entry.
 The ring is empty when they are equal. Written entries stay in
 [RING_WR, RING_RD - 1) modulo the ring, so at most RING_SIZE/8 - 1
 entries are in use and no entry the host has not read is overwritten.
+A write of RING_BASE or RING_SIZE that changes the ring starts a new
+one. The DMA takes it once it is quiet (see `Bus errors`_ for the error
+state), RING_WR then reads 0, and the next record is written to the
+first entry of the new ring. A write of the values already held changes
+nothing.
 
 Admission
 ~~~~~~~~~
@@ -1447,7 +1452,8 @@ is registered, so it follows the registers by one cycle.
        frame sync (FS_HIST_DROP)
    * - 16
      - GATE_LATE
-     - the gate generator dropped a gate (GATE_LATE0..7)
+     - the gate generator dropped a gate (GATE_LATE0..7) or stopped for
+       an epoch out of reach
 
 Frame sync
 ----------
@@ -1741,13 +1747,15 @@ half a cycle, at most two gates are ever taken for one cycle. Every gate
 emission cycle.
 
 All gates of one pilot period of one input are computed from one epoch
-and one set of settings, those in use and seen in the cycle in which
-the period's first gate is handled. While an input waits on the first
-gate of a period, that gate's time is computed anew in every cycle from
-the epoch and settings of that cycle. Once it is handled, a newer epoch
-or setting only reaches the next period. In closed loop the epochs
-after lock differ from each other's extrapolation by a small fraction
-of a picosecond, so a gate moves to another cycle only when it lies
+and one set of settings: the epoch in use in the cycle in which the
+period's first gate is handled, and the input's committed set, which
+can move to the set seen in that cycle only there (see `Changing the
+settings`_). While an input waits on the first gate of a period, that
+gate's time is computed anew in every cycle from the epoch of that
+cycle. Once it is handled, a newer epoch or setting only reaches the
+next period. In closed loop the epochs after lock differ from each
+other's extrapolation by a small fraction of a picosecond, so a gate
+moves to another cycle only when it lies
 that close to a cycle boundary, and it is then dropped as LATE if it
 moved to an earlier cycle. A first gate that would need k - r above 2
 waits until a newer epoch is in use. A first gate that would need k - r
@@ -1755,19 +1763,46 @@ below -1 is dropped as LATE, and so is every other gate of its period.
 
 The reach of an epoch is from the start of the pilot period before it
 to the end of the second period after it, because k - r runs from -1 to
-2. The first gate of period k is handled 12 cycles before it starts,
-and its slot lies at most 32 cycles after that start, for the most
-negative GATE_DELAY, so the first gate of period k + 2 can be handled as
-early as 44 cycles before E_(k+2), which is 34.6 cycles after E_k. In
-closed loop epoch k is published about 5 cycles after the count has
-passed E_k, plus the merge backlog B in cycles (the watermark lags the
-count by 9 cycles when the merge is empty), and it comes into use 16
-cycles later, 21 + B cycles after E_k. So the epoch in use for that gate
-is k or newer, within reach, while B stays below 13 cycles. At the full detection rate
-of 320 M detections/s the merge backlog is a few cycles. In open loop
-the epoch is published half a pilot period early, and the most positive
-GATE_DELAY with the largest OFFSET then needs k - r = -1, which the
-reach covers.
+2. A gate is handled 12 cycles before the cycle it starts in, and the
+first gate of period k + 2 starts as early as 32 cycles before
+E_(k+2), for OFFSET 0 and the most negative GATE_DELAY (-131,072 u).
+E_(k+2) lies 78.6 cycles after E_k, so that gate can be handled as
+early as 34.6 cycles after E_k. In closed loop epoch k is published
+about 5 cycles after the count has passed E_k, plus the merge backlog B
+in cycles (the watermark lags the count by 9 cycles when the merge is
+empty), and it comes into use 16 cycles later, 21 + B cycles after E_k.
+So the epoch in use for that gate is k or newer while B is at most 13
+cycles. At the full detection rate of 320 M detections/s the merge
+backlog is a few cycles. In open loop the epoch is published half a
+pilot period early, and the most positive GATE_DELAY with the largest
+OFFSET then needs k - r = -1, which the reach covers.
+
+A larger backlog costs gates and never emits a wrong one. Say epoch k
+is published in cycle p. A first gate of period k + 2 whose handling
+cycle (its emission cycle less 4) comes before p + 16 would need k - r
+= 3 until then, so it waits until cycle p + 16, when epoch k comes into
+use. It is dropped there and counted in LATE, because its emission
+cycle is then before p + 20. The input goes on through that period at
+up to three gates a cycle, and every gate whose emission cycle is
+before c + 4 in the cycle c in which the input reaches it is dropped and
+counted in LATE as well. The rest of the period is taken as usual, and
+no other period is touched. With OFFSET 0 and GATE_DELAY = -131,072 u
+that first gate has its emission cycle 38.6 cycles after E_k, so LATE
+begins when p passes E_k by more than 18.6 cycles, that is at B = 14
+with B counted as above. Other settings reach further and begin later.
+
+Epoch times are also kept relative to the count, in 46 bits, so an
+epoch must lie near the count to be used. An epoch with time E is
+within reach in a cycle with count c when
+
+   -1,024 <= (E >> 12) - c < 1,024   (mod 2^48)
+
+that is, when the cycle it falls in is less than 1,024 cycles away. The
+rest of the 46-bit range (about 2,048 cycles each way) covers the slot
+offsets of k - r from -1 to 2 and GATE_DELAY. The servo keeps its epochs
+a few tens of cycles from the count, in closed and in open loop. An
+epoch out of reach stops the gates instead of giving wrong times, as
+`Starting and stopping`_ describes.
 
 Starting and stopping
 ~~~~~~~~~~~~~~~~~~~~~
@@ -1782,6 +1817,19 @@ settings in use and seen in cycle c0. An input starts with no previous
 gate for the minimum gap.
 GATE_STAT.WAITING is set while the gate generator is enabled and has no
 epoch in use, and RUNNING while it has one.
+
+An epoch out of reach (see `Which epoch a gate uses`_) stops the gates.
+In a cycle in which the gates run and the epoch in use is out of reach,
+and in the cycle c0 of a start whose epoch is out of reach in c0, no
+gate is handled, the gates already taken are dropped without being
+counted, RUNNING reads 0 and WAITING reads 1 from the next cycle (from
+c0 itself for a start, which never sets RUNNING), and the GATE_LATE
+cause is set within 4 cycles. No LATE count is added. The gates start
+again from the first epoch published after that cycle, once it comes
+into use within reach. For example, if the servo stops publishing while
+the gates run, the last epoch leaves reach 1,024 cycles after the cycle
+it falls in, the gates stop there, and they start again from the next
+epoch published.
 
 A write that sets ENABLE, with its setup phase in cycle s, lets gates
 start from an epoch published in cycle s + 3 or later. A write that
@@ -1811,25 +1859,88 @@ Changing the settings
 ~~~~~~~~~~~~~~~~~~~~~
 
 PITCH_LOG2, OFFSET, the input mask, GATE_MIN_GAP, GATE_DELAY and
-GATE_WIDTH are shadowed. Each input takes them per pilot period, as
-seen in the cycle in which the period's first gate is handled (see
-above). So one pilot period of one input never mixes two patterns,
-delays, gaps or widths, and inputs with different delays change in
-different cycles. Firmware that changes several of these registers
-together writes them within a few cycles of each other, well away from
-the boundaries it cares about. GATE_HOLDOFF is taken by each hit as it
-reaches the unit, and ENABLE acts as above.
+GATE_WIDTH are shadowed. Each input i runs every pilot period under one
+committed set of them (PITCH_LOG2, OFFSET, MASK bit i, GATE_MIN_GAP,
+GATE_DELAY[i] and GATE_WIDTH[i], taken together). At a start the
+committed set is the set seen in c0. The set seen in a cycle (s + 8
+for a write with its setup phase in cycle s) replaces the committed set
+only at the first gate of a pilot period, and only if that gate is
+still takeable under the seen set. In every cycle c in which input i
+handles the first gate of period k (waits on it, drops it or takes it):
+
+- G_new is gate (k, 0) under the seen set and G_old is gate (k, 0)
+  under the committed set, both from the epoch in use in c.
+- G_new is takeable when its emission cycle is not before c + 4 and its
+  time is at least max(GATE_MIN_GAP, 2,048) fine units after the
+  input's previous gate that was not dropped, if there is one, with
+  GATE_MIN_GAP of the seen set. A gate taken earlier in cycle c counts
+  as that previous gate. If the gate would need k - r below -1 it is not
+  takeable, and if it would need k - r above 2 the input waits without
+  a test.
+- If G_new is takeable, the seen set becomes the committed set in cycle
+  c, and G_new is the input's next gate. It waits while its emission
+  cycle is after c + 4 and is taken in the cycle it is due.
+- Otherwise G_old is the next gate and is handled as in `Which epoch a
+  gate uses`_. Once it is dropped or taken, the whole period runs under
+  the committed set, and the seen set is tried again at the first gate
+  of the next period.
+
+So while an input waits on a first gate, a takeable set is committed
+at once, and a later write whose set is not takeable leaves the input
+waiting on the gate of the set committed before it, which is not late.
+The mask bits do not enter the test. When the seen set equals the
+committed set, G_new and G_old are the same gate, and a first gate too
+close to the last gate of its own pattern is dropped as before.
+
+An input reaches several period boundaries in one cycle only at N = 128
+or 256, and it tests the seen set at the first two of them until it
+takes it. For example, with one gate a period at slot 252 under the
+committed set and a seen set at N = 4 and OFFSET 0, slot 252 of period
+k and slot 0 of period k + 1 can fall in one cycle, and both are taken.
+A third boundary in one cycle follows a gate more than 35 cycles past
+its emission cycle, and its period runs under the committed set without
+a test.
+
+So one pilot period of one input never mixes two patterns, delays, gaps
+or widths, no gate identity (k, j) is handled twice, and inputs with
+different delays change in different cycles. A change never counts
+LATE by itself. LATE then counts only timing faults: an emission cycle
+already passed (an epoch that moved, or the merge backlog below), the
+minimum gap within a pattern, and, as no count, an epoch out of reach.
+Firmware that changes several of these registers together writes them
+within a few cycles of each other, well away from the boundaries it
+cares about. GATE_HOLDOFF is taken by each hit as it reaches the unit,
+and ENABLE acts as above.
+
+For example, take N = 16, OFFSET 8 and GATE_DELAY 0 on input 2. Slot
+248 of period k - 1 is taken in cycle 1,000 (emission cycle 1,004), and
+the input then waits on slot 8 of period k, 16 slots (10,066 u) later.
+A write of OFFSET = 0 is seen from cycle 1,002, and G_new, slot 0 of
+period k, lies 8 slots (5,033 u) after slot 248 with emission cycle
+1,005. In cycle 1,002 that is before c + 4 = 1,006, so G_new is not
+takeable and period k runs at slots 8, 24, ... 248 under the old set.
+At the next boundary G_new, slot 0 of period k + 1, is again 8 slots
+after the last gate kept, and this time it is takeable when the input
+reaches it, so period k + 1 runs at slots 0, 16, ... 240. No gate is
+dropped.
+
+A set that moves the first gate of a period earlier than the last kept
+gate of the period before plus the gap is never takeable, because the
+same holds at every boundary, so it is not taken while the gates run.
+For example, at N = 4 a change of OFFSET from 3 to 0 puts slot 0 of
+period k one slot (629 u) after slot 255 of period k - 1, and a
+GATE_DELAY smaller by more than 468 u does the same. Firmware makes
+such a change with ENABLE clear, or in three steps, each seen for more
+than a pilot period: it clears the input's MASK bit with the old
+pattern, which is takeable because its first gates keep their place,
+then writes the new pattern, which is takeable because gates of a
+masked period are never previous gates, and then sets the MASK bit
+again.
 
 A masked input (its GATE_CTRL.MASK bit clear) still steps through its
 gates, but emits none and counts none. A gate of a masked period never
 counts as a previous gate for the minimum gap.
 
-A commit can bring gates closer than the pitch. For example, at N = 4 a
-change of OFFSET from 3 to 0 puts slot 0 of the new period one slot
-after slot 255 of the old one, and that gate is dropped as LATE. A
-smaller GATE_DELAY moves the first gates of the new period before the
-last gates of the old one, and every gate closer than the gap to the
-last gate kept is dropped as LATE.
 
 Hold-off after a detection
 ~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -1866,7 +1977,8 @@ so GATE_GATES stays exact for snapshot intervals up to 6.8 s.
 
 Every dropped gate sets the GATE_LATE cause (bit 16) within 4 cycles, so
 firmware learns of a delay setting that does not fit or of an epoch that
-jumped.
+jumped. A stop for an epoch out of reach sets the cause in the same way
+without a count.
 
 Where requests meet
 -------------------
@@ -1933,8 +2045,14 @@ Where requests meet
      - the gate is held
    * - a write to a shadowed gate register near the cycle in which an
        input handles the first gate of a period
-     - the period uses the new value when that cycle is s + 8 or later,
-       for the setup cycle s of the write
+     - the period runs under the new set when that cycle is s + 8 or
+       later, for the setup cycle s of the write, and the new set's
+       first gate is takeable then. Otherwise the whole period runs
+       under the input's committed set.
+   * - an epoch out of reach in the cycle in which gates are taken or
+       a start is due
+     - the gates stop, no gate is taken in that cycle, and the GATE_LATE
+       cause is set
    * - an epoch restart or a time-base load in the cycle in which an
        epoch is published
      - the gates stop, and that epoch does not start them

@@ -110,9 +110,44 @@ Features and tests
    * - Gates in closed loop at the delay limits under a merge backlog
      - none
      - ``top_gate_closed_limits``
-   * - Gates brought together by a commit, LATE and its cause
+   * - Settings that would crowd the gates of the period before, which wait
+       at every boundary (OFFSET 3 to 0 at N = 4, a delay 500 u smaller),
+       a delay 400 u smaller, which commits, the masked route to a large
+       delay change, and a GATE_MIN_GAP above the pitch, which drops every
+       second gate as LATE and sets the GATE_LATE cause
      - none
      - ``top_gate_commit_close``
+   * - Commits at the first gate of a period: legal changes of pitch,
+       offset and delay at slow and fast write rates, a set refused at
+       every boundary until the input is masked, and a second boundary in
+       one cycle
+     - ``gate_commit_legal``, ``gate_commit_legal_fast``,
+       ``gate_commit_legal_slow``, ``gate_commit_blocked``,
+       ``gate_commit_second``
+     - none
+   * - An epoch outside the reach of the unit's 46-bit times: the gates
+       stop, WAITING is set and the stop counts in LATE
+     - ``gate_reach``
+     - none
+   * - Writes of OFFSET, PITCH_LOG2 and every GATE_DELAY at random points of
+       the pilot period, one every 10 to 100 cycles for 37,000 cycles, the
+       delays walking in random steps of up to 100,000 u and clipped to
+       both limits. Every input must emit gates at both delay limits and
+       some sets must be refused. Every gate, code and width must match
+       the model, no gate is LATE and the GATE_LATE cause stays clear.
+     - none
+     - ``top_gate_commit_random``
+   * - Gates on all eight inputs at N = 4 in closed loop with DEAD_TIME = 2,
+       OFFSET 0 and GATE_DELAY at both limits, while bursts of 100 M and
+       then 180 M detections/s per input overload the merge. Every gate
+       must match the model or be counted in LATE. The test prints the
+       backlog B of every epoch (its publish cycle less the cycle in which
+       the count passed its time, less 5) and holds the first gates of the
+       inputs at -131,072 u to the specification: kept below B = 13, LATE
+       from B = 14, and at B = 13 either, because the 34.6 cycles behind
+       that figure are not whole cycles.
+     - none
+     - ``top_gate_backlog``
    * - Gate hold-off after detections
      - ``gate_holdoff``
      - ``top_gate_holdoff``
@@ -125,18 +160,32 @@ Features and tests
    * - Gate counters saturating at a narrow width
      - ``gate_saturation``
      - none
-   * - Gates on the true slot grid, pilot dropout and tracking
+   * - Gates on the true slot grid after an acquisition
      - none
-     - ``top_gate_dropout_short``, ``top_gate_tracking_short``
-   * - Gates through a 200 us pilot dropout at N = 4 on all eight inputs,
-       with two gates in many cycles. The loop runs at BW_HZ = 20,000 on a
-       pilot with 10 ps RMS jitter and no frequency offset. From the cycle
-       in which LOCK_STAT first reads locked to the end of the run, every
-       gated slot gets one gate, no gate is LATE or HELD, LOCK_LOSS stays
-       0, and the gates lie within 5 ps RMS and 25 ps peak of the true
-       slot grid.
+     - ``top_gate_tracking_short``
+   * - Records and gates checked over one run from cold. The tables are
+       calibrated, RUN = 1 and the gates run at N = 16 on all eight inputs,
+       with delays of both signs and at both limits, through the
+       acquisition (SPAN_PPM = 3, DWELL_US = 100), the hand-off and the
+       lock. The pilot is offset by -2 ppm, with 30 ps RMS jitter and 1 %
+       of pilots missing. The records are checked against the record model
+       as in ``top_lock_*``, the gates against the gate model, and the
+       gates after lock against the true slot grid.
      - none
-     - ``top_gate_dropout`` (outside CI)
+     - ``top_gate_loop_records``
+   * - Gates through a pilot dropout at the tracking conditions, at N = 4
+       on all eight inputs, with two gates in many cycles. The pilot is
+       offset by +20 ppm, with 30 ps RMS jitter and 1 % of pilots missing,
+       and is acquired from cold and tracked at BW_HZ = 1,000. The dropout
+       starts once the loop has stepped down to BW_HZ. Outside CI it lasts
+       200 us, and the gates run from the final pass of the acquisition and
+       are held to the grid from the cycle in which LOCK_STAT first reads
+       locked. In CI it lasts 50 us, with gates from 40 us before it. Every
+       gated slot gets one gate, no gate is LATE, LOCK_STAT reads HOLDOVER
+       inside the dropout and locked after it, LOCK_LOSS stays 0, and the
+       gates lie within 5 ps RMS and 25 ps peak of the true slot grid.
+     - none
+     - ``top_gate_dropout`` (outside CI), ``top_gate_dropout_short``
    * - Gates over 10 ms of tracking at N = 64 and OFFSET = 63 (slots 63,
        127, 191 and 255) on inputs 3 and 4, which hold the most negative
        and the most positive GATE_DELAY. The other six inputs are masked,
@@ -232,6 +281,10 @@ as hit when any test of the set hits it.
      - a run of gates ended by clearing ENABLE, by an epoch restart and
        by a time-base load
      - ``gate_restart``, ``gate_jump``, ``top_gate_restart``
+   * - ``stop_cg`` (its reach bins), ``boundary_cg`` (abq_gate_gen)
+     - stops for an epoch out of reach, while running and at a start, and
+       a period boundary whose changed settings are taken or kept out
+     - ``gate_reach``, ``gate_commit_*``, ``top_gate_commit_random``
 
 Frame starts always leave as a pair, first word on lane 0 and second
 word on lane 1, so the other two lane and kind pairs have no bin.

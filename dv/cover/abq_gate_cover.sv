@@ -9,6 +9,11 @@ module abq_gate_cover
     input logic enable,
     input logic restart,
     input logic jump,
+    input logic reach_stop,
+    input logic start_abort,
+    input logic handle,
+    input logic [NUM_DATA_INPUTS-1:0] changed,
+    input logic [NUM_DATA_INPUTS-1:0] kept,
     input logic [GATE_PITCH_W-1:0] pitch_log2,
     input logic [GATE_HOLDOFF_W-1:0] holdoff,
     input logic [NUM_DATA_INPUTS-1:0] mask,
@@ -21,10 +26,12 @@ module abq_gate_cover
   localparam int unsigned KIND_HELD = 1;
   localparam int unsigned KIND_LATE = 2;
 
-  typedef enum logic [1:0] {
+  typedef enum logic [2:0] {
     STOP_DISABLE,
     STOP_RESTART,
-    STOP_LOAD
+    STOP_LOAD,
+    STOP_REACH,
+    STOP_REACH_AT_START
   } stop_e;
 
   // Per input and cycle: gates on the port, held and dropped
@@ -56,7 +63,14 @@ module abq_gate_cover
       bins disable_run = {STOP_DISABLE};
       bins restart_run = {STOP_RESTART};
       bins load_run = {STOP_LOAD};
+      bins reach_run = {STOP_REACH};
+      bins reach_start = {STOP_REACH_AT_START};
     }
+  endgroup
+
+  // A period boundary with a seen set that differs: taken or kept out
+  covergroup boundary_cg with function sample (logic taken_up);
+    cp_outcome: coverpoint taken_up {bins kept_out = {1'b0}; bins taken = {1'b1};}
   endgroup
 
   // A width taken up with a gate
@@ -68,6 +82,7 @@ module abq_gate_cover
   settings_cg settings = new();
   stop_cg stop = new();
   width_cg width = new();
+  boundary_cg boundary = new();
 
   logic [NUM_DATA_INPUTS-1:0][GATE_WIDTH_W-1:0] last_width;
 
@@ -81,6 +96,8 @@ module abq_gate_cover
                              events[i][KIND_LATE]);
         end
         if (gate_width[i] != last_width[i]) width.sample(gate_width[i] != '0);
+        if (handle && changed[i]) boundary.sample(1'b1);
+        if (handle && kept[i]) boundary.sample(1'b0);
       end
       last_width <= gate_width;
 
@@ -97,7 +114,9 @@ module abq_gate_cover
         if (!enable) stop.sample(STOP_DISABLE);
         else if (restart) stop.sample(STOP_RESTART);
         else if (jump) stop.sample(STOP_LOAD);
+        else if (reach_stop) stop.sample(STOP_REACH);
       end
+      if (start_abort) stop.sample(STOP_REACH_AT_START);
     end
   end
 
@@ -110,6 +129,11 @@ bind abq_gate_gen abq_gate_cover u_gate_cover (
     .enable    (enable_q),
     .restart   (epoch.restart),
     .jump      (jump),
+    .reach_stop(reach_stop),
+    .start_abort(start_abort),
+    .handle    (handle),
+    .changed   (changed),
+    .kept      (kept),
     .pitch_log2(ctl.pitch_log2),
     .holdoff   (ctl.holdoff),
     .mask      (ctl.mask),

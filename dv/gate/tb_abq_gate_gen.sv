@@ -139,6 +139,9 @@ module tb_abq_gate_gen #(
   bit gate_stale[INPUTS];
   int lock_epoch[INPUTS];
   pattern_t lock_pattern[INPUTS];
+  pattern_t committed_set[INPUTS];
+  longint commits;
+  longint second_commits;
   bit prev_valid[INPUTS];
   longint prev_time[INPUTS];
   pending_t pending[INPUTS][$];
@@ -158,6 +161,7 @@ module tb_abq_gate_gen #(
   longint gates_held;
   longint gates_late;
   longint two_per_cycle;
+  longint reaches_lost;
 
   function automatic int pitch_used(int pitch);
     if (pitch < GATE_PITCH_MIN) return GATE_PITCH_MIN;
@@ -215,6 +219,13 @@ module tb_abq_gate_gen #(
     return d;
   endfunction
 
+  // -1,024 <= (E >> 12) - c < 1,024 on the 48-bit count
+  function automatic bit in_reach(epoch_t ep, longint c);
+    longint d;
+    d = count_distance(longint'(ep.fixed_time >> 34), c & MASK48);
+    return d >= -1024 && d < 1024;
+  endfunction
+
   function automatic int epoch_in_use(longint n);
     int found;
     found = -1;
@@ -254,6 +265,7 @@ module tb_abq_gate_gen #(
                           count_history[n], i, ep.number, gate_k[i], gate_j[i], p.pitch, p.offset);
       lock_epoch[i] = use_index;
       lock_pattern[i] = p;
+      committed_set[i] = p;
       prev_valid[i] = 0;
     end
   endtask
@@ -262,9 +274,13 @@ module tb_abq_gate_gen #(
   task automatic model_handle(int i, longint n, output int late);
     longint c;
     int handled;
+    int tests;
+    bit chosen_new;
     late = 0;
     c = count_history[n];
     handled = 0;
+    tests = 0;
+    chosen_new = 0;
     while (handled < 3) begin
       epoch_t ep;
       pattern_t p;
@@ -276,9 +292,28 @@ module tb_abq_gate_gen #(
       first_now = !gate_locked[i];
       if (first_now) begin
         ep = epochs[use_index];
-        p = pattern_of(seen_at(n), i);
         if (gate_k[i] - ep.number > 2) break;
         stale = gate_k[i] - ep.number < -1;
+        p = committed_set[i];
+        // The seen set at the first two boundaries of the cycle, until it is
+        // taken, if its first gate is takeable
+        if (!chosen_new && tests < 2) begin
+          pattern_t seen;
+          longint t_new;
+          bit takeable;
+          seen = pattern_of(seen_at(n), i);
+          t_new = gate_time(ep, gate_k[i], 0, seen);
+          takeable = !stale && count_distance(emission(t_new), c + GATE_LOOK) >= 0
+              && !(prev_valid[i] && time_distance(t_new, prev_time[i]) < seen.gap);
+          tests++;
+          if (takeable) begin
+            if (committed_set[i] != seen) commits++;
+            if (committed_set[i] != seen && tests == 2) second_commits++;
+            committed_set[i] = seen;
+            chosen_new = 1;
+            p = seen;
+          end
+        end
       end else begin
         ep = epochs[lock_epoch[i]];
         p = lock_pattern[i];
@@ -416,6 +451,7 @@ module tb_abq_gate_gen #(
     bit stop;
     int late_total;
     bit starts_now;
+    bit reach_event;
     settings_t s;
     n = cycle_number;
     s = set_now;
@@ -426,10 +462,22 @@ module tb_abq_gate_gen #(
     jump = n > 0 && count_history[n] != ((count_history[n-1] + 1) & MASK48);
 
     live_before = live_count;
+    // Reach of the epoch in use, on the count the unit expects two cycles ahead
+    reach_event = 0;
     starts_now = model_starting && n == start_cycle;
     if (starts_now) begin
       model_starting = 0;
-      model_running = 1;
+      if (in_reach(epochs[epoch_in_use(n)], count_history[n-1] + 1)) begin
+        model_running = 1;
+      end else begin
+        starts_now = 0;
+        reach_event = 1;
+        reaches_lost++;
+      end
+    end else if (model_running && n > 1
+        && !in_reach(epochs[epoch_in_use(n)], count_history[n-2] + 2)) begin
+      reach_event = 1;
+      reaches_lost++;
     end
 
     // Port of this cycle
@@ -464,14 +512,15 @@ module tb_abq_gate_gen #(
       ep.number = epochs_published++;
       ep.cycle = n;
       epochs.push_back(ep);
-      if (model_enable_q && !model_blocked && !jump && !model_running && !model_starting) begin
+      if (model_enable_q && !model_blocked && !jump && !model_running && !model_starting
+          && !(reach_event && !model_running)) begin
         model_starting = 1;
         start_cycle = n + GATE_EPOCH_DELAY;
       end
     end
 
     // Stop or start, then the gates of this cycle
-    stop = !model_enable_q || restart_now || jump;
+    stop = !model_enable_q || restart_now || jump || (reach_event && model_running);
     use_index = epoch_in_use(n);
     late_total = 0;
     if (stop) begin
@@ -497,7 +546,8 @@ module tb_abq_gate_gen #(
       end
     end
     model_blocked = jump || (model_blocked && !restart_now);
-    late_pulse_expected = late_total > 0;
+    late_pulse_expected = late_pulse_next;
+    late_pulse_next = late_total > 0 || reach_event;
 
     // Hits seen in h + 6
     for (int i = 0; i < INPUTS; i++) begin
@@ -580,6 +630,7 @@ module tb_abq_gate_gen #(
   logic [81:0] next_epoch;
   logic [31:0] source_period;
   int publish_lag;
+  longint epoch_skew;
   int jitter;
   bit source_on;
   bit restart_request;
@@ -624,7 +675,7 @@ module tb_abq_gate_gen #(
       due = longint'(next_epoch >> 34) + publish_lag;
       if (count_distance(longint'(count), due) >= 0) begin
         publish_now = 1;
-        epoch.bundle.epoch = next_epoch[81:22];
+        epoch.bundle.epoch = 60'((next_epoch >> 22) + 82'(epoch_skew << 12));
         epoch.bundle.epoch_frac = next_epoch[21:0];
         epoch.bundle.period = source_period;
         epoch.bundle.recip = reciprocal(source_period);
@@ -900,6 +951,142 @@ module tb_abq_gate_gen #(
     hit_percent = 0;
   endtask
 
+  // Changes of every shadowed setting at random cycles on a steady grid, the
+  // gap at its floor: no change may count LATE
+  task automatic test_commit_legal(real ppm, int lag);
+    default_settings();
+    set_now.pitch = 2;
+    set_now.enable = 1;
+    random_delays(131071);
+    source_begin(ppm, lag, 0);
+    for (int k = 0; k < 150; k++) begin
+      wait_cycles($urandom_range(1, 60));
+      case ($urandom_range(0, 5))
+        0: set_now.pitch = $urandom_range(0, 10);
+        1: set_now.offset = $urandom_range(0, 255);
+        2: set_now.mask = 8'($urandom);
+        3: set_now.min_gap = $urandom_range(0, 2048);
+        4: set_now.delay[$urandom_range(0, INPUTS - 1)] = $urandom_range(0, 262143) - 131072;
+        default: begin
+          set_now.pitch = $urandom_range(2, 8);
+          set_now.offset = $urandom_range(0, 255);
+          random_delays(131071);
+        end
+      endcase
+      if ($urandom_range(0, 9) == 0) snapshot_now();
+    end
+    snapshot_now();
+    wait_cycles(100);
+    if (gates_late != 0) begin
+      errors++;
+      $display("ERROR %0d gates dropped as LATE by settings changes", gates_late);
+    end
+  endtask
+
+  // A pattern moved earlier than the gap is never taken while the input is
+  // unmasked; a period with the mask bit clear lets it in
+  task automatic test_commit_blocked();
+    longint commits_before;
+    default_settings();
+    set_now.pitch = 2;
+    set_now.offset = 3;
+    set_now.enable = 1;
+    source_begin(10.0, 5, 0);
+    wait_cycles(300);
+    commits_before = commits;
+    set_now.offset = 0;
+    for (int i = 0; i < INPUTS; i++) set_now.delay[i] = -1000;
+    wait_cycles(600);
+    if (commits != commits_before) begin
+      errors++;
+      $display("ERROR a pattern moved earlier than the gap was committed");
+    end
+    set_now.offset = 3;
+    for (int i = 0; i < INPUTS; i++) set_now.delay[i] = 0;
+    wait_cycles(100);
+    set_now.mask = 8'h00;
+    wait_cycles(100);
+    set_now.offset = 0;
+    for (int i = 0; i < INPUTS; i++) set_now.delay[i] = -1000;
+    wait_cycles(100);
+    set_now.mask = 8'hFF;
+    wait_cycles(300);
+    if (commits < commits_before + 3 * INPUTS) begin
+      errors++;
+      $display("ERROR the masked period did not let the new pattern in");
+    end
+    snapshot_now();
+    wait_cycles(50);
+    if (gates_late != 0) begin
+      errors++;
+      $display("ERROR %0d gates dropped as LATE by settings changes", gates_late);
+    end
+  endtask
+
+  // A pattern of one gate a period at the end of it, changed to one whose
+  // first gate follows it in the same cycle: the new set is taken at the
+  // second boundary of that cycle
+  task automatic test_commit_second();
+    default_settings();
+    set_now.enable = 1;
+    for (int round = 0; round < 6; round++) begin
+      set_now.pitch = 8;
+      set_now.offset = 252 + round % 4;
+      random_delays(1500);
+      source_begin(real'($urandom_range(0, 50)) - 25.0, 5, 0);
+      wait_cycles(150);
+      set_now.pitch = 2 + round % 2;
+      set_now.offset = 0;
+      wait_cycles(250);
+      snapshot_now();
+    end
+    wait_cycles(50);
+    if (gates_late != 0) begin
+      errors++;
+      $display("ERROR %0d gates dropped as LATE by settings changes", gates_late);
+    end
+    if (second_commits == 0) begin
+      errors++;
+      $display("ERROR no set was taken at a second boundary");
+    end
+  endtask
+
+  // Epochs published out of reach, then the last epoch leaving reach
+  task automatic test_reach();
+    default_settings();
+    set_now.pitch = 3;
+    set_now.enable = 1;
+    random_delays(20000);
+    hit_percent = 5;
+    set_now.holdoff = 30;
+    epoch_skew = 1500;
+    source_begin(0.0, 5, 0);
+    run_with_snapshots(500);
+    epoch_skew = 0;
+    run_with_snapshots(1000);
+    epoch_skew = -1100;
+    run_with_snapshots(500);
+    epoch_skew = 0;
+    run_with_snapshots(1000);
+    epoch_skew = 1000;
+    run_with_snapshots(500);
+    epoch_skew = -980;
+    run_with_snapshots(500);
+    epoch_skew = 0;
+    run_with_snapshots(1000);
+    source_on = 0;
+    run_with_snapshots(1500);
+    source_begin(25.0, -7, 0);
+    run_with_snapshots(1000);
+    hit_percent = 0;
+    snapshot_now();
+    wait_cycles(20);
+    if (reaches_lost < 3) begin
+      errors++;
+      $display("ERROR only %0d stops for reach", reaches_lost);
+    end
+  endtask
+
   task automatic test_reset_mid();
     test_two_per_cycle();
     wait_cycles($urandom_range(0, 50));
@@ -909,6 +1096,7 @@ module tb_abq_gate_gen #(
   endtask
 
   string test_name;
+  string figure;
   bit debug;
 
   initial begin
@@ -920,6 +1108,10 @@ module tb_abq_gate_gen #(
     hit_percent = 0;
     take_request = 0;
     jitter = 0;
+    epoch_skew = 0;
+    reaches_lost = 0;
+    commits = 0;
+    second_commits = 0;
     publish_now = 0;
     restart_now = 0;
     take_now = 0;
@@ -948,6 +1140,12 @@ module tb_abq_gate_gen #(
       "saturation": test_saturation();
       "random": test_random();
       "reset_mid": test_reset_mid();
+      "reach": test_reach();
+      "commit_legal": test_commit_legal(0.0, 5);
+      "commit_legal_fast": test_commit_legal(25.0, -7);
+      "commit_legal_slow": test_commit_legal(-25.0, 5);
+      "commit_blocked": test_commit_blocked();
+      "commit_second": test_commit_second();
       default: begin
         test_steady(0.0, 4, -7);
         test_commits();
@@ -956,8 +1154,11 @@ module tb_abq_gate_gen #(
       end
     endcase
     wait_cycles(20);
-    $display("FIGURE gates %0d held %0d late %0d two_per_cycle %0d", gates_seen, gates_held,
-             gates_late, two_per_cycle);
+    figure = $sformatf("FIGURE gates %0d held %0d late %0d two_per_cycle %0d", gates_seen,
+                       gates_held, gates_late, two_per_cycle);
+    figure = {figure, $sformatf(" reach_stops %0d commits %0d second_boundary %0d", reaches_lost,
+                                commits, second_commits)};
+    $display("%s", figure);
     if (test_name == "saturation") begin
       for (int i = 0; i < INPUTS; i++) begin
         if (ctl.gates[i] != (1 << COUNT_W) - 1 || ctl.held[i] != (1 << COUNT_W) - 1

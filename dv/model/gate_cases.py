@@ -3,7 +3,10 @@
 import math
 import os
 
+import numpy as np
+
 import datapath
+import gate_backlog
 import gates
 import runs
 from checker import check as check_stream
@@ -17,13 +20,46 @@ GATE_STAT = 0x804
 DATA_INPUTS = 8
 # Cycles a logged read may start after its mark
 READ_SLACK = 40
+DELAY_MIN = -(1 << 17)
+DELAY_MAX = (1 << 17) - 1
+
+
+def random_writes(seed, plan):
+    """Writes to GATE_CTRL and the GATE_DELAY registers at random cycles, so at random points
+    of the pilot period. Each delay walks in random steps clipped to its limits, because a
+    large decrease never commits while the pitch is small."""
+    rng = np.random.default_rng(seed)
+    steps = []
+    delays = [0] * DATA_INPUTS
+    cycle = int(plan["from"])
+    low, high = plan["gap"]
+    stride = int(plan.get("stride", 70000))
+    while True:
+        cycle += int(rng.integers(low, high + 1))
+        if cycle >= int(plan["to"]):
+            return steps
+        steps.append(["wait_cycle", cycle])
+        if rng.random() < plan.get("control", 0.3):
+            pitch = int(rng.integers(2, 9))
+            offset = int(rng.integers(0, 256))
+            value = (0xFF << 16) | (offset << 8) | (pitch << 4) | 1
+            steps.append(["wr", "GATE_CTRL", "0x%x" % value])
+            continue
+        for index in rng.choice(DATA_INPUTS, int(rng.integers(1, 4)), replace=False):
+            index = int(index)
+            step = int(rng.integers(-stride, stride + 1))
+            delays[index] = min(DELAY_MAX, max(DELAY_MIN, delays[index] + step))
+            steps.append(["wr", "0x%x" % (gates.REG_GATE_DELAY0 + 4 * index),
+                          "0x%x" % (delays[index] & 0x3FFFF)])
 
 
 def expand_script(case):
     steps = []
     names = []
     for step in case["script"]:
-        if step[0] == "gate_counts":
+        if step[0] == "gate_random":
+            steps.extend(random_writes(int(case["seed"]), step[1]))
+        elif step[0] == "gate_counts":
             name = step[1]
             names.append(name)
             steps.append(["mark", "gate_snapshot_" + name])
@@ -215,7 +251,8 @@ def compare_irq(out_dir, log, model, failures):
     clears = [setup for setup, address, data, strobe, error in log.writes
               if address == gates.REG_IRQ_CAUSE and not error and (data >> 16) & 1]
     clears += sorted(log.resets)
-    late_cycles = sorted(c for c, values in model.counts["late"].items() if sum(values))
+    late_cycles = sorted([c for c, values in model.counts["late"].items() if sum(values)] +
+                         model.reach_stops)
     for mark, cycle in sorted(found.items()):
         if not mark.startswith("gate_irq_"):
             continue
@@ -346,6 +383,8 @@ def check_expectations(log, model, info, failures):
             totals[kind] = [a + b for a, b in zip(totals[kind], values)]
     print("  model totals per input: gates %s, held %s, late %s" %
           (totals["gates"], totals["held"], totals["late"]))
+    if model.reach_stops:
+        print("  gates stopped for an epoch out of reach in cycles %s" % model.reach_stops[:8])
     if checks.get("no_gates"):
         if log.gates:
             failures.append("%d cycles with a gate although the generator stays disabled" %
@@ -355,6 +394,16 @@ def check_expectations(log, model, info, failures):
     for index in checks.get("gated_inputs", []):
         if totals["gates"][index] == 0:
             failures.append("the model emits no gate on input %d" % index)
+    print("  settings committed %d times and refused %d times at a period's first gate" %
+          (len(model.commits), len(model.refusals)))
+    if checks.get("refused") and not model.refusals:
+        failures.append("the case meant a set to be refused, but the model commits every one")
+    for index in checks.get("gated_inputs", []):
+        delays = {g["delay"] for g in model.emitted if g["input"] == index}
+        missing = [d for d in checks.get("limit_delays", []) if d not in delays]
+        if missing:
+            failures.append("the model emits no gate of input %d at GATE_DELAY %s" %
+                            (index, missing))
     if checks.get("no_late") and sum(totals["late"]):
         failures.append("the model drops %d gates as LATE" % sum(totals["late"]))
     if checks.get("late") and not sum(totals["late"]):
@@ -403,6 +452,8 @@ def check(out_dir):
     compare_open_loop(log, info, failures)
     check_grid(out_dir, log, model, info, failures)
     check_expectations(log, model, info, failures)
+    if "backlog" in info["checks"]:
+        gate_backlog.check(model, info["checks"]["backlog"], failures)
     for line in failures:
         print("FAIL: " + line)
     if passed and not failures:

@@ -13,6 +13,8 @@ GAP_FLOOR = 2048
 SEEN_DELAY = 8
 HOLDOFF_DELAY = 2
 HANDLED_PER_CYCLE = 3
+TESTS_PER_CYCLE = 2
+REACH = 1024
 DATA_INPUTS = 8
 
 REG_CH_EN = 0x018
@@ -126,6 +128,9 @@ class Settings:
         self.delay = signed(registers[REG_GATE_DELAY0 + 4 * index], 18)
         self.width = registers[REG_GATE_WIDTH0 + 4 * index] & 0xFFFF
 
+    def key(self):
+        return (self.pitch_log2, self.offset, self.masked, self.gap, self.delay, self.width)
+
     def slot(self, j):
         return self.offset + j * self.pitch
 
@@ -169,6 +174,8 @@ class Input:
         self.k = None
         self.j = 0
         self.fixed = None
+        self.committed = None
+        self.waited = False
         self.previous = None
         self.pending = []
         self.holds = []
@@ -193,6 +200,10 @@ class Model:
         self.notes = []
         self.counts = {"gates": {}, "held": {}, "late": {}}
         self.width_changes = []
+        self.commits = []
+        self.refusals = []
+        self.first_gates = []
+        self.reach_stops = []
 
     def add(self, kind, cycle, index):
         self.counts[kind].setdefault(cycle, [0] * DATA_INPUTS)[index] += 1
@@ -334,6 +345,17 @@ class Model:
             if not ready:
                 continue
             in_use = ready - 1
+
+            # An epoch out of reach stops the gates, sets the cause and counts nothing
+            if not self.in_reach(run_epochs[in_use], count):
+                self.stop(inputs, cycle + 1, "reach")
+                self.reach_stops.append(cycle)
+                started = False
+                start_after = cycle + 1
+                run_epochs = []
+                for item in inputs:
+                    item.k = None
+                continue
             if not started:
                 started = True
                 for item in inputs:
@@ -354,15 +376,20 @@ class Model:
                     self.dropped.append(dict(gate, reason=reason))
             item.pending = [g for g in item.pending if g["cycle"] < first]
 
+    def in_reach(self, epoch, count):
+        return -REACH <= count_difference(epoch["epoch"] >> 12, count) < REACH
+
     def emission(self, count, time):
         """Cycle offset of a gate's emission from the current cycle, in cycles."""
         return count_difference(((time >> 12) - GATE_LEAD) & COUNT_MASK, count)
 
-    def candidate(self, cycle, count, item, epochs, in_use):
+    def candidate(self, cycle, count, item, epochs, in_use, settings=None):
         if item.fixed is None:
-            settings = self.settings(cycle, item.index)
+            if settings is None:
+                settings = self.settings(cycle, item.index)
             r = in_use
             if item.k - r > 2:
+                item.waited = True
                 return None
         else:
             r, settings = item.fixed
@@ -380,24 +407,70 @@ class Model:
             item.k += 1
             item.j = 0
             item.fixed = None
+            item.waited = False
 
     def start(self, cycle, count, item, epochs, in_use):
         """First gate whose emission cycle is at or after this cycle + GATE_LOOK."""
         item.k = in_use - 1
         item.j = 0
         item.fixed = None
+        item.waited = False
+        item.committed = self.settings(cycle, item.index)
         while True:
             gate = self.candidate(cycle, count, item, epochs, in_use)
             if gate is None or gate["offset"] >= GATE_LOOK:
                 return
             self.advance(item, gate)
 
+    def takeable(self, item, gate, k_minus_r):
+        """Whether the first gate under the seen set could still be taken. The mask bits do
+        not enter the test."""
+        if gate["offset"] < GATE_LOOK or k_minus_r < -1:
+            return False
+        if item.previous is None:
+            return True
+        return signed(gate["time"] - item.previous, 60) >= gate["settings"].gap
+
+    def first_gate(self, cycle, count, item, epochs, in_use, test):
+        """First gate of a period. At the first two period boundaries an input reaches in a
+        cycle the seen set is tested and, if takeable, committed at once; a third keeps the
+        committed set. Returns the gate, None while the epoch in use is too old, and whether
+        the test was made."""
+        if not test:
+            return self.candidate(cycle, count, item, epochs, in_use, item.committed), False
+        gate = self.candidate(cycle, count, item, epochs, in_use)
+        if gate is None or gate["settings"].key() == item.committed.key():
+            return gate, gate is not None
+        if self.takeable(item, gate, item.k - gate["r"]):
+            self.commits.append({"cycle": cycle, "input": item.index, "k": item.k,
+                                 "settings": gate["settings"].key()})
+            item.committed = gate["settings"]
+            return gate, True
+        old = self.candidate(cycle, count, item, epochs, in_use, item.committed)
+        if old["offset"] <= GATE_LOOK:
+            self.refusals.append({"cycle": cycle, "input": item.index, "k": item.k,
+                                  "settings": gate["settings"].key(), "offset": gate["offset"]})
+        return old, True
+
     def handle(self, cycle, count, item, epochs, in_use):
+        tests = 0
         for _ in range(HANDLED_PER_CYCLE):
-            gate = self.candidate(cycle, count, item, epochs, in_use)
+            first = item.fixed is None
+            if first:
+                gate, test = self.first_gate(cycle, count, item, epochs, in_use,
+                                             tests < TESTS_PER_CYCLE)
+                tests += test
+            else:
+                gate = self.candidate(cycle, count, item, epochs, in_use)
             if gate is None or gate["offset"] > GATE_LOOK:
                 return
             settings = gate["settings"]
+            if first:
+                self.first_gates.append({"cycle": cycle, "input": item.index, "k": item.k,
+                                         "offset": gate["offset"], "waited": item.waited,
+                                         "epoch": epochs[gate["r"]], "k_minus_r": item.k -
+                                         gate["r"], "time": gate["time"],
+                                         "masked": settings.masked})
             identity = (item.k, item.j)
             self.advance(item, gate)
             if settings.masked:
@@ -406,10 +479,11 @@ class Model:
             if gate["offset"] < GATE_LOOK or (
                     item.previous is not None and
                     signed(time - item.previous, 60) < settings.gap):
+                cause = "passed" if gate["offset"] < GATE_LOOK else "gap"
                 self.add("late", cycle, item.index)
                 self.dropped.append({"cycle": cycle + gate["offset"], "input": item.index,
                                      "identity": identity, "time": time, "reason": "late",
-                                     "handled": cycle})
+                                     "cause": cause, "handled": cycle})
                 continue
             item.previous = time
             item.pending.append({"cycle": cycle + GATE_LOOK, "input": item.index,

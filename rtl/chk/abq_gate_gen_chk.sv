@@ -1,5 +1,5 @@
 // Assertions on the gate generator: port slots, gate identities, the quiet
-// ports while stopped and the counts
+// ports while stopped, the reach of the epoch in use and the counts
 module abq_gate_gen_chk #(
     parameter int unsigned COUNT_W = abq_pkg::GATE_COUNT_W
 ) (
@@ -8,6 +8,10 @@ module abq_gate_gen_chk #(
     input logic enable_q,
     input logic stop,
     input logic take,
+    input abq_pkg::coarse_t count,
+    input logic publish,
+    input logic restart,
+    input abq_pkg::coarse_t publish_coarse,
     input logic [abq_pkg::NUM_DATA_INPUTS-1:0] start_valid,
     input logic [abq_pkg::NUM_DATA_INPUTS-1:0][1:0] handled,
     input logic [abq_pkg::NUM_DATA_INPUTS-1:0][2:0] taken_candidates,
@@ -36,6 +40,30 @@ module abq_gate_gen_chk #(
     first_edge_done <= 1'b1;
     take_pipe <= {take_pipe[0], take};
   end
+
+  // Epoch in use, followed from the publishes, and its reach
+  localparam int unsigned REACH_CYCLES = 1024;
+
+  logic [GATE_EPOCH_DELAY-1:0] publish_pipe;
+  coarse_t [GATE_EPOCH_DELAY-1:0] coarse_pipe;
+  coarse_t in_use;
+  coarse_t in_use_distance;
+  logic in_reach;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      publish_pipe <= '0;
+    end else begin
+      publish_pipe <= {publish_pipe[GATE_EPOCH_DELAY-2:0], publish && !restart};
+    end
+    coarse_pipe <= {coarse_pipe[GATE_EPOCH_DELAY-2:0], publish_coarse};
+    if (publish_pipe[GATE_EPOCH_DELAY-2]) begin
+      in_use <= coarse_pipe[GATE_EPOCH_DELAY-2];
+    end
+  end
+
+  assign in_use_distance = in_use - count + coarse_t'(REACH_CYCLES);
+  assign in_reach = in_use_distance < coarse_t'(2 * REACH_CYCLES);
 
   for (genvar i = 0; i < NUM_DATA_INPUTS; i++) begin : g_input
     // Identities: the place of a gate in its input's sequence since the start
@@ -115,6 +143,10 @@ module abq_gate_gen_chk #(
         |-> gate_valid[i] == '0 && gate_code[i] == '0 && gate_width[i] == '0)
     else $error("gate: input %0d drives its port while disabled", i);
 
+    taken_within_reach :
+    assert property (@(posedge clk) disable iff (!rst_n) taken_valid[i] != '0 |-> in_reach)
+    else $error("gate: input %0d takes a gate from an epoch out of reach", i);
+
     no_take_while_stopped :
     assert property (@(posedge clk) disable iff (!rst_n) stop |-> taken_valid[i] == '0)
     else $error("gate: input %0d takes a gate in a stop cycle", i);
@@ -142,6 +174,10 @@ bind abq_gate_gen abq_gate_gen_chk #(
     .enable_q(enable_q),
     .stop(stop),
     .take(snapshot.take),
+    .count(count),
+    .publish(epoch.publish),
+    .restart(epoch.restart),
+    .publish_coarse(epoch.bundle.epoch[abq_pkg::TIME_W-1:abq_pkg::FINE_W]),
     .start_valid(start_valid),
     .handled(handled),
     .taken_candidates(taken_candidates),

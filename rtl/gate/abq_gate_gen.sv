@@ -3,8 +3,9 @@
 // into use 16 cycles after they are published and settings are seen six
 // cycles after the register changes, which leaves time for the shared
 // precompute and the start to have every value ready when a walker needs it.
-// A stop (ENABLE cleared, an epoch restart, a jump of the count) drops the
-// gates already taken, and the next start waits for a fresh epoch.
+// A stop (ENABLE cleared, an epoch restart, a jump of the count, an epoch out
+// of reach) drops the gates already taken, and the next start waits for a
+// fresh epoch.
 module abq_gate_gen #(
     parameter int unsigned COUNT_W = abq_pkg::GATE_COUNT_W
 ) (
@@ -25,11 +26,11 @@ module abq_gate_gen #(
   localparam int unsigned STEP_W = 40;
   localparam int unsigned FIXED_W = TIME_W + EPOCH_FRAC_W;
   localparam int unsigned SEEN_DELAY = 6;
-  localparam int unsigned START_DEPTH = GATE_EPOCH_DELAY - SEEN_DELAY - 1;
+  localparam int unsigned START_DEPTH = GATE_EPOCH_DELAY - SEEN_DELAY - 2;
   localparam int unsigned TABLE_AHEAD = SEEN_DELAY - 1;
   localparam int unsigned TARGET_AHEAD = GATE_LOOK + GATE_LEAD;
   localparam int unsigned TABLE_TARGET = TABLE_AHEAD + TARGET_AHEAD;
-  localparam int unsigned START_TARGET = SEEN_DELAY + TARGET_AHEAD;
+  localparam int unsigned START_TARGET = SEEN_DELAY + 1 + TARGET_AHEAD;
   localparam int unsigned TARGET_W = REL_W - FINE_W - EPOCH_FRAC_W;
 
   typedef struct packed {
@@ -39,6 +40,8 @@ module abq_gate_gen #(
   } epoch_t;
 
   typedef struct packed {
+    logic [3:0] pitch;
+    logic [GATE_OFFSET_W-1:0] offset;
     logic [NUM_DATA_INPUTS-1:0] mask;
     logic [GATE_GAP_W:0] gap;
     logic [NUM_DATA_INPUTS-1:0][GATE_WIDTH_W-1:0] width;
@@ -69,6 +72,9 @@ module abq_gate_gen #(
   logic starting;
   logic take_epoch;
   logic start_last;
+  logic start_abort;
+  logic start_abort_q;
+  logic reach_stop;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -78,9 +84,9 @@ module abq_gate_gen #(
     end
   end
 
-  assign stop = !enable_q || epoch.restart || jump;
+  assign stop = !enable_q || epoch.restart || jump || reach_stop;
   assign take_epoch = epoch.publish && !epoch.restart && enable_q && !blocked && !jump
-      && !running && !starting;
+      && !running && !starting && !start_abort_q;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -95,6 +101,8 @@ module abq_gate_gen #(
       end else if (start_last) begin
         running  <= 1'b1;
         starting <= 1'b0;
+      end else if (start_abort) begin
+        starting <= 1'b0;
       end else if (take_epoch) begin
         starting <= 1'b1;
       end
@@ -108,7 +116,9 @@ module abq_gate_gen #(
   logic [GATE_EPOCH_DELAY-1:0] publish_pipe;
   logic [START_DEPTH-1:0] start_pipe;
   epoch_t [START_DEPTH-1:0] epoch_pipe;
-  epoch_t epoch_start;
+  epoch_t epoch_early;
+  logic [FIXED_W-1:0] coming_epoch_time;
+  logic [PERIOD_W-1:0] coming_period;
   logic [REL_W-1:0] table_epoch_time;
   logic [PERIOD_W-1:0] table_period;
   logic start_now;
@@ -130,11 +140,43 @@ module abq_gate_gen #(
     end
     epoch_pipe <= {epoch_pipe[START_DEPTH-2:0], published};
     if (publish_pipe[START_DEPTH-1]) begin
-      epoch_start <= epoch_pipe[START_DEPTH-1];
+      epoch_early <= epoch_pipe[START_DEPTH-1];
     end
-    table_epoch_time <= epoch_start.epoch_time[REL_W-1:0];
-    table_period <= epoch_start.period;
+    if (publish_pipe[START_DEPTH]) begin
+      coming_epoch_time <= epoch_early.epoch_time;
+      coming_period <= epoch_early.period;
+    end
+    table_epoch_time <= coming_epoch_time[REL_W-1:0];
+    table_period <= coming_period;
   end
+
+  // Reach: the epoch in use two cycles ahead against the count then, so that
+  // the verdict for a cycle is a register in the cycle before it
+  localparam int unsigned REACH_LSB = FINE_W + EPOCH_FRAC_W;
+  localparam int unsigned REACH_CYCLES = 1024;
+  localparam int unsigned REACH_AHEAD = 2;
+
+  coarse_t reach_epoch;
+  coarse_t reach_distance;
+  logic reach_next;
+  logic reach_now;
+
+  assign reach_distance = reach_epoch - count - coarse_t'(REACH_AHEAD) + coarse_t'(REACH_CYCLES);
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      reach_next <= 1'b0;
+      reach_now <= 1'b0;
+    end else begin
+      reach_next <= reach_distance < coarse_t'(2 * REACH_CYCLES);
+      reach_now <= reach_next;
+    end
+    if (publish_pipe[GATE_EPOCH_DELAY-4]) begin
+      reach_epoch <= coming_epoch_time[FIXED_W-1:REACH_LSB];
+    end
+  end
+
+  assign reach_stop = running && !reach_now;
 
   // Settings as seen: six cycles after the register
   seen_t [SEEN_DELAY-1:0] seen_pipe;
@@ -153,6 +195,8 @@ module abq_gate_gen #(
     end
   end
 
+  assign seen_now.pitch = pitch_written;
+  assign seen_now.offset = ctl.offset & GATE_OFFSET_W'((9'd1 << pitch_written) - 9'd1);
   assign seen_now.mask = ctl.mask;
   assign seen_now.gap = ctl.min_gap < GATE_GAP_W'(GATE_GAP_FLOOR) ? (GATE_GAP_W + 1)'(GATE_GAP_FLOOR)
       : (GATE_GAP_W + 1)'(ctl.min_gap);
@@ -170,6 +214,10 @@ module abq_gate_gen #(
   logic [STEP_W-1:0] step;
   logic [STEP_W+1:0] step3;
   logic [3:0] pitch_used;
+  logic [GATE_OFFSET_W-1:0] offset_used;
+  logic [3:0][REL_W-1:0] row_base;
+  logic [PERIOD_W-1:0] next_period;
+  logic [PERIOD_W+1:0] next_period3;
 
   abq_gate_table #(
       .REL_W (REL_W),
@@ -184,8 +232,29 @@ module abq_gate_gen #(
       .table_time(table_time),
       .step      (step),
       .step3     (step3),
-      .pitch_used(pitch_used)
+      .pitch_used(pitch_used),
+      .offset_used(offset_used),
+      .row_base  (row_base),
+      .next_period(next_period),
+      .next_period3(next_period3)
   );
+
+  // Seen-set gates from slot 0 of a period for the next cycle's epoch, which
+  // a walker takes up when it commits the seen set
+  localparam int unsigned OFFSET_PRODUCT_W = PERIOD_W + GATE_OFFSET_W;
+
+  logic [OFFSET_PRODUCT_W-1:0] seen_offset_time;
+  logic [3:0][REL_W-1:0] seen_part;
+  logic [STEP_W-1:0] seen_step;
+  logic [STEP_W+1:0] seen_step3;
+
+  assign seen_offset_time = OFFSET_PRODUCT_W'(next_period) * OFFSET_PRODUCT_W'(offset_used);
+  assign seen_step = STEP_W'(next_period) << pitch_used;
+  assign seen_step3 = (STEP_W + 2)'(next_period3) << pitch_used;
+  assign seen_part[0] = REL_W'(seen_offset_time);
+  assign seen_part[1] = REL_W'(seen_offset_time) + REL_W'(seen_step);
+  assign seen_part[2] = REL_W'(seen_offset_time) + (REL_W'(seen_step) << 1);
+  assign seen_part[3] = REL_W'(seen_offset_time) + REL_W'(seen_step3);
 
   // Inputs
   logic handle;
@@ -197,15 +266,27 @@ module abq_gate_gen #(
   logic late_any;
 
   logic [NUM_DATA_INPUTS-1:0] start_valid;
+  logic [NUM_DATA_INPUTS-1:0] start_raw;
 
   // Read by the bound checker
   logic [NUM_DATA_INPUTS-1:0][1:0] handled;
   logic [NUM_DATA_INPUTS-1:0][2:0] taken_candidates;
+  logic [NUM_DATA_INPUTS-1:0] changed;
+  logic [NUM_DATA_INPUTS-1:0] kept;
   logic [NUM_DATA_INPUTS-1:0][GATES_PER_CYCLE-1:0] taken_valid;
   logic [NUM_DATA_INPUTS-1:0][2:0][GATE_COUNT_W-1:0] live_counts;
 
   assign handle = running && !stop;
   assign start_last = |start_valid;
+  assign start_abort = starting && !stop && |start_raw && !reach_next;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      start_abort_q <= 1'b0;
+    end else begin
+      start_abort_q <= start_abort;
+    end
+  end
 
   for (genvar i = 0; i < NUM_DATA_INPUTS; i++) begin : g_input
     logic start;
@@ -230,9 +311,9 @@ module abq_gate_gen #(
         .rst_n          (rst_n),
         .flush          (stop),
         .valid          (start_now),
-        .epoch_time     (epoch_start.epoch_time[REL_W-1:0]),
-        .period         (epoch_start.period),
-        .recip_top      (epoch_start.recip[RECIP_W-1-:16]),
+        .epoch_time     (epoch_early.epoch_time[REL_W-1:0]),
+        .period         (epoch_early.period),
+        .recip_top      (epoch_early.recip[RECIP_W-1-:16]),
         .target         (TARGET_W'(count + coarse_t'(START_TARGET))),
         .offset         (ctl.offset),
         .pitch          (pitch_written),
@@ -245,7 +326,8 @@ module abq_gate_gen #(
         .start_step3    (start_step3)
     );
 
-    assign start_valid[i] = start && !stop;
+    assign start_raw[i] = start;
+    assign start_valid[i] = start && !stop && reach_next;
 
     abq_gate_walker #(
         .REL_W (REL_W),
@@ -254,7 +336,8 @@ module abq_gate_gen #(
         .clk            (clk),
         .rst_n          (rst_n),
         .handle         (handle),
-        .start          (start && !stop),
+        .start          (start_valid[i]),
+        .start_offered  (start),
         .start_remaining(start_remaining),
         .start_time     (start_time),
         .start_period   (start_period),
@@ -263,21 +346,33 @@ module abq_gate_gen #(
         .start_mask     (seen_pipe[SEEN_DELAY-2].mask[i]),
         .start_gap      (seen_pipe[SEEN_DELAY-2].gap),
         .start_width    (seen_pipe[SEEN_DELAY-2].width[i]),
+        .start_pitch    (seen_pipe[SEEN_DELAY-2].pitch),
+        .start_offset   (seen_pipe[SEEN_DELAY-2].offset),
+        .start_delay    (seen_pipe[SEEN_DELAY-2].delay[i]),
         .epoch_next     (publish_pipe[GATE_EPOCH_DELAY-2]),
         .table_time     (table_time),
+        .row_base       (row_base),
         .step           (step),
         .step3          (step3),
         .pitch          (pitch_used),
+        .offset         (offset_used),
         .mask           (seen_pipe[SEEN_DELAY-1].mask[i]),
         .gap            (seen_pipe[SEEN_DELAY-1].gap),
         .width          (seen_pipe[SEEN_DELAY-1].width[i]),
         .delay          (seen_pipe[SEEN_DELAY-1].delay[i]),
+        .seen_part      (seen_part),
+        .seen_step      (seen_step),
+        .seen_step3     (seen_step3),
+        .next_period    (next_period),
+        .next_period3   (next_period3),
         .take_valid     (take_valid),
         .take_code      (take_code),
         .take_width     (take_width),
         .late_count     (late_count[i]),
         .handled        (handled[i]),
-        .taken_candidates(taken_candidates[i])
+        .taken_candidates(taken_candidates[i]),
+        .changed        (changed[i]),
+        .kept           (kept[i])
     );
 
     assign taken_valid[i] = take_valid;
@@ -320,12 +415,21 @@ module abq_gate_gen #(
     assign ctl.late[i]  = counts[i][2];
   end
 
-  // One pulse per cycle with a drop, a cycle after it
+  // One pulse per cycle with a drop or a stop for reach, two cycles after it
+  logic [NUM_DATA_INPUTS-1:0] late_flag;
+  logic reach_flag;
+
   always_ff @(posedge clk) begin
     if (!rst_n) begin
+      late_flag <= '0;
+      reach_flag <= 1'b0;
       late_any <= 1'b0;
     end else begin
-      late_any <= |late_count;
+      for (int i = 0; i < NUM_DATA_INPUTS; i++) begin
+        late_flag[i] <= late_count[i] != '0;
+      end
+      reach_flag <= reach_stop || start_abort_q;
+      late_any <= |late_flag || reach_flag;
     end
   end
 

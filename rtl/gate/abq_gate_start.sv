@@ -1,4 +1,4 @@
-// Start of one input when an epoch comes into use in cycle c0. From six
+// Start of one input when an epoch comes into use in cycle c0. From seven
 // cycles ahead it finds the first gate whose time is at or after
 // (c0 + 12) x 4096: the time left from the first slot of period r - 1, times
 // the reciprocal, gives the slot, which is rounded up onto the pattern and
@@ -12,12 +12,14 @@ module abq_gate_start #(
     input logic rst_n,
     input logic flush,
 
-    // Six cycles ahead of c0
+    // Seven cycles ahead of c0
     input logic valid,
     input logic [REL_W-1:0] epoch_time,
     input logic [abq_pkg::PERIOD_W-1:0] period,
     input logic [15:0] recip_top,
     input logic [REL_W-abq_pkg::FINE_W-abq_pkg::EPOCH_FRAC_W-1:0] target,
+
+    // Six cycles ahead of c0, as seen in c0
     input logic [abq_pkg::GATE_OFFSET_W-1:0] offset,
     input logic [3:0] pitch,
     input logic signed [abq_pkg::GATE_DELAY_W-1:0] delay,
@@ -45,10 +47,21 @@ module abq_gate_start #(
   localparam int unsigned REACH_SLOTS = 1024;
   localparam int unsigned HALF_SLOT_W = GATE_SLOT_W / 2;
   localparam int unsigned SLOT_LEFT_PRODUCT_W = PERIOD_W + HALF_SLOT_W;
-  localparam int unsigned STAGES = 5;
+  localparam int unsigned STAGES = 6;
+
+  // Epoch part of the time left, a cycle before the settings
+  logic [STAGES-1:0] valid_pipe;
+  logic [REL_W-1:0] base_0;
+  logic [PERIOD_W-1:0] period_0;
+  logic [RECIP_TOP_W-1:0] recip_0;
+
+  always_ff @(posedge clk) begin
+    base_0 <= (REL_W'(target) << CYCLE_LSB) - epoch_time + (REL_W'(period) << PILOT_SHIFT);
+    period_0 <= period;
+    recip_0 <= recip_top;
+  end
 
   // Time left from slot 0 of period r - 1 to the target
-  logic [STAGES-1:0] valid_pipe;
   logic [REL_W-1:0] left_a;
   logic [PERIOD_W-1:0] period_a;
   logic [RECIP_TOP_W-1:0] recip_a;
@@ -56,10 +69,9 @@ module abq_gate_start #(
   logic [3:0] pitch_a;
 
   always_ff @(posedge clk) begin
-    left_a <= (REL_W'(target) << CYCLE_LSB) - epoch_time
-        + (REL_W'(period) << PILOT_SHIFT) - (REL_W'(signed'(delay)) << FRAC_W);
-    period_a <= period;
-    recip_a <= recip_top;
+    left_a <= base_0 - (REL_W'(signed'(delay)) << FRAC_W);
+    period_a <= period_0;
+    recip_a <= recip_0;
     offset_a <= offset & GATE_OFFSET_W'((9'd1 << pitch) - 9'd1);
     pitch_a <= pitch;
   end
@@ -85,57 +97,40 @@ module abq_gate_start #(
     pitch_b <= pitch_a;
   end
 
-  logic [REL_W-1:0] left_c;
-  logic [GATE_SLOT_W-1:0] slot_c;
-  logic before_c;
-  logic past_c;
-  logic [PERIOD_W-1:0] period_c;
-  logic [GATE_OFFSET_W-1:0] offset_c;
-  logic [3:0] pitch_c;
-  logic [LEFT_PRODUCT_W-1:0] product;
-
-  assign product = LEFT_PRODUCT_W'(digit_b[0]) + (LEFT_PRODUCT_W'(digit_b[1]) << DIGIT_W);
-
-  always_ff @(posedge clk) begin
-    slot_c <= GATE_SLOT_W'(product >> SLOT_SHIFT);
-    before_c <= before_b;
-    past_c <= past_b;
-    left_c <= left_b;
-    period_c <= period_b;
-    offset_c <= offset_b;
-    pitch_c <= pitch_b;
-  end
-
-  // Round up onto the pattern; the gate's period and its place in it
+  // Slot, rounded up onto the pattern; the gate's period and its place in it
   logic [REL_W-1:0] left_d;
   logic [GATE_SLOT_W-1:0] slot_d;
   logic [6:0] remaining_d;
   logic signed [3:0] period_num_d;
   logic [PERIOD_W-1:0] period_d;
   logic [STEP_W-1:0] step_d;
+  logic [LEFT_PRODUCT_W-1:0] product;
+  logic [GATE_SLOT_W-1:0] slot_c;
   logic [GATE_SLOT_W-1:0] slot_up;
   logic [GATE_SLOT_W-1:0] gate_slot;
   logic [GATE_SLOT_W-1:0] pitch_mask;
   logic [6:0] in_period;
 
-  assign pitch_mask = (GATE_SLOT_W'(1) << pitch_c) - 1'b1;
-  assign slot_up = slot_c + pitch_mask - GATE_SLOT_W'(offset_c);
-  assign gate_slot = before_c ? GATE_SLOT_W'(offset_c) : (slot_up & ~pitch_mask) + GATE_SLOT_W'(offset_c);
-  assign in_period = 7'(gate_slot[PILOT_SHIFT-1:0] >> pitch_c);
+  assign product = LEFT_PRODUCT_W'(digit_b[0]) + (LEFT_PRODUCT_W'(digit_b[1]) << DIGIT_W);
+  assign slot_c = GATE_SLOT_W'(product >> SLOT_SHIFT);
+  assign pitch_mask = (GATE_SLOT_W'(1) << pitch_b) - 1'b1;
+  assign slot_up = slot_c + pitch_mask - GATE_SLOT_W'(offset_b);
+  assign gate_slot = before_b ? GATE_SLOT_W'(offset_b) : (slot_up & ~pitch_mask) + GATE_SLOT_W'(offset_b);
+  assign in_period = 7'(gate_slot[PILOT_SHIFT-1:0] >> pitch_b);
 
   always_ff @(posedge clk) begin
     slot_d <= gate_slot;
-    left_d <= left_c;
-    period_d <= period_c;
-    step_d <= STEP_W'(period_c) << pitch_c;
-    if (past_c || gate_slot >= GATE_SLOT_W'(REACH_SLOTS)) begin
+    left_d <= left_b;
+    period_d <= period_b;
+    step_d <= STEP_W'(period_b) << pitch_b;
+    if (past_b || gate_slot >= GATE_SLOT_W'(REACH_SLOTS)) begin
       remaining_d  <= '0;
       period_num_d <= 4'sd3;
     end else if (in_period == '0) begin
       remaining_d  <= '0;
       period_num_d <= 4'(gate_slot >> PILOT_SHIFT) - 4'sd1;
     end else begin
-      remaining_d  <= 7'(9'd256 >> pitch_c) - in_period;
+      remaining_d  <= 7'(9'd256 >> pitch_b) - in_period;
       period_num_d <= 4'(gate_slot >> PILOT_SHIFT);
     end
   end
@@ -160,7 +155,21 @@ module abq_gate_start #(
     step3_e <= (STEP_W + 2)'(step_d) + ((STEP_W + 2)'(step_d) << 1);
   end
 
-  // The gate's time less the target
+  // The gate's time less the target, registered for the walker
+  logic [REL_W-1:0] time_f;
+  logic [6:0] remaining_f;
+  logic signed [3:0] period_num_f;
+  logic [STEP_W-1:0] step_f;
+  logic [STEP_W+1:0] step3_f;
+
+  always_ff @(posedge clk) begin
+    time_f <= REL_W'(slot_part_e[0]) + (REL_W'(slot_part_e[1]) << HALF_SLOT_W) - left_e;
+    remaining_f <= remaining_e;
+    period_num_f <= period_num_e;
+    step_f <= step_e;
+    step3_f <= step3_e;
+  end
+
   always_ff @(posedge clk) begin
     if (!rst_n || flush) begin
       valid_pipe <= '0;
@@ -170,10 +179,10 @@ module abq_gate_start #(
   end
 
   assign start = valid_pipe[STAGES-1];
-  assign start_remaining = remaining_e;
-  assign start_period = period_num_e;
-  assign start_step = step_e;
-  assign start_step3 = step3_e;
-  assign start_time = REL_W'(slot_part_e[0]) + (REL_W'(slot_part_e[1]) << HALF_SLOT_W) - left_e;
+  assign start_remaining = remaining_f;
+  assign start_period = period_num_f;
+  assign start_step = step_f;
+  assign start_step3 = step3_f;
+  assign start_time = time_f;
 
 endmodule
