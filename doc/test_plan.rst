@@ -82,6 +82,21 @@ Features and tests
        ``fsync_steps_lock_pilot``, ``fsync_steps_lock_all``,
        ``fsync_hold_figure``
      - none
+   * - Two-slot steps of the transmitter's offset at the top with FS_TRACK
+       at its reset values, +2 and -2 after a pilot-aligned lock. LEN is
+       8,192 and MARKER_LEN 256, so a window of 32 frames takes about
+       40,000 cycles. The first pair runs near the figure light (about 16
+       marker photons and 0.3 dark counts in the marker per window, MIN_PEAK
+       12, ACCUMULATE 63), the dense pair at about 210 records in the marker
+       per window with FS_TEST and ACCUMULATE at reset, and a dense lock at
+       offset 0 steps to LEN - 2 across the frame boundary. The step must be
+       corrected within 8 whole windows after the move, every record after
+       each realignment must carry the transmitter's slot in frame, and the
+       records and frame starts must match the model bit for bit.
+     - ``fsync_steps_two``, ``fsync_steps_two_many``
+     - ``top_frame_sync_slip2``, ``top_frame_sync_slip2_minus``,
+       ``top_frame_sync_slip2_dense``, ``top_frame_sync_slip2_dense_minus``,
+       ``top_frame_sync_slip2_wrap``
    * - Record DMA, ring full, moderation, writeback
      - ``dma_*``
      - ``top_ring_full``, ``top_wb_en``, ``top_throughput``

@@ -10,7 +10,7 @@ import numpy as np
 import datapath
 import runs
 from checker import check as check_stream, read_meta
-from registers import field
+from registers import RESET_VALUES, field
 from stimulus import (PILOT_INPUT, SLOT_PS, TICKS_PER_CYCLE, TICKS_PER_PS, TICKS_PER_U,
                       code_of)
 
@@ -24,6 +24,9 @@ DECISION_SLOTS = 100
 IRQ_FRAME_LOCK = 11
 IRQ_FRAME_MISS = 12
 IRQ_SLIP = 13
+# Whole windows after the marker moves within which a step of one or two slots is corrected,
+# stated for the reset FS_TRACK
+STEP_BOUNDS = {1: 6, 2: 8}
 
 
 class Rebuild(Exception):
@@ -269,6 +272,7 @@ class Walk:
         self.changes = []
         self.slips = 0
         self.losses = 0
+        self.windows = []
         self.complete = False
         self.offset = 0
 
@@ -401,6 +405,7 @@ class Walk:
         if realign is None:
             return
         item = self.items[realign]
+        self.arms[-1]["realign_slot"] = int(item["slot"])
         self.offset = offset
         self.change(item["cycle"], item["cycle"] + runs.LATENCY + DECISION_SLACK, "offset",
                     offset)
@@ -449,6 +454,8 @@ class Walk:
             frame = int(item["words"][0] & ((1 << 48) - 1))
             window = {"frame": frame, "cycle": cycle, "count": count,
                       "sums": [sums[shift] for shift in shifts]}
+            self.windows.append(dict(window, slot=int(item["slot"]), step=step, bad=bad,
+                                     offset=self.offset))
             if step:
                 self.slips += 1
                 self.change(lo, hi, "slips", self.slips)
@@ -475,6 +482,78 @@ class Walk:
             sums = dict.fromkeys(shifts, 0)
             count = 0
             frames = 0
+
+
+def transmitter_offsets(schedule, length, slots):
+    """Offset of the transmitter's frame that holds each absolute slot."""
+    slots = np.asarray(slots, dtype=np.int64)
+    offsets = np.full(slots.size, schedule[0][1], dtype=np.int64)
+    for frame, offset in schedule[1:]:
+        offsets[slots >= frame * length + offset] = offset
+    return offsets
+
+
+def step_report(schedule, last_frame, walk, cfg):
+    """Every move of the marker by one or two slots within the run, with the window ends from
+    the move to the slip that arms the transmitter's offset. Window 0 is the one in which the
+    marker moves."""
+    length = cfg["length"]
+    bounded = (cfg["window"] == field("FS_TRACK", RESET_VALUES["FS_TRACK"], "WINDOW") and
+               cfg["bad"] == field("FS_TRACK", RESET_VALUES["FS_TRACK"], "BAD"))
+    reports = []
+    for number in range(1, len(schedule)):
+        frame, offset = schedule[number]
+        error = (offset - schedule[number - 1][1] + length // 2) % length - length // 2
+        if abs(error) not in STEP_BOUNDS or frame > last_frame:
+            continue
+        moved = frame * length + offset
+        following = None
+        if number + 1 < len(schedule):
+            following = schedule[number + 1][0] * length + schedule[number + 1][1]
+        ends = [w for w in walk.windows
+                if w["slot"] > moved and (following is None or w["slot"] <= following)]
+        report = {"error": error, "frame": frame, "slot": moved, "offset": offset % length,
+                  "bound": STEP_BOUNDS[abs(error)] if bounded else None, "windows": None,
+                  "slips": []}
+        for position, window in enumerate(ends):
+            if window["step"]:
+                report["slips"].append(window["step"])
+                if (window["offset"] + window["step"] - offset) % length == 0:
+                    report["windows"] = position
+                    report["frame_end"] = window["frame"]
+                    break
+        reports.append(report)
+    return reports
+
+
+def alignment(schedule, walk, items, cfg):
+    """Records from each realignment onto the transmitter's offset up to the next move of the
+    marker, and how many of them carry the transmitter's slot in frame."""
+    length = cfg["length"]
+    moves = [frame * length + offset for frame, offset in schedule[1:]]
+    spans = []
+    for arm in walk.arms:
+        start = arm.get("realign_slot")
+        if start is None:
+            continue
+        if (transmitter_offsets(schedule, length, [start])[0] - arm["offset"]) % length:
+            continue
+        stop = min([m for m in moves if m > start], default=None)
+        spans.append({"kind": arm["kind"], "offset": arm["offset"], "first": start,
+                      "last": stop, "records": 0, "aligned": 0})
+    records = [item for item in items if item["kind"] == "det"]
+    if not records or not spans:
+        return spans
+    slots = walk.epochs.map(np.array([item["time"] for item in records]))[0]
+    truth = (slots - transmitter_offsets(schedule, length, slots)) % length
+    seen = np.array([(item["words"][0] >> 28) & 0xFFFF for item in records], dtype=np.int64)
+    for span in spans:
+        inside = slots >= span["first"]
+        if span["last"] is not None:
+            inside &= slots < span["last"]
+        span["records"] = int(inside.sum())
+        span["aligned"] = int((inside & (seen == truth)).sum())
+    return spans
 
 
 def value_at(changes, register, initial, lo, hi):
@@ -626,8 +705,13 @@ def generate(case, case_path, out_dir):
         else:
             raise datapath.CaseError("no model value for the read %s" % label)
 
+    schedule = sorted([int(f), int(o)] for f, o in spec["offsets"])
+    steps = step_report(schedule, int(spec["last_frame"]), walk, cfg)
+    spans = [] if capture.restart is not None else \
+        alignment(schedule, walk, outcome["expected"].items, cfg)
     summary = {"scans": walk.scans, "arms": walk.arms, "reads": reads, "slips": walk.slips,
-               "losses": walk.losses, "quiet": quiet}
+               "losses": walk.losses, "quiet": quiet, "steps": steps, "spans": spans,
+               "windows": walk.windows, "restart": capture.restart is not None}
     runs.write_json(out_dir, "frames_expected.json", summary)
     runs.append_meta(out_dir, [("extension", "frames")])
     for entry in walk.scans:
@@ -636,6 +720,10 @@ def generate(case, case_path, out_dir):
         print("  model arm: %s" % arm)
     for label, value, mask in reads:
         print("  model read %s = %08x" % (label, value))
+    for step in steps:
+        print("  model step: %s" % step)
+    for span in spans:
+        print("  model aligned span: %s" % span)
     return 0
 
 
@@ -671,6 +759,37 @@ def check(out_dir):
         print("FAIL: %d realign frame starts, the model arms %d offsets" %
               (len(realigns), len(summary["arms"])))
         failures.append("realigns")
+    print("tracking: %d windows judged" % len(summary["windows"]))
+    for window in summary["windows"]:
+        print("  window to frame %d under offset %d: sums -2..+2 %s, H %d, %s" % (
+            window["frame"], window["offset"], " ".join(str(s) for s in window["sums"]),
+            window["count"], "slip %+d" % window["step"] if window["step"] else
+            "bad" if window["bad"] else "good"))
+    for step in summary["steps"]:
+        text = "  marker %+d slots at transmitter frame %d (slot %d)" % (
+            step["error"], step["frame"], step["slot"])
+        if step["windows"] is None:
+            text += ": not corrected, slips %s" % (step["slips"] or "none")
+        else:
+            text += ": corrected by slips %s at frame %d, %d whole windows after the move" % (
+                " ".join("%+d" % s for s in step["slips"]), step["frame_end"], step["windows"])
+        if step["bound"] is not None:
+            text += " (bound %d)" % step["bound"]
+        print(text)
+        if step["bound"] is not None and (step["windows"] is None or
+                                          step["windows"] > step["bound"]):
+            print("FAIL: the marker step at transmitter frame %d is not corrected within %d "
+                  "windows" % (step["frame"], step["bound"]))
+            failures.append("step")
+    if summary["restart"]:
+        print("slots against the transmitter's frames: not checked, the epochs restart")
+    for span in summary["spans"]:
+        print("  after the %s realignment to %d: %d of %d records on the transmitter's slot "
+              "in frame" % (span["kind"], span["offset"], span["aligned"], span["records"]))
+        if not span["records"] or span["aligned"] != span["records"]:
+            print("FAIL: records after the %s realignment to %d are off the transmitter's "
+                  "frames" % (span["kind"], span["offset"]))
+            failures.append("alignment")
     ok = passed and not failures
     print("FRAME SYNC CHECK %s" % ("PASSED" if ok else "FAILED"))
     return ok
