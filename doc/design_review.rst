@@ -489,3 +489,93 @@ mapping and the watermark.
        LATE begins at a backlog of 14 cycles for the worst settings.
      - a top-level test that drives the merge to its largest backlog
 
+
+Sifting with record compression
+-------------------------------
+
+The sifting plan was reviewed before its RTL was written, by a reviewer
+who had no part in it and read the product requirements, the plan and
+the specification's sections on slot mapping, frames, commits, RUN,
+records, the DMA and resets. The reviewer also recomputed the output
+queue bound (the open word and the open group, about two words) and the
+compression at the throughput load (about 0.25 words per event at
+LEN = 65,536 with marker slots dropped), and found both to hold.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 5 33 8 30 24
+
+   * - Id
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - SF1
+     - Inputs 1 and 2 sift in basis 0 with bits 0 and 1, input 4 is
+       raw, and all three click in slot m = 5,000 at phases 100, 1,500
+       and 3,000, so the stream is R1, R4, R2. The raw record closed
+       the group of R1 and R2 formed a new one: two events in one slot
+       with opposite bits and no multi-click flag, about 70,000 times a
+       second at the figure load with one raw input.
+     - high
+     - A group is every kept sift-mode record of one m between frame
+       starts. Raw, drop-mode and dropped records neither join nor end
+       it. A raw record closes only the open word and may leave ahead
+       of the event of its own slot, which the specification states.
+     - top-level ``top_sift_multi``; sift unit tests
+   * - SF2
+     - A wrapping window (EARLY = [3,788, 308)) or a gate centred on
+       phase 0 with 30 ps RMS pilot jitter: the early half of slot n's
+       photons map to slot n - 1 and are sifted there as bit 0. The
+       words carry no phase, so the host cannot correct it, and about
+       half of those events fail after basis matching. A click pair at
+       phases 4,090 and 20 also becomes two unsquashed events.
+     - high
+     - Windows never wrap, and one with START >= END is empty.
+       Fixed-bit inputs have an ACCEPT window too, and a phase outside
+       its input's windows is inconclusive, dropped and counted. The
+       specification says that sifting needs each pulse inside one
+       slot, centred with a gate that does not wrap.
+     - top-level ``top_sift_edges``
+   * - SF3
+     - The last event alone in its open word when RUN is written 0 in
+       cycle t: the word closed at t + 1 and reached the DMA after its
+       RUN = 0 flush, with IDLE already set. Firmware read IDLE, took
+       RING_WR and wrote a new RING_BASE, and the word was written into
+       the new ring.
+     - medium
+     - The DMA sees RUN fall only after the sifting unit has closed its
+       group and word and emptied its queue, and no idle status is set
+       while it holds anything.
+     - top-level ``top_sift_run_stop``
+   * - SF4
+     - DROP.unlocked cleared to keep holdover records, then
+       SERVO_CTRL.RESTART at RUN = 1: for a pilot period about 33
+       uncovered records (m = LEN - 1, phase 0, unlocked) formed one
+       group and became one event, swallowing a real record at
+       m = LEN - 1. Before epoch 0 no frame start closed that group, so
+       it stayed open without bound.
+     - medium
+     - An uncovered record is always dropped and counted and never
+       joins a group. The slot map passes its covered bit on the record
+       interface.
+     - top-level ``top_sift_restart``
+   * - SF5
+     - A four-event word has room for 6 low bits of the frame number.
+       At LEN = 256, 64 frames last 6.55 us, and a ring-full or
+       bus-error hold easily dropped a multiple of 64 frames, so words
+       of frame F + 64 passed the host's check for frame F and every
+       event was placed in the wrong frame.
+     - medium
+     - A word's frame is that of the frame start before it. The words
+       of a frame are never split by a frame start and a lost frame
+       start always brings a drop marker, so after a drop marker, and
+       at the start of a run, the host holds words until the next frame
+       start, whose number less one is theirs. The check bits only
+       confirm.
+     - top-level ``top_sift_ring_full``, ``top_sift_bus_error``
+
+Two smaller points were left to the specification. Sift counts change
+when a group closes, so a snapshot can split them from the STATS_COUNT
+of the same records. And the output queue makes the latency in sifted
+mode variable, so the specification bounds it.

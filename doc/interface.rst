@@ -843,6 +843,9 @@ record is.
      - records lost since the previous marker, saturating (a frame start
        counts as one record)
 
+In a sifted frame the stream also holds sifted words (code 13, see
+`Sifting`_) in place of the sifted detection records.
+
 The two words of a frame start are always written together and are never
 separated by any other word. One record is written per accepted
 detection, none is duplicated and the stream order is the time order.
@@ -911,7 +914,8 @@ holds the failing burst's first word. The buffer is discarded, every
 lost record is counted in DROP_BUS, DMA_ERR and ERR_ADDR (the failing
 burst's AWADDR) are set and the DMA_ERROR cause is raised. In the error
 state DMA_STAT.IDLE sets at most 10 cycles after the handshake of the
-last outstanding B, with RUN = 0 or 1. Records that arrive in the error
+last outstanding B, with RUN = 0 or 1, once the sifting unit holds
+nothing (see `RUN and idle`_). Records that arrive in the error
 state are dropped at once and leave IDLE set, and the report, writeback
 and drop marker that the DMA still owes wait for the release. When
 DMA_ERR.ERROR is cleared with RUN = 1, the DMA resumes at that record,
@@ -990,9 +994,9 @@ error state, and a write to its RESP bits is ignored.
      - 0
    * - 0x00C
      - STATUS
-     - RO. [0] TABLES_READY, [1] DMA_IDLE, [2] DMA_ERROR, [3] PILOT_LOCK,
-       [4] FRAME_LOCK, [5] CAL_BUSY, [6] ACQ_BUSY, [7] OFFSET_PENDING,
-       [12:8] BURSTS_OUTSTANDING
+     - RO. [0] TABLES_READY, [1] DMA_IDLE (as DMA_STAT.IDLE), [2]
+       DMA_ERROR, [3] PILOT_LOCK, [4] FRAME_LOCK, [5] CAL_BUSY, [6]
+       ACQ_BUSY, [7] OFFSET_PENDING, [12:8] BURSTS_OUTSTANDING
      -
    * - 0x010
      - IRQ_CAUSE
@@ -1326,10 +1330,11 @@ error state, and a write to its RESP bits is ignored.
      -
    * - 0x740
      - DMA_STAT
-     - RO. [0] IDLE, [1] ERROR, [8:4] BURSTS_OUTSTANDING, the writes
-       (pointer writebacks included) counted from the cycle in which
-       their AWVALID rises until the cycle after their B handshake. A
-       read returns the values of its setup cycle.
+     - RO. [0] IDLE, set while the DMA is idle and SIFT_STAT.BUSY is
+       clear, [1] ERROR, [8:4] BURSTS_OUTSTANDING, the writes (pointer
+       writebacks included) counted from the cycle in which their
+       AWVALID rises until the cycle after their B handshake. A read
+       returns the values of its setup cycle.
      -
    * - 0x800
      - GATE_CTRL
@@ -1371,13 +1376,53 @@ error state, and a write to its RESP bits is ignored.
      - GATE_LATE0..7
      - RO, gates of input i dropped in that interval, saturating
      - 0
+   * - 0x900
+     - SIFT_CTRL
+     - shadowed: [0] ENABLE, [1] MULTI (0 drop, 1 squash), [11:8] DROP
+       (8 servo unlocked, 9 afterpulse, 10 in marker, 11 out of gate)
+     - 0, 0, 0x7
+   * - 0x904
+     - SIFT_MAP
+     - shadowed, one nibble per data input i in bits 4i+3:4i: [1:0]
+       KIND (0 raw, 1 drop, 2 fixed bit, 3 time bin), [2] BASIS, [3]
+       FIXED_BIT
+     - 0
+   * - 0x908
+     - SIFT_EARLY
+     - shadowed window of bit 0: [11:0] START, [28:16] END
+     - 0, 2048
+   * - 0x90C
+     - SIFT_LATE
+     - shadowed window of bit 1: [11:0] START, [28:16] END
+     - 2048, 4096
+   * - 0x910
+     - SIFT_ACCEPT
+     - shadowed window of fixed-bit inputs: [11:0] START, [28:16] END
+     - 0, 4096
+   * - 0x914
+     - SIFT_SEED
+     - shadowed [31:0] generator seed
+     - 1
+   * - 0x918
+     - SIFT_STAT
+     - RO. [0] ACTIVE (the frame at the sifting unit's input is
+       sifted), [1] BUSY
+     -
+   * - 0x940 + 4n
+     - SIFT_COUNT0..10
+     - RO, counts of the last snapshot's interval, saturating: n = 0 to
+       3 SIFT_EVENTS0..3, 4 SIFT_SQUASHED, 5 SIFT_MULTI_DROP, 6
+       SIFT_FLAG_DROP, 7 SIFT_UNCOVERED, 8 SIFT_INCONCLUSIVE, 9
+       SIFT_MODE_DROP, 10 SIFT_WORDS
+     - 0
 
 Commands act within 16 cycles of the write that gives them. That covers
 the SC bits, OFFSET_ARM, RING_RD and the clear of DMA_ERR, and a read in
 between may still show the old state.
 
 RING_BASE, RING_SIZE, WB_ADDR and DMA_CTRL can be written only while
-RUN = 0 and the DMA is idle. Otherwise the write gets PSLVERR and changes
+RUN = 0 and DMA_STAT.IDLE is set, so never while the sifting unit still
+holds a word of the run. Otherwise the write gets PSLVERR and changes
 nothing. RING_RD can be written at any time.
 
 The driver sequence of the product brief uses these registers as
@@ -1980,6 +2025,257 @@ firmware learns of a delay setting that does not fit or of an epoch that
 jumped. A stop for an epoch out of reach sets the cause in the same way
 without a count.
 
+Sifting
+-------
+
+For key distillation the host needs, per detected slot, only the slot
+number, the measurement basis and the bit. Sifting turns every slot with
+detections into one event, drops what cannot be key material, and packs
+up to four events into one 64-bit word, so the ring receives a fraction
+of the records. The sifting unit sits in the record path between the
+slot map and the DMA. Statistics and frame sync read the slot map's
+records before sifting, so their counts and the frame lock are the same
+in every mode. Basis reconciliation with the transmitter stays with the
+host.
+
+Sifting is disabled after reset. A frame is sifted when SIFT_CTRL.ENABLE
+is set in the settings committed for it. In a frame that is not sifted
+every record passes unchanged, and while nothing is held from a sifted
+frame it reaches the DMA in the same cycle as it would without the
+sifting unit. So with sifting disabled the stream, its timing and every
+register behave as in the block without sifting.
+
+Normal operation
+~~~~~~~~~~~~~~~~
+
+In a sifted frame each detection record of data input i is handled by
+the nibble of input i in SIFT_MAP:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 20 80
+
+   * - KIND
+     - The record
+   * - 0, raw
+     - leaves as a detection record, unchanged, in stream order among
+       the sifted words
+   * - 1, drop
+     - is dropped and counted in SIFT_MODE_DROP
+   * - 2, fixed bit
+     - is sifted with the input's BASIS and FIXED_BIT, if its phase lies
+       in the ACCEPT window
+   * - 3, time bin
+     - is sifted with the input's BASIS and bit 0 if its phase lies in
+       the EARLY window, else bit 1 if it lies in the LATE window
+
+A window [START, END) holds the phases p with START <= p < END, compared
+as unsigned numbers. END goes up to 4,096, so a window never wraps, and
+a window with START >= END is empty. A sift-mode record (KIND 2 or 3) is
+tested in this order, and the first test that applies decides:
+
+1. No epoch covers it (see `Slot mapping`_): it is dropped and counted
+   in SIFT_UNCOVERED, whatever DROP holds.
+2. A flag selected by SIFT_CTRL.DROP is set: it is dropped and counted
+   in SIFT_FLAG_DROP. DROP bit 8 selects the servo-unlocked flag, 9 the
+   afterpulse flag, 10 the in-marker flag, and 11 selects records whose
+   in-gate flag is clear.
+3. Its phase lies outside its windows: it is inconclusive, dropped and
+   counted in SIFT_INCONCLUSIVE.
+4. Otherwise it is kept, with its basis and bit.
+
+Frame-start records pass unchanged. Drop markers are made later, by the
+DMA, and are not affected by sifting.
+
+Sifting needs every optical pulse to fall inside one slot of the grid,
+away from the slot edges, so that all clicks of one pulse share one
+mapped slot. Firmware centres the pulse with a gate that does not wrap
+(GATE_CFG with GATE_START < GATE_END), so that the photon-aided
+correction steers the photons to the middle of the slot, and sets the
+windows inside that gate. With a window or gate across the slot edge,
+the two halves of one pulse would land in slots n - 1 and n and be
+announced as two slots with no multi-click flag.
+
+Groups and multi-clicks
+~~~~~~~~~~~~~~~~~~~~~~~
+
+The kept records of one mapped slot m (see `Slot mapping`_), with no
+frame start between them, form a group. Records of one slot are close
+together in the stream, at most one per input, on either lane and
+possibly over several cycles. Raw, drop-mode and dropped records neither
+join a group nor end it, so a raw click between two clicks of one slot
+does not split them. A group is closed by the next kept record with
+another m, by a frame start, or at the end of a run (RUN written 0).
+Groups are formed by m and not by the slot in frame, because the slot in
+frame is held after a slip or an epoch restart, where distinct slots
+share one number.
+
+A group whose members agree in basis and bit makes one event with that
+basis and bit. A group whose members disagree is a multi-click. With
+SIFT_CTRL.MULTI = 0 it is dropped and counted in SIFT_MULTI_DROP. With
+MULTI = 1 it is squashed into one event with the multi-click flag, and
+counted in SIFT_SQUASHED. A squashed event takes its bit from the
+generator below. Where the members share one basis the event keeps that
+basis, and where they do not the basis is random too. The event's slot
+is the slot in frame of the group's first record.
+
+The random bits come from a 32-bit xorshift generator with state x. A
+squashed group steps it once, in stream order, by
+
+   x = x ^ (x << 13);  x = x ^ (x >> 17);  x = x ^ (x << 5)
+
+(shifts within 32 bits), and then takes bit = x[0] and, for mixed bases,
+basis = x[1]. After reset x = 1. A committed SIFT_SEED write loads x
+with SIFT_SEED, or with 1 when SIFT_SEED is 0, so the sequence can be
+reproduced. This is a pseudo-random source for squashing, not a
+certified random number generator.
+
+Sifted words
+~~~~~~~~~~~~
+
+Events are packed, in the order in which their groups close, into sifted
+words of one to four events of one frame.
+
+.. list-table:: Sifted word (code 13)
+   :header-rows: 1
+   :widths: 20 15 65
+
+   * - Field
+     - Bits
+     - Meaning
+   * - code
+     - 63:60
+     - 13
+   * - count
+     - 59:58
+     - number of events less one
+   * - check
+     - 57:52
+     - frame number, low 6 bits
+   * - slot
+     - 51:36
+     - slot in frame of event 0
+   * - delta 1 to 3
+     - 35:28, 27:20, 19:12
+     - slot of event n less the slot of event n - 1, 0 to 255
+   * - event 0 to 3
+     - 11:9, 8:6, 5:3, 2:0
+     - multi-click flag, basis, bit
+
+Fields of absent events are 0. A delta of 0 is normal where the slot in
+frame is held. A word is closed and sent
+
+- as soon as it holds four events,
+- ahead of an event whose delta from the word's last event would be 256
+  or more, which then starts the next word,
+- ahead of a raw record,
+- ahead of a frame start, after the event of the group that the frame
+  start closes,
+- at the end of a run, after the event of the last group.
+
+A raw record can therefore leave ahead of the event of its own slot,
+whose group is still open. Every event lands in exactly one word, none
+is duplicated, and the events keep stream order. For example, the word
+0xDA30_0640_3930_0398 holds three events of a frame whose number ends
+in 0x23: slot 100 with basis 0 and bit 1, slot 103 with basis 1 and bit
+0 (a squashed multi-click), and slot 250 with basis 1 and bit 1.
+
+A word's frame is the frame of the frame-start record before it, because
+the words of one frame are never split by a frame start. A lost frame
+start always brings a drop marker (see `Admission`_). After a drop
+marker, and at the start of a run, the host therefore holds the words
+until the next frame start, whose frame number less one is theirs. The
+check bits only confirm this, since a loss of a multiple of 64 frames
+would pass them. At the end of a run the host takes the frame of the
+held words from the frame start before them or, where there is none,
+from FRAME_NUM_LO read after the run.
+
+Settings and commit
+~~~~~~~~~~~~~~~~~~~
+
+SIFT_CTRL, SIFT_MAP, SIFT_EARLY, SIFT_LATE, SIFT_ACCEPT and SIFT_SEED
+are shadowed and committed with FRAME_CFG (see `Configuration
+commit`_): a write changes the register at once, and the values are
+taken at the next frame start, so every record of a frame is handled
+with one set of settings. While RUN = 0 they are taken at once. A frame
+is therefore wholly sifted or wholly raw. A SIFT_SEED write reloads the
+generator when it is committed, so the groups closed by the committing
+frame start still use the old sequence.
+
+RUN and idle
+~~~~~~~~~~~~
+
+When RUN is written 0 the slot map stops sending records, and the
+sifting unit closes its group and word and sends the last word. The
+DMA sees RUN fall only once the sifting unit holds nothing, so the last
+word is written before the DMA's RUN = 0 flush. While the sifting unit
+holds a record, a group, an open word or a word still to leave,
+SIFT_STAT.BUSY is set, and DMA_STAT.IDLE and STATUS.DMA_IDLE read 0, so
+a ring written after IDLE never receives a word of the old run. The last
+word leaves the sifting unit within 7 cycles of the cycle in which RUN
+reads 0. BUSY can stay set for up to two cycles after a group that closes
+with nothing to send, a dropped multi-click, because the unit still holds
+it while it closes.
+
+Rates, latency and losses
+~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The sifting unit takes two records in every cycle and never stalls the
+record path. Every record makes at most one word, so over time the
+output never exceeds the input. A burst above two words in a cycle (a
+closing word ahead of a two-word frame start or of two raw records, or
+a word closed by a large delta and the next one closed by a frame start,
+ahead of that frame start) waits in an output queue of 4 words, which
+never overflows, and the DMA takes up to two words a cycle. A frame start
+leaves alone on both lanes, so a single word ahead of it leaves in a
+cycle of its own. In a sifted frame a raw record or a frame start leaves
+4 to 6 cycles after the slot map sends it. An event leaves in its word
+at the latest with the frame start after it, so it waits at most one
+frame (26.2 us at LEN = 65,536) plus those cycles.
+
+Sifted words, raw records and frame starts are records for the DMA:
+admission, drop markers, bursts and reporting follow `DMA and the host
+ring`_, and a drop marker counts a lost word as one record.
+
+Counters
+~~~~~~~~
+
+The eleven sifting counts belong to the stats snapshot and show the
+counts of the last snapshot's interval.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 70
+
+   * - Count
+     - Counts
+   * - SIFT_EVENTS0..3
+     - events sent in words, by 2 x basis + bit, squashed ones included
+   * - SIFT_SQUASHED
+     - multi-clicks squashed
+   * - SIFT_MULTI_DROP
+     - multi-clicks dropped
+   * - SIFT_FLAG_DROP
+     - sift-mode records dropped by DROP
+   * - SIFT_UNCOVERED
+     - sift-mode records that no epoch covers
+   * - SIFT_INCONCLUSIVE
+     - sift-mode records outside their windows
+   * - SIFT_MODE_DROP
+     - records of drop-mode inputs
+   * - SIFT_WORDS
+     - sifted words sent to the DMA
+
+A record counts in the interval of the cycle in which it reaches the
+sifting unit. An event, a multi-click and a word count in the interval
+of the cycle in which its group or word closes, which is two cycles
+after the record, frame start or end of run that closes it reaches the
+unit. The end of a run is the first cycle with RUN = 0 that brings no
+raw or kept record. So a snapshot can split a group's records from its
+event, and the sift counts from the STATS_COUNT of the same records. The counts saturate at 2^32 - 1. None
+grows by more than two in a cycle, so they stay exact for snapshot
+intervals up to 5.5 s.
+
 Where requests meet
 -------------------
 
@@ -2058,6 +2354,16 @@ Where requests meet
      - the gates stop, and that epoch does not start them
    * - SNAPSHOT in the cycle of a gate on the port, held or dropped
      - the gate counts in the new interval, like a record
+   * - a write to a shadowed sifting register in the slot map's commit
+       cycle
+     - as for FRAME_CFG: the commit takes the values written up to the
+       cycle before
+   * - RUN written 0 while the sifting unit holds a group or a word
+     - the group and word close, the word is sent, and the DMA sees RUN
+       fall after it
+   * - a raw record in the cycle after a kept record of a group
+     - the open word goes ahead of the raw record, and the group stays
+       open
    * - reset in mid-traffic
      - every outstanding AXI write is abandoned, records in flight are
        lost, and the tables are refilled with the linear table

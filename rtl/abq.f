@@ -19,6 +19,7 @@ if/abq_servo_ctl_if.sv
 if/abq_slot_ctl_if.sv
 if/abq_stats_ctl_if.sv
 if/abq_gate_ctl_if.sv
+if/abq_sift_ctl_if.sv
 if/abq_acq_handoff_if.sv
 if/abq_tdc_ctl_if.sv
 if/abq_timed_event_if.sv

@@ -444,4 +444,78 @@
 #define ABQ_GATE_HELD(i) (0x880u + 4u * (unsigned)(i))
 #define ABQ_GATE_LATE(i) (0x8A0u + 4u * (unsigned)(i))
 
+/* Sifting (all but SIFT_STAT and the counts are taken at a frame start) */
+#define ABQ_SIFT_CTRL 0x900u
+#define ABQ_SIFT_CTRL_ENABLE_SHIFT 0u
+#define ABQ_SIFT_CTRL_ENABLE_MASK 0x00000001u
+#define ABQ_SIFT_CTRL_MULTI_SHIFT 1u
+#define ABQ_SIFT_CTRL_MULTI_MASK 0x00000002u
+#define ABQ_SIFT_CTRL_DROP_SHIFT 8u
+#define ABQ_SIFT_CTRL_DROP_MASK 0x00000F00u
+#define ABQ_SIFT_CTRL_DROP_UNLOCKED_MASK 0x00000100u
+#define ABQ_SIFT_CTRL_DROP_AFTERPULSE_MASK 0x00000200u
+#define ABQ_SIFT_CTRL_DROP_IN_MARKER_MASK 0x00000400u
+#define ABQ_SIFT_CTRL_DROP_OUT_OF_GATE_MASK 0x00000800u
+
+/* One nibble per data input i = 0..7 */
+#define ABQ_SIFT_MAP 0x904u
+#define ABQ_SIFT_MAP_KIND_SHIFT(i) (4u * (unsigned)(i))
+#define ABQ_SIFT_MAP_KIND_MASK(i) (0x3u << (4u * (unsigned)(i)))
+#define ABQ_SIFT_MAP_BASIS_SHIFT(i) (4u * (unsigned)(i) + 2u)
+#define ABQ_SIFT_MAP_BASIS_MASK(i) (0x4u << (4u * (unsigned)(i)))
+#define ABQ_SIFT_MAP_FIXED_BIT_SHIFT(i) (4u * (unsigned)(i) + 3u)
+#define ABQ_SIFT_MAP_FIXED_BIT_MASK(i) (0x8u << (4u * (unsigned)(i)))
+#define ABQ_SIFT_KIND_RAW 0u
+#define ABQ_SIFT_KIND_DROP 1u
+#define ABQ_SIFT_KIND_FIXED_BIT 2u
+#define ABQ_SIFT_KIND_TIME_BIN 3u
+
+/* Phase windows [START, END) in 1/4096 slot, END up to 4096; START >= END is empty */
+#define ABQ_SIFT_EARLY 0x908u
+#define ABQ_SIFT_LATE 0x90Cu
+#define ABQ_SIFT_ACCEPT 0x910u
+#define ABQ_SIFT_WINDOW_START_SHIFT 0u
+#define ABQ_SIFT_WINDOW_START_MASK 0x00000FFFu
+#define ABQ_SIFT_WINDOW_END_SHIFT 16u
+#define ABQ_SIFT_WINDOW_END_MASK 0x1FFF0000u
+
+/* A committed write reloads the generator, with 1 in place of 0 */
+#define ABQ_SIFT_SEED 0x914u
+
+#define ABQ_SIFT_STAT 0x918u
+#define ABQ_SIFT_STAT_ACTIVE_SHIFT 0u
+#define ABQ_SIFT_STAT_ACTIVE_MASK 0x00000001u
+#define ABQ_SIFT_STAT_BUSY_SHIFT 1u
+#define ABQ_SIFT_STAT_BUSY_MASK 0x00000002u
+
+/* Counts n = 0..10 of the last snapshot's interval, saturating */
+#define ABQ_SIFT_COUNT(n) (0x940u + 4u * (unsigned)(n))
+#define ABQ_SIFT_COUNTS 11u
+#define ABQ_SIFT_EVENTS(k) ABQ_SIFT_COUNT(k) /* k = 2 x basis + bit */
+#define ABQ_SIFT_SQUASHED ABQ_SIFT_COUNT(4)
+#define ABQ_SIFT_MULTI_DROP ABQ_SIFT_COUNT(5)
+#define ABQ_SIFT_FLAG_DROP ABQ_SIFT_COUNT(6)
+#define ABQ_SIFT_UNCOVERED ABQ_SIFT_COUNT(7)
+#define ABQ_SIFT_INCONCLUSIVE ABQ_SIFT_COUNT(8)
+#define ABQ_SIFT_MODE_DROP ABQ_SIFT_COUNT(9)
+#define ABQ_SIFT_WORDS ABQ_SIFT_COUNT(10)
+
+/* Sifted word in the ring (64 bits, code 13); event n = 0..3 */
+#define ABQ_REC_CODE_SHIFT 60u
+#define ABQ_REC_CODE_MASK 0xF000000000000000ull
+#define ABQ_REC_CODE_SIFT 13u
+#define ABQ_SIFT_WORD_COUNT_SHIFT 58u
+#define ABQ_SIFT_WORD_COUNT_MASK 0x0C00000000000000ull
+#define ABQ_SIFT_WORD_CHECK_SHIFT 52u
+#define ABQ_SIFT_WORD_CHECK_MASK 0x03F0000000000000ull
+#define ABQ_SIFT_WORD_SLOT_SHIFT 36u
+#define ABQ_SIFT_WORD_SLOT_MASK 0x000FFFF000000000ull
+#define ABQ_SIFT_WORD_DELTA_SHIFT(n) (36u - 8u * (unsigned)(n))
+#define ABQ_SIFT_WORD_DELTA_MASK(n) (0xFFull << ABQ_SIFT_WORD_DELTA_SHIFT(n)) /* n = 1..3 */
+#define ABQ_SIFT_WORD_EVENT_SHIFT(n) (9u - 3u * (unsigned)(n))
+#define ABQ_SIFT_WORD_EVENT_MASK(n) (0x7ull << ABQ_SIFT_WORD_EVENT_SHIFT(n))
+#define ABQ_SIFT_EVENT_BIT_MASK 0x1u
+#define ABQ_SIFT_EVENT_BASIS_MASK 0x2u
+#define ABQ_SIFT_EVENT_MULTI_MASK 0x4u
+
 #endif /* ABQ_REGS_H */

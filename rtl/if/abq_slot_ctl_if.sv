@@ -8,6 +8,7 @@ interface abq_slot_ctl_if;
   logic [PHASE_W-1:0] gate_start;
   logic [PHASE_W-1:0] gate_end;
   logic [GAP_W-1:0] ap_window;
+  sift_cfg_t sift;
   logic offset_arm;
   logic [SLOT_W-1:0] offset;
   logic [FRAME_W-1:0] frame_number;
@@ -21,6 +22,7 @@ interface abq_slot_ctl_if;
       output gate_start,
       output gate_end,
       output ap_window,
+      output sift,
       output offset_arm,
       output offset,
       input frame_number,
@@ -34,6 +36,7 @@ interface abq_slot_ctl_if;
       input gate_start,
       input gate_end,
       input ap_window,
+      input sift,
       input offset_arm,
       input offset,
       output frame_number,

@@ -49,7 +49,8 @@ interface abq_stats_ctl_if;
       output resid_rdata
   );
 
-  // Gate generator counts join the snapshot; take is high in the cycle after
-  // the take cycle, so that no path runs through the stats unit
+  // Gate generator and sifting counts join the snapshot; take is high in the
+  // cycle after the take cycle, so that no path runs through the stats unit
   modport gate(input take);
+  modport sift(input take);
 endinterface

@@ -80,6 +80,18 @@ package abq_pkg;
   localparam int unsigned GATE_GAP_W = 16;
   localparam int unsigned GATE_COUNT_W = 32;
 
+  // Sifting
+  localparam int unsigned SIFT_KIND_W = 2;
+  localparam int unsigned SIFT_MAP_W = 4;
+  localparam int unsigned SIFT_EVENTS = 4;
+  localparam int unsigned SIFT_COUNT_W = 2;
+  localparam int unsigned SIFT_CHECK_W = 6;
+  localparam int unsigned SIFT_DELTA_W = 8;
+  localparam int unsigned SIFT_EVENT_W = 3;
+  localparam int unsigned SIFT_SEED_W = 32;
+  localparam int unsigned SIFT_COUNTERS = 11;
+  localparam int unsigned SIFT_COUNTER_W = 32;
+
   typedef logic [TIME_W-1:0] time_t;
   typedef logic [COARSE_W-1:0] coarse_t;
   typedef logic [INPUT_W-1:0] input_id_t;
@@ -154,6 +166,69 @@ package abq_pkg;
     logic afterpulse;
     logic unlocked;
   } record_flags_t;
+
+  // Sifted word (code 13): count less one, frame check bits, slot in frame of
+  // event 0, deltas of events 1 to 3, then events 0 to 3 as {multi, basis, bit}
+  localparam logic [INPUT_W-1:0] REC_CODE_SIFT = 4'hD;
+  localparam int unsigned SIFT_WORD_COUNT_LSB = 58;
+  localparam int unsigned SIFT_WORD_CHECK_LSB = 52;
+  localparam int unsigned SIFT_WORD_SLOT_LSB = 36;
+  localparam int unsigned SIFT_WORD_DELTA1_LSB = 28;
+  localparam int unsigned SIFT_WORD_EVENT0_LSB = 9;
+
+  // SIFT_MAP nibble of one data input
+  typedef enum logic [SIFT_KIND_W-1:0] {
+    SIFT_RAW = 2'd0,
+    SIFT_DROP = 2'd1,
+    SIFT_FIXED = 2'd2,
+    SIFT_TIME_BIN = 2'd3
+  } sift_kind_e;
+
+  typedef struct packed {
+    logic fixed_bit;
+    logic basis;
+    sift_kind_e kind;
+  } sift_input_t;
+
+  // Phase window [start, stop) in 1/4096 slot, stop up to 4096; a window
+  // with start >= stop is empty
+  typedef struct packed {
+    logic [PHASE_W:0] stop;
+    logic [PHASE_W-1:0] start;
+  } sift_window_t;
+
+  // SIFT_CTRL.DROP, over the record flags
+  typedef struct packed {
+    logic out_of_gate;
+    logic in_marker;
+    logic afterpulse;
+    logic unlocked;
+  } sift_drop_t;
+
+  // Sifting settings, committed with FRAME_CFG. The written seed_mark toggles
+  // on every SIFT_SEED write, and the committed one once at each commit that
+  // follows a write, so the sifting unit reloads once per committed seed
+  typedef struct packed {
+    logic enable;
+    logic squash;
+    sift_drop_t drop;
+    sift_input_t [NUM_DATA_INPUTS-1:0] map;
+    sift_window_t early;
+    sift_window_t late;
+    sift_window_t accept;
+    logic [SIFT_SEED_W-1:0] seed;
+    logic seed_mark;
+  } sift_cfg_t;
+
+  // Counter order of the sift counts
+  localparam int unsigned SIFT_CNT_EVENTS0 = 0;
+  localparam int unsigned SIFT_CNT_SQUASHED = 4;
+  localparam int unsigned SIFT_CNT_MULTI_DROP = 5;
+  localparam int unsigned SIFT_CNT_FLAG_DROP = 6;
+  localparam int unsigned SIFT_CNT_UNCOVERED = 7;
+  localparam int unsigned SIFT_CNT_INCONCLUSIVE = 8;
+  localparam int unsigned SIFT_CNT_MODE_DROP = 9;
+  localparam int unsigned SIFT_CNT_WORDS = 10;
 
   function automatic record_t pack_detection(
       input input_id_t input_id, input record_flags_t flags, input logic [PHASE_W-1:0] phase,
@@ -308,6 +383,15 @@ package abq_pkg;
   localparam logic [APB_ADDR_W-1:0] REG_GATE_GATES0 = 16'h0860;
   localparam logic [APB_ADDR_W-1:0] REG_GATE_HELD0 = 16'h0880;
   localparam logic [APB_ADDR_W-1:0] REG_GATE_LATE0 = 16'h08A0;
+
+  localparam logic [APB_ADDR_W-1:0] REG_SIFT_CTRL = 16'h0900;
+  localparam logic [APB_ADDR_W-1:0] REG_SIFT_MAP = 16'h0904;
+  localparam logic [APB_ADDR_W-1:0] REG_SIFT_EARLY = 16'h0908;
+  localparam logic [APB_ADDR_W-1:0] REG_SIFT_LATE = 16'h090C;
+  localparam logic [APB_ADDR_W-1:0] REG_SIFT_ACCEPT = 16'h0910;
+  localparam logic [APB_ADDR_W-1:0] REG_SIFT_SEED = 16'h0914;
+  localparam logic [APB_ADDR_W-1:0] REG_SIFT_STAT = 16'h0918;
+  localparam logic [APB_ADDR_W-1:0] REG_SIFT_COUNT0 = 16'h0940;
 
   localparam logic [31:0] ID_VALUE = 32'h4142_514B;
   localparam logic [31:0] VERSION_VALUE = 32'h0001_0000;
