@@ -614,6 +614,109 @@ against a reference model written from the specification, which steps
 through gate identities one by one and keeps each input's committed
 set.
 
+Sifting
+-------
+
+abq_sift sits between the slot map and the DMA and has four stages:
+classification, grouping, packing and an output queue. Records of a
+frame that is not sifted skip all of them while the unit holds nothing,
+so the DMA sees the slot map's stream in the same cycle, as it did
+before sifting existed. As soon as anything is held (a kept record in a
+stage, an open group or word, a queued word) every record goes through
+the stages, the records of an unsifted frame as raw records, so nothing
+overtakes what is held. The unit returns to the pass-through once the
+queue has drained.
+
+The input stage (abq_sift_classify) looks up each lane's SIFT_MAP nibble
+by input number and sorts the record into raw, kept (with basis and bit)
+or dropped, in the order the specification gives: coverage, DROP flags,
+then the windows. A window test is two 13-bit compares, so the whole
+stage is a short mux and compare path. The stage register also carries
+the frame start, RUN (as the end of a run), MULTI of the cycle and a
+seed reload flag, set when the committed seed mark differs from the one
+seen the cycle before. The record counts (SIFT_FLAG_DROP and the other
+three) leave this register, so they count in the cycle the record
+arrived, exactly as the gate counts do.
+
+The group stage (abq_sift_group) holds one open group: its mapped slot,
+the slot in frame of its first record, basis, bit, and whether the
+members disagreed in bit or in basis. The two lanes are handled as a
+chain in one cycle. Lane 0 is compared with the open group and lane 1
+with whatever lane 0 left, which is the open group or a group lane 0
+opened. That is two 16-bit compares and a mux, not a loop. Raw,
+drop-mode and dropped records leave the group alone, so a raw click
+between two clicks of one slot does not split them. Each lane hands on
+at most one token, the event of the group its record closed or its raw
+record. A frame start, or a cycle at the end of a run that brings no raw
+or kept record, closes the group into lane 0. Waiting for such a cycle
+keeps the worst case at two events a cycle. A dropped multi-click makes
+no token, only a count.
+
+The packing stage (abq_sift_pack) takes the two tokens in lane order,
+then the close of a frame start or the end of a run, then the two
+frame-start words. An event first closes the open word if its delta
+would be 256 or more, then joins it, and the word closes when it holds
+four events. A raw record closes the open word ahead of itself. That
+gives seven candidate words in stream order, of which at most four are
+valid in one cycle (a word closed by a large delta, the word closed by
+the frame start and the two frame-start words). A prefix count places
+them on the queue's four write ports. The xorshift generator lives here
+too. We compute one and two steps of it every cycle (each is a fixed XOR
+network, a few gates deep), give the first squashed event of the cycle
+the first step and the second the second, and load the next state from
+the number of squashed events, or from the seed when the reload flag
+comes through. The reload rides with the records, so the groups closed
+by the committing frame start still use the old sequence.
+
+The output queue (abq_sift_queue) holds four words. The packer's ports
+are registered on the way in and written into the queue a cycle later,
+which keeps the entry decode off the packer's path. Up to four words
+enter and up to two leave in a cycle. A frame start leaves alone on both
+lanes with frame_start set, so a single word ahead of it leaves in a
+cycle of its own. Four is enough because every record makes at most one
+word and the queue only grows when a burst spends words that earlier
+records had left in the open word. The proof (formal/sift.sby) shows by
+PDR that the words queued after a cycle's writes and sends never exceed
+four, and a bounded search finds a case with four, so three would not
+do.
+
+Latency in a sifted frame is four cycles for a raw record or a frame
+start (input stage, group stage, the queue's write register, then the
+queue, read in the next cycle), and up to two more while the queue
+drains a burst. At the end of a run the close waits for the first cycle
+with no record, so the last word leaves at most 7 cycles after RUN reads
+0. BUSY is the OR of everything held plus a record at the input that
+will not pass straight through, so the DMA's RUN stays up until the last
+word has left.
+
+The pass-through mux is steered by registers alone: while nothing is
+held the output shows the input's words, and only the valid bits and
+frame_start look at the committed ENABLE. So the path from the slot map
+to the DMA crosses one mux level and a few gates for the valid bits. In
+the unit's own layout such an input-to-output path gets 10% of the
+period on top of the two port budgets (syn/abq_unit.sdc), because both
+ends are registers at the unit borders.
+
+At most one squashed event reaches the packer in a cycle, because a
+group that lane 0 opens has one member when lane 1 closes it. The
+generator still takes one or two steps by the number of squashed
+events, which keeps the packer independent of that property of the
+group stage.
+
+The event, multi-click and word counts are made in the packing stage,
+two cycles after the record that closed the group or word. Their
+increments are registered once more and meet the stats unit's take,
+which comes a cycle after the take cycle, so each of them counts in the
+interval of its close cycle. abq_sift_count keeps the eleven saturating
+counts and their copy, like abq_gate_count.
+
+The bound checker abq_sift_chk checks in every simulation that the queue
+never overflows, that the write ports fill in order, that the lanes and
+frame starts leave as the DMA expects, that the pass-through changes
+nothing, that the unit is busy while it holds anything, that packing
+neither loses nor duplicates an event and that the queue gives its words
+back in order.
+
 DMA
 ---
 

@@ -92,4 +92,11 @@ gate/abq_gate_walker.sv
 gate/abq_gate_out.sv
 gate/abq_gate_count.sv
 gate/abq_gate_gen.sv
+sift/abq_sift_pkg.sv
+sift/abq_sift_classify.sv
+sift/abq_sift_group.sv
+sift/abq_sift_pack.sv
+sift/abq_sift_queue.sv
+sift/abq_sift_count.sv
+sift/abq_sift.sv
 abq_top.sv

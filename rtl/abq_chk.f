@@ -13,3 +13,4 @@ chk/abq_pilot_acq_chk.sv
 chk/abq_servo_loop_chk.sv
 chk/abq_frame_sync_chk.sv
 chk/abq_gate_gen_chk.sv
+chk/abq_sift_chk.sv

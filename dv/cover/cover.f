@@ -4,3 +4,4 @@ abq_merge_cover.sv
 abq_cal_cover.sv
 abq_fsync_cover.sv
 abq_gate_cover.sv
+abq_sift_cover.sv

@@ -30,3 +30,8 @@ lint_off -rule UNUSEDSIGNAL -file "*rtl/gate/abq_gate_gen.sv" -match "*'live_cou
 // and the boundaries at which a walker took up or kept out the seen set, for its cover points
 lint_off -rule UNUSEDSIGNAL -file "*rtl/gate/abq_gate_gen.sv" -match "*'changed'*"
 lint_off -rule UNUSEDSIGNAL -file "*rtl/gate/abq_gate_gen.sv" -match "*'kept'*"
+
+// The sifting unit gathers the running counts and the events of the open
+// word only for its bound checker
+lint_off -rule UNUSEDSIGNAL -file "*rtl/sift/abq_sift.sv" -match "*'running_count'*"
+lint_off -rule UNUSEDSIGNAL -file "*rtl/sift/abq_sift.sv" -match "*'word_events'*"

@@ -1,0 +1,86 @@
+// Cover points of the sifting unit: words into and out of the queue, its
+// fill, the tokens of a cycle and the ways a word closes
+module abq_sift_cover
+  import abq_pkg::*;
+  import abq_sift_pkg::*;
+#(
+    parameter int unsigned FILL_W = $clog2(QUEUE_DEPTH) + 1
+) (
+    input logic clk,
+    input logic rst_n,
+    input logic bypass,
+    input logic enable,
+    input grouped_t grouped,
+    input logic [QUEUE_PORTS-1:0] push_valid,
+    input logic [FILL_W-1:0] fill,
+    input logic [LANES-1:0] out_valid,
+    input logic out_frame_start
+);
+
+  // Words pushed, the fill before them and the words sent
+  covergroup queue_cg with function sample (int pushed, int level, int sent, logic frame_start);
+    cp_pushed: coverpoint pushed {
+      bins one = {1}; bins two = {2}; bins three = {3}; bins four = {4};
+    }
+    cp_fill: coverpoint level {
+      bins empty = {0}; bins one = {1}; bins two = {2}; bins more = {[3 : 4]};
+    }
+    cp_sent: coverpoint sent {bins one = {1}; bins two = {2};}
+    cp_frame: coverpoint frame_start {bins frame_start = {1'b1};}
+  endgroup
+
+  // Tokens of a cycle at the packer. A cycle never holds two squashed
+  // events, because a group that lane 0 opens has one member when lane 1
+  // closes it, so the rarer one, on lane 1, is what we cover.
+  covergroup tokens_cg with function sample (
+      token_kind_e first, token_kind_e second, logic frame_start, logic flush, logic squashed_second
+  );
+    cp_first: coverpoint first {bins event_token = {TOKEN_EVENT}; bins raw = {TOKEN_RAW};}
+    cp_second: coverpoint second {bins event_token = {TOKEN_EVENT}; bins raw = {TOKEN_RAW};}
+    cp_pair: cross cp_first, cp_second;
+    cp_frame_start: coverpoint frame_start {bins yes = {1'b1};}
+    cp_flush: coverpoint flush {bins yes = {1'b1};}
+    cp_squashed_second: coverpoint squashed_second {bins yes = {1'b1};}
+  endgroup
+
+  // Pass-through against the pipeline in frames that are not sifted
+  covergroup path_cg with function sample (logic straight);
+    cp_path: coverpoint straight {bins held_back = {1'b0}; bins straight = {1'b1};}
+  endgroup
+
+  queue_cg  queue = new();
+  tokens_cg tokens = new();
+  path_cg   path = new();
+
+  always_ff @(posedge clk) begin
+    if (rst_n) begin
+      int pushed;
+      int sent;
+      pushed = 0;
+      for (int port = 0; port < QUEUE_PORTS; port++) pushed += int'(push_valid[port]);
+      sent = bypass ? 0 : int'(out_valid[0]) + int'(out_valid[1]);
+      if (pushed != 0 || sent != 0)
+        queue.sample(pushed, int'(fill), sent, out_frame_start && !bypass);
+      if (grouped.tokens[0].kind != TOKEN_NONE || grouped.tokens[1].kind != TOKEN_NONE
+          || grouped.frame_start || grouped.flush) begin
+        tokens.sample(grouped.tokens[0].kind, grouped.tokens[1].kind, grouped.frame_start,
+                      grouped.flush,
+                      grouped.tokens[1].kind == TOKEN_EVENT && grouped.tokens[1].event_data.multi);
+      end
+      if (!enable && |out_valid) path.sample(bypass);
+    end
+  end
+
+endmodule
+
+bind abq_sift abq_sift_cover u_sift_cover (
+    .clk            (clk),
+    .rst_n          (rst_n),
+    .bypass         (bypass),
+    .enable         (in.sift_cfg.enable),
+    .grouped        (grouped),
+    .push_valid     (push_valid),
+    .fill           (fill),
+    .out_valid      (out.valid),
+    .out_frame_start(out.frame_start)
+);

@@ -1,0 +1,203 @@
+// Assertions on the sifting unit: the output queue, the output lanes, the
+// pass-through, busy, and that packing and the queue lose, duplicate and
+// reorder nothing
+module abq_sift_chk #(
+    parameter  int unsigned COUNT_W = abq_pkg::SIFT_COUNTER_W,
+    parameter  int unsigned DEPTH   = abq_sift_pkg::QUEUE_DEPTH,
+    localparam int unsigned FILL_W  = $clog2(DEPTH) + 1
+) (
+    input logic clk,
+    input logic rst_n,
+    input logic bypass,
+    input logic busy,
+    input logic take,
+    input logic group_open,
+    input logic word_open,
+    input logic [abq_pkg::SIFT_COUNT_W:0] word_events,
+    input abq_sift_pkg::grouped_t grouped,
+    input logic [abq_sift_pkg::QUEUE_PORTS-1:0] push_valid,
+    input abq_sift_pkg::queue_entry_t [abq_sift_pkg::QUEUE_PORTS-1:0] push_entry,
+    input logic [FILL_W-1:0] fill,
+    input logic [abq_sift_pkg::QUEUE_PORTS-1:0] write_valid,
+    input logic [abq_pkg::LANES-1:0] in_valid,
+    input abq_pkg::record_t [abq_pkg::LANES-1:0] in_word,
+    input logic in_frame_start,
+    input logic [abq_pkg::LANES-1:0] out_valid,
+    input abq_pkg::record_t [abq_pkg::LANES-1:0] out_word,
+    input logic out_frame_start,
+    input logic [abq_pkg::SIFT_COUNTERS-1:0][abq_pkg::SIFT_COUNTER_W-1:0] running_count
+);
+  import abq_pkg::*;
+  import abq_sift_pkg::*;
+
+  localparam int unsigned TALLY_W = 16;
+
+  function automatic int unsigned ones(input logic [QUEUE_PORTS-1:0] bits);
+    int unsigned total;
+    total = 0;
+    for (int k = 0; k < QUEUE_PORTS; k++) total += int'(bits[k]);
+    return total;
+  endfunction
+
+  // Words written into the queue and sent this cycle
+  int unsigned written;
+  int unsigned popped;
+  logic sifted_out;
+
+  assign written = ones(write_valid);
+  assign popped = bypass ? 0 : int'(out_valid[0]) + int'(out_valid[1]);
+  assign sifted_out = !bypass && |out_valid;
+
+  queue_no_overflow :
+  assert property (@(posedge clk) disable iff (!rst_n) int'(fill) + written - popped <= DEPTH)
+  else $error("sift: output queue overflows");
+
+  pushes_in_order :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      push_valid inside {4'b0000, 4'b0001, 4'b0011, 4'b0111, 4'b1111})
+  else $error("sift: queue ports not filled in order");
+
+  lane_order :
+  assert property (@(posedge clk) disable iff (!rst_n) out_valid[1] |-> out_valid[0])
+  else $error("sift: lane 1 valid without lane 0");
+
+  frame_start_whole :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      out_frame_start |-> out_valid == 2'b11 && out_word[0][REC_INPUT_LSB+:INPUT_W] == REC_CODE_FRAME
+      && out_word[1][REC_INPUT_LSB+:INPUT_W] == REC_CODE_FRAME)
+  else $error("sift: frame start not whole on both lanes");
+
+  frame_start_flagged :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      sifted_out && out_word[0][REC_INPUT_LSB+:INPUT_W] == REC_CODE_FRAME
+      && !out_word[0][REC_FLAGS_LSB+FRAME_FLAG_SECOND] |-> out_frame_start)
+  else $error("sift: a frame start left without frame_start");
+
+  bypass_unchanged :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      bypass |-> out_valid == in_valid && out_frame_start == in_frame_start
+      && (!in_valid[0] || out_word[0] == in_word[0]) && (!in_valid[1] || out_word[1] == in_word[1]))
+  else $error("sift: the pass-through changed a record");
+
+  idle_empty :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      !busy |-> fill == '0 && !group_open && !word_open && !sifted_out)
+  else $error("sift: not busy while holding a group, word or queued word");
+
+  // Events: those handed to the packer, less those in pushed words, are the
+  // open word's
+  logic [TALLY_W-1:0] events_in;
+  logic [TALLY_W-1:0] events_out;
+  logic [TALLY_W-1:0] events_in_now;
+  logic [TALLY_W-1:0] events_out_now;
+
+  always_comb begin
+    events_in_now  = '0;
+    events_out_now = '0;
+    for (int lane = 0; lane < LANES; lane++) begin
+      events_in_now += TALLY_W'(grouped.tokens[lane].kind == TOKEN_EVENT);
+    end
+    for (int port = 0; port < QUEUE_PORTS; port++) begin
+      if (push_valid[port] && push_entry[port].word[REC_INPUT_LSB+:INPUT_W] == REC_CODE_SIFT) begin
+        events_out_now += TALLY_W'(push_entry[port].word[SIFT_WORD_COUNT_LSB+:SIFT_COUNT_W]) + 1'b1;
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      events_in  <= '0;
+      events_out <= '0;
+    end else begin
+      events_in  <= events_in + events_in_now;
+      events_out <= events_out + events_out_now;
+    end
+  end
+
+  events_kept :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      events_in - events_out == TALLY_W'(word_events))
+  else $error("sift: an event was lost or duplicated in packing");
+
+  // Queue order: every popped word is the oldest one pushed
+  record_t shadow[$];
+  logic pop_matches;
+
+  always_comb begin
+    pop_matches = 1'b1;
+    if (!bypass) begin
+      for (int lane = 0; lane < LANES; lane++) begin
+        if (out_valid[lane]) begin
+          pop_matches &= shadow.size() > lane && shadow[lane] == out_word[lane];
+        end
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      shadow.delete();
+    end else begin
+      for (int k = 0; k < int'(popped); k++) begin
+        if (shadow.size() > 0) void'(shadow.pop_front());
+      end
+      for (int port = 0; port < QUEUE_PORTS; port++) begin
+        if (push_valid[port]) shadow.push_back(push_entry[port].word);
+      end
+    end
+  end
+
+  queue_in_order :
+  assert property (@(posedge clk) disable iff (!rst_n) pop_matches)
+  else $error("sift: a word left the queue out of order, twice or never pushed");
+
+  // Counts grow by at most two a cycle and only restart at a take
+  logic [1:0] take_pipe;
+  logic [SIFT_COUNTERS-1:0][SIFT_COUNTER_W-1:0] previous_count;
+  logic previous_rst_n;
+
+  always_ff @(posedge clk) begin
+    take_pipe <= {take_pipe[0], take};
+    previous_count <= running_count;
+    previous_rst_n <= rst_n;
+  end
+
+  for (genvar index = 0; index < SIFT_COUNTERS; index++) begin : g_count
+    count_grows :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        previous_rst_n && !take_pipe[0] |-> running_count[index] >= previous_count[index]
+        && running_count[index] <= previous_count[index] + 2)
+    else $error("sift: count %0d jumped outside a take", index);
+
+    count_bounded :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        running_count[index] <= SIFT_COUNTER_W'((64'd1 << COUNT_W) - 1))
+    else $error("sift: count %0d passed its width", index);
+  end
+
+endmodule
+
+bind abq_sift abq_sift_chk #(
+    .COUNT_W(COUNT_W)
+) u_abq_sift_chk (
+    .clk            (clk),
+    .rst_n          (rst_n),
+    .bypass         (bypass),
+    .busy           (ctl.busy),
+    .take           (snapshot.take),
+    .group_open     (group_open),
+    .word_open      (word_open),
+    .word_events    (word_events),
+    .grouped        (grouped),
+    .push_valid     (push_valid),
+    .push_entry     (push_entry),
+    .fill           (fill),
+    .write_valid    (write_valid),
+    .in_valid       (in.valid),
+    .in_word        (in.word),
+    .in_frame_start (in.frame_start),
+    .out_valid      (out.valid),
+    .out_word       (out.word),
+    .out_frame_start(out.frame_start),
+    .running_count  (running_count)
+);
