@@ -67,6 +67,7 @@ csr/abq_csr_slot.sv
 csr/abq_csr_dma.sv
 csr/abq_csr_stats.sv
 csr/abq_csr_gate.sv
+csr/abq_csr_sift.sv
 csr/abq_csr.sv
 fsync/abq_fsync_hist.sv
 fsync/abq_fsync_corr.sv

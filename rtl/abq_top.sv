@@ -3,8 +3,9 @@
 // Nine front ends time-stamp the delay-line snapshots against one coarse
 // count, the calibration turns codes into fine times, the merge sorts the
 // nine streams onto two lanes, and the slot map turns each detection into a
-// record for the DMA. The servo publishes the epochs the slot map needs from
-// the pilot, after the acquisition has found it, frame sync finds the frame
+// record. On their way to the DMA, the records of sifted frames become
+// sifted words. The servo publishes the epochs the slot map needs from the
+// pilot, after the acquisition has found it, frame sync finds the frame
 // offset from the records, the gate generator places the detector gates on
 // the epochs, and the register file drives every unit.
 module abq_top (
@@ -70,6 +71,7 @@ module abq_top (
   abq_lane_if lanes ();
   abq_epoch_if epoch ();
   abq_record_if rec ();
+  abq_record_if rec_dma ();
   abq_bg_sample_if bg ();
   abq_residual_if resid ();
   abq_offset_if offset_bus ();
@@ -83,6 +85,7 @@ module abq_top (
   abq_stats_ctl_if stats_ctl ();
   abq_acq_handoff_if acq_handoff ();
   abq_gate_ctl_if gate_ctl ();
+  abq_sift_ctl_if sift_ctl ();
 
   // APB
   assign apb.psel = psel;
@@ -206,13 +209,23 @@ module abq_top (
       .resid (resid)
   );
 
+  // Sifting; statistics and frame sync read the records before it
+  abq_sift u_sift (
+      .clk     (clk),
+      .rst_n   (rst_n),
+      .in      (rec),
+      .out     (rec_dma),
+      .ctl     (sift_ctl),
+      .snapshot(stats_ctl)
+  );
+
   abq_dma #(
       .BUFFER_BEATS(DMA_BUFFER_BEATS),
       .MAX_BURSTS  (MAX_BURSTS)
   ) u_dma (
       .clk  (clk),
       .rst_n(rst_n),
-      .rec  (rec),
+      .rec  (rec_dma),
       .ctl  (dma_ctl),
       .axi  (axi)
   );
@@ -254,6 +267,7 @@ module abq_top (
       .fsync(fsync_ctl),
       .stats(stats_ctl),
       .gate (gate_ctl),
+      .sift (sift_ctl),
       .irq  (irq)
   );
 

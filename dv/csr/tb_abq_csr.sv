@@ -68,6 +68,7 @@ module tb_abq_csr;
   abq_fsync_ctl_if fsync ();
   abq_stats_ctl_if stats ();
   abq_gate_ctl_if gate ();
+  abq_sift_ctl_if sift ();
 
   abq_csr dut (
       .clk  (bench.clk),
@@ -81,6 +82,7 @@ module tb_abq_csr;
       .fsync(fsync),
       .stats(stats),
       .gate (gate),
+      .sift (sift),
       .irq  (bench.irq)
   );
 
@@ -121,6 +123,7 @@ module tb_abq_csr;
     virtual abq_fsync_ctl_if fsync;
     virtual abq_stats_ctl_if stats;
     virtual abq_gate_ctl_if gate;
+    virtual abq_sift_ctl_if sift;
 
     // Bench state
     reg_desc_t regs[$];
@@ -169,6 +172,10 @@ module tb_abq_csr;
     logic [31:0] count_high_model;
     logic [31:0] frame_high_model;
     int arms_expected;
+
+    // Models of the seed mark and of BUSY as the DMA's RUN holds it
+    logic seed_mark_model;
+    logic sift_hold_model;
     logic [7:0] len_m1_values[5] = '{8'h00, 8'h01, 8'h7F, 8'hFE, 8'hFF};
 
     // Pulse sources onto the unit side, by cause bit
@@ -232,6 +239,7 @@ module tb_abq_csr;
       forever begin
         @(posedge bench.clk);
         if (!bench.rst_n && apb.pready) fail("PREADY high while rst_n is low");
+        sift_hold_model = bench.rst_n && sift.busy;
         if (bench.rst_n) begin
           if (tdc.preload_load) pulse_count[PULSE_LOAD]++;
           if (tdc.cal_start) begin
@@ -481,6 +489,16 @@ module tb_abq_csr;
         add_reg($sformatf("GATE_HELD%0d", i), 16'h880 + 16'(4 * i), KIND_RO, '0, '0);
         add_reg($sformatf("GATE_LATE%0d", i), 16'h8A0 + 16'(4 * i), KIND_RO, '0, '0);
       end
+      add_reg("SIFT_CTRL", 16'h900, KIND_RW, 32'h0000_0700, 32'h0000_0F03);
+      add_reg("SIFT_MAP", 16'h904, KIND_RW, 32'h0, 32'hFFFF_FFFF);
+      add_reg("SIFT_EARLY", 16'h908, KIND_RW, 32'h0800_0000, 32'h1FFF_0FFF);
+      add_reg("SIFT_LATE", 16'h90C, KIND_RW, 32'h1000_0800, 32'h1FFF_0FFF);
+      add_reg("SIFT_ACCEPT", 16'h910, KIND_RW, 32'h1000_0000, 32'h1FFF_0FFF);
+      add_reg("SIFT_SEED", 16'h914, KIND_RW, 32'h1, 32'hFFFF_FFFF);
+      add_reg("SIFT_STAT", 16'h918, KIND_RO, '0, '0);
+      for (int n = 0; n < SIFT_COUNTERS; n++) begin
+        add_reg($sformatf("SIFT_COUNT%0d", n), 16'h940 + 16'(4 * n), KIND_RO, '0, '0);
+      end
     endfunction
 
     function int find_reg(logic [APB_ADDR_W-1:0] addr);
@@ -499,6 +517,7 @@ module tb_abq_csr;
       foreach (regs[i]) begin
         if (is_stored(regs[i].kind)) mirror[regs[i].addr] = regs[i].reset;
       end
+      seed_mark_model = 1'b0;
     endfunction
 
     function logic [31:0] sign_extend14(logic [31:0] value);
@@ -530,7 +549,7 @@ module tb_abq_csr;
         16'h004: image = 32'h0001_0000;
         16'h00C: begin
           image[0] = tdc.tables_ready;
-          image[1] = dma.idle;
+          image[1] = dma.idle && !sift.busy;
           image[2] = dma.error;
           image[3] = servo.locked;
           image[4] = fsync.fs_locked;
@@ -578,12 +597,16 @@ module tb_abq_csr;
         16'h734: image = dma.drop_ring;
         16'h738: image = dma.drop_buffer;
         16'h73C: image = dma.drop_bus;
-        16'h740: image = {23'd0, dma.bursts_outstanding, 2'd0, dma.error, dma.idle};
+        16'h740: image = {23'd0, dma.bursts_outstanding, 2'd0, dma.error, dma.idle && !sift.busy};
         16'h6C0: image = stats.slips;
         16'h6C4: image = stats.lock_losses;
         16'h6D0: image = stats.hist_drops;
         16'h804: image = {30'd0, gate.waiting, gate.running};
+        16'h918: image = {30'd0, sift.busy, sift.active};
         default: begin
+          for (int n = 0; n < SIFT_COUNTERS; n++) begin
+            if (addr == 16'h940 + 16'(4 * n)) image = sift.counts[n];
+          end
           for (int i = 0; i < NUM_DATA_INPUTS; i++) begin
             if (addr == 16'h640 + 16'(4 * i)) image = stats.count[i];
             if (addr == 16'h680 + 16'(4 * i)) image = stats.gated[i];
@@ -650,6 +673,12 @@ module tb_abq_csr;
         16'h800: image = {8'd0, gate.mask, gate.offset, gate.pitch_log2, 3'd0, gate.enable};
         16'h808: image = {16'd0, gate.holdoff};
         16'h80C: image = {16'd0, gate.min_gap};
+        16'h900: image = {20'd0, slot.sift.drop, 6'd0, slot.sift.squash, slot.sift.enable};
+        16'h904: image = slot.sift.map;
+        16'h908: image = {3'd0, slot.sift.early.stop, 4'd0, slot.sift.early.start};
+        16'h90C: image = {3'd0, slot.sift.late.stop, 4'd0, slot.sift.late.start};
+        16'h910: image = {3'd0, slot.sift.accept.stop, 4'd0, slot.sift.accept.start};
+        16'h914: image = slot.sift.seed;
         default: begin
           for (int i = 0; i < 9; i++) begin
             if (addr == 16'h040 + 16'(4 * i)) image = {18'd0, tdc.skew[i]};
@@ -723,6 +752,9 @@ module tb_abq_csr;
         gate.held[i]  = $urandom;
         gate.late[i]  = $urandom;
       end
+      sift.busy   = 1'($urandom);
+      sift.active = 1'($urandom);
+      for (int n = 0; n < SIFT_COUNTERS; n++) sift.counts[n] = $urandom;
     endtask
 
     // Every bench task returns just after a falling edge
@@ -824,7 +856,7 @@ module tb_abq_csr;
     function logic write_refused(int index, logic [31:0] wdata, logic [3:0] strobe);
       logic [31:0] merged;
       case (regs[index].kind)
-        KIND_GUARDED: return mirror[16'h008][0] || !dma.idle;
+        KIND_GUARDED: return mirror[16'h008][0] || !dma.idle || sift.busy;
         KIND_SKEW: return tdc.input_busy[(regs[index].addr - 16'h040) / 4]
             || merge.pending[(regs[index].addr - 16'h040) / 4];
         KIND_ARM: begin
@@ -847,11 +879,14 @@ module tb_abq_csr;
         mirror[addr] = ((mirror[addr] & ~strobe_mask(strobe)) | (wdata & strobe_mask(strobe))) &
             regs[index].mask;
         if (regs[index].kind == KIND_ARM && |strobe[1:0]) arms_expected++;
+        if (addr == 16'h914 && strobe != 4'h0) seed_mark_model = !seed_mark_model;
       end
       read_expect(addr, stored_image(index), regs[index].name);
       if (has_interface_image(addr)) begin
         expect_equal({regs[index].name, " at its interface"}, interface_image(addr), mirror[addr]);
       end
+      expect_equal({"seed mark after a write of ", regs[index].name}, 32'(slot.sift.seed_mark),
+                   32'(seed_mark_model));
     endtask
 
     // Reset, with the bus idle unless told otherwise
@@ -933,7 +968,8 @@ module tb_abq_csr;
     task test_access();
       $display("test access");
       apply_reset(3);
-      dma.idle = 1'b1;
+      dma.idle  = 1'b1;
+      sift.busy = 1'b0;
       foreach (regs[i]) begin
         if (!is_stored(regs[i].kind)) continue;
         if (regs[i].addr == 16'h008) continue;
@@ -948,13 +984,15 @@ module tb_abq_csr;
       write_stored(find_reg(16'h008), 32'h1, 4'h1);
       expect_equal("RUN to the slot map", 32'(slot.run), 1);
       expect_equal("RUN to the DMA", 32'(dma.run), 1);
+      expect_equal("RUN to the sifting unit", 32'(sift.run), 1);
 
       // A refused write changes nothing, whatever its strobes
       write_stored(find_reg(16'h700), 32'hFFFF_FFFF, 4'hF);
       write_stored(find_reg(16'h71C), 32'h0000_0001, 4'h1);
       write_stored(find_reg(16'h008), 32'h0, 4'h1);
       expect_equal("RUN to the slot map", 32'(slot.run), 0);
-      expect_equal("RUN to the DMA", 32'(dma.run), 0);
+      expect_equal("RUN to the DMA", 32'(dma.run), 32'(sift_hold_model));
+      expect_equal("RUN to the sifting unit", 32'(sift.run), 0);
 
       // Self-clearing and write-only bits read 0
       write_expect(16'h028, 32'hFFFF_FFFE, 4'hF, 1'b0);
@@ -974,7 +1012,7 @@ module tb_abq_csr;
       $display("test decode");
       apply_reset(2);
       clear_pulse_counts();
-      for (int word = 0; word < 'h8C0 / 4; word++) begin
+      for (int word = 0; word < 'h9C0 / 4; word++) begin
         addr = APB_ADDR_W'(4 * word);
         if (addr == 16'h134 || addr == 16'h6CC) continue;
         mapped = find_reg(addr) >= 0;
@@ -1326,6 +1364,7 @@ module tb_abq_csr;
       };
       $display("test ring_guard");
       apply_reset(2);
+      sift.busy = 1'b0;
       for (int case_index = 0; case_index < 4; case_index++) begin
         dma.idle = case_index[0];
         write_stored(find_reg(16'h008), {31'd0, case_index[1]}, 4'hF);
@@ -1907,7 +1946,7 @@ module tb_abq_csr;
       $display("test gate");
       apply_reset(2);
       foreach (regs[i]) begin
-        if (regs[i].addr < 16'h800 || !is_stored(regs[i].kind)) continue;
+        if (regs[i].addr < 16'h800 || regs[i].addr >= 16'h900 || !is_stored(regs[i].kind)) continue;
         gate_write_timing(i, $urandom, 4'hF);
         gate_write_timing(i, $urandom, 4'($urandom));
         gate_write_timing(i, 32'hFFFF_FFFF, 4'hF);
@@ -1971,6 +2010,142 @@ module tb_abq_csr;
       write_expect(16'h014, 32'h0, 4'hF, 1'b0);
     endtask
 
+    // Sifting registers: interface timing, the seed mark, status and counts,
+    // RUN to the sifting unit, and BUSY in the DMA's RUN, idle and guard
+    task test_sift();
+      logic [31:0] rdata;
+      logic slverr;
+      logic mark;
+      $display("test sift");
+      apply_reset(2);
+      sift.busy = 1'b0;
+      dma.idle  = 1'b1;
+      foreach (regs[i]) begin
+        if (regs[i].addr < 16'h900 || !is_stored(regs[i].kind)) continue;
+        gate_write_timing(i, $urandom, 4'hF);
+        gate_write_timing(i, $urandom, 4'($urandom));
+        gate_write_timing(i, 32'hFFFF_FFFF, 4'hF);
+        gate_write_timing(i, 32'h0, 4'($urandom));
+      end
+
+      // The seed mark toggles on every SIFT_SEED write with a strobe, also of
+      // the same seed, and on no other write
+      mark = slot.sift.seed_mark;
+      for (int n = 0; n < 12; n++) begin
+        logic [3:0] strobe;
+        strobe = n < 4 ? 4'(1) << n : 4'($urandom);
+        write_expect(16'h914, mirror[16'h914], strobe, 1'b0);
+        if (strobe != 4'h0) mark = !mark;
+        expect_equal($sformatf("seed mark after write %0d", n), 32'(slot.sift.seed_mark),
+                     32'(mark));
+      end
+      write_expect(16'h914, 32'h0, 4'h0, 1'b0);
+      expect_equal("seed mark after a write with no strobe", 32'(slot.sift.seed_mark), 32'(mark));
+      read_expect(16'h914, mirror[16'h914], "SIFT_SEED after a write with no strobe");
+      write_expect(16'h918, 32'h3, 4'hF, 1'b1);
+      write_expect(16'h940, 32'h0, 4'hF, 1'b1);
+      write_expect(16'h900, mirror[16'h900], 4'hF, 1'b0);
+      expect_equal("seed mark after other writes", 32'(slot.sift.seed_mark), 32'(mark));
+      seed_mark_model = mark;
+
+      // Reset values reach the slot map, mark included
+      apply_reset(2);
+      expect_equal("seed mark after reset", 32'(slot.sift.seed_mark), 0);
+      expect_equal("ENABLE after reset", 32'(slot.sift.enable), 0);
+      expect_equal("DROP after reset", 32'(slot.sift.drop), 32'h7);
+
+      // Status and counts follow the unit and refuse writes of any strobe
+      repeat (4) begin
+        randomize_status();
+        read_expect(16'h918, {30'd0, sift.busy, sift.active}, "SIFT_STAT");
+        for (int n = 0; n < SIFT_COUNTERS; n++) begin
+          read_expect(16'h940 + 16'(4 * n), sift.counts[n], $sformatf("SIFT_COUNT%0d", n));
+          write_expect(16'h940 + 16'(4 * n), $urandom, 4'($urandom_range(1, 15)), 1'b1);
+          read_expect(16'h940 + 16'(4 * n), sift.counts[n], $sformatf(
+                      "SIFT_COUNT%0d after a refused write", n));
+        end
+        write_expect(16'h918, $urandom, 4'h1, 1'b1);
+      end
+
+      // Holes in the window
+      for (int addr = 'h91C; addr < 'h940; addr += 4) begin
+        write_expect(APB_ADDR_W'(addr), $urandom, 4'hF, 1'b1);
+        apb_read(APB_ADDR_W'(addr), rdata, slverr);
+        expect_equal($sformatf("read 0x%03h PSLVERR", addr), 32'(slverr), 1);
+      end
+      for (int addr = 'h96C; addr < 'h9C0; addr += 4) begin
+        write_expect(APB_ADDR_W'(addr), $urandom, 4'hF, 1'b1);
+      end
+      write_expect(16'h901, 32'h1, 4'hF, 1'b1);
+      read_expect(16'h900, mirror[16'h900], "SIFT_CTRL after writes to holes");
+
+      // DMA_IDLE and DMA_STAT.IDLE need the sifting unit empty
+      for (int combination = 0; combination < 4; combination++) begin
+        dma.idle  = combination[0];
+        sift.busy = combination[1];
+        read_expect(16'h00C, status_image(16'h00C), "STATUS with BUSY");
+        read_expect(16'h740, status_image(16'h740), "DMA_STAT with BUSY");
+        expect_equal($sformatf("DMA_IDLE, idle %0d busy %0d", combination[0], combination[1]),
+                     32'(status_image(16'h00C) >> 1) & 32'h1, 32'(combination == 1));
+      end
+
+      // The ring guard refuses a write while the sifting unit is busy
+      dma.idle  = 1'b1;
+      sift.busy = 1'b1;
+      idle(2);
+      write_stored(find_reg(16'h700), 32'h1234_5600, 4'hF);
+      expect_equal("RING_BASE kept while the sifting unit is busy", dma.ring_base[31:0],
+                   32'h0000_0000);
+      write_stored(find_reg(16'h71C), 32'h1, 4'hF);
+      expect_equal("WB_EN kept while the sifting unit is busy", 32'(dma.wb_enable), 0);
+      sift.busy = 1'b0;
+      idle(1);
+      write_stored(find_reg(16'h700), 32'h1234_5600, 4'hF);
+      expect_equal("RING_BASE once the sifting unit is empty", dma.ring_base[31:0], 32'h1234_5600);
+
+      // RUN reaches the sifting unit at once, and the DMA sees it fall only in
+      // the cycle after BUSY falls
+      write_stored(find_reg(16'h008), 32'h1, 4'hF);
+      expect_equal("RUN to the sifting unit", 32'(sift.run), 1);
+      expect_equal("RUN to the DMA", 32'(dma.run), 1);
+      sift.busy = 1'b1;
+      write_stored(find_reg(16'h008), 32'h0, 4'hF);
+      expect_equal("RUN to the sifting unit after the clear", 32'(sift.run), 0);
+      for (int cycle = 0; cycle < 6; cycle++) begin
+        expect_equal($sformatf("RUN to the DMA while busy, cycle %0d", cycle), 32'(dma.run), 1);
+        @(negedge bench.clk);
+      end
+      sift.busy = 1'b0;
+      expect_equal("RUN to the DMA in the cycle BUSY falls", 32'(dma.run), 1);
+      @(negedge bench.clk);
+      expect_equal("RUN to the DMA in the cycle after", 32'(dma.run), 0);
+
+      // A single busy cycle holds the DMA's RUN for exactly one cycle
+      sift.busy = 1'b1;
+      @(negedge bench.clk);
+      sift.busy = 1'b0;
+      expect_equal("RUN to the DMA after one busy cycle", 32'(dma.run), 1);
+      @(negedge bench.clk);
+      expect_equal("RUN to the DMA two cycles after it", 32'(dma.run), 0);
+
+      // With the sifting unit idle the DMA sees RUN in the cycle it changes
+      write_expect(16'h008, 32'h1, 4'hF, 1'b0);
+      expect_equal("RUN to the DMA with the sifting unit idle", 32'(dma.run), 1);
+      apb.psel   = 1'b1;
+      apb.pwrite = 1'b1;
+      apb.paddr  = 16'h008;
+      apb.pwdata = 32'h0;
+      apb.pstrb  = 4'hF;
+      @(negedge bench.clk);
+      apb.penable = 1'b1;
+      expect_equal("RUN to the DMA in the access cycle", 32'(dma.run), 1);
+      @(negedge bench.clk);
+      bus_idle();
+      expect_equal("RUN register after the write", 32'(dut.run), 0);
+      expect_equal("RUN to the DMA after the write", 32'(dma.run), 0);
+      mirror[16'h008] = 32'h0;
+    endtask
+
     function logic selected(string name);
       return test_name == "all" || test_name == name;
     endfunction
@@ -1979,7 +2154,7 @@ module tb_abq_csr;
                  virtual abq_merge_ctl_if merge, virtual abq_servo_ctl_if servo,
                  virtual abq_slot_ctl_if slot, virtual abq_dma_ctl_if dma,
                  virtual abq_fsync_ctl_if fsync, virtual abq_stats_ctl_if stats,
-                 virtual abq_gate_ctl_if gate);
+                 virtual abq_gate_ctl_if gate, virtual abq_sift_ctl_if sift);
       this.bench = bench;
       this.apb   = apb;
       this.tdc   = tdc;
@@ -1990,6 +2165,7 @@ module tb_abq_csr;
       this.fsync = fsync;
       this.stats = stats;
       this.gate  = gate;
+      this.sift  = sift;
     endfunction
 
     task run();
@@ -2064,6 +2240,7 @@ module tb_abq_csr;
       if (selected("skew_guard")) test_skew_guard();
       if (selected("skew_timing")) test_skew_timing();
       if (selected("gate")) test_gate();
+      if (selected("sift")) test_sift();
       if (selected("random")) test_random();
 
       idle(4);
@@ -2080,7 +2257,7 @@ module tb_abq_csr;
 
   initial begin
     csr_bench test_bench;
-    test_bench = new(bench, apb, tdc, merge, servo, slot, dma, fsync, stats, gate);
+    test_bench = new(bench, apb, tdc, merge, servo, slot, dma, fsync, stats, gate, sift);
     test_bench.run();
   end
 

@@ -315,6 +315,7 @@ module tb_abq_servo;
     slot_ctl.gate_start = 12'd3584;
     slot_ctl.gate_end = 12'd512;
     slot_ctl.ap_window = '0;
+    slot_ctl.sift = '0;
     slot_ctl.offset_arm = 1'b0;
     slot_ctl.offset = '0;
     offset.arm = 1'b0;

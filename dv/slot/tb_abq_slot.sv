@@ -84,6 +84,7 @@ module tb_abq_slot;
   logic run_reg;
   longint unsigned period_reg;
   int unsigned dco_shift_reg;
+  sift_cfg_t sift_reg;
 
   always_comb begin
     slot_ctl.run = run_reg;
@@ -92,6 +93,7 @@ module tb_abq_slot;
     slot_ctl.gate_start = PHASE_W'(gate_start_reg);
     slot_ctl.gate_end = PHASE_W'(gate_end_reg);
     slot_ctl.ap_window = GAP_W'(ap_reg);
+    slot_ctl.sift = sift_reg;
     servo_ctl.period = PERIOD_W'(period_reg);
     servo_ctl.dco_shift = 5'(dco_shift_reg);
     servo_ctl.span_ppm = 8'd25;
@@ -258,6 +260,8 @@ module tb_abq_slot;
     record_t word0;
     record_t word1;
     logic [SLOT_W-1:0] mapped;
+    logic covered;
+    sift_cfg_t sift;
   } expect_t;
 
   typedef struct {
@@ -274,6 +278,8 @@ module tb_abq_slot;
   int unsigned gate_start_work;
   int unsigned gate_end_work;
   int unsigned ap_work;
+  sift_cfg_t sift_work;
+  logic seed_written_ref;
   longint offset_ref;
   longint next_boundary;
   longint frame_begin;
@@ -300,6 +306,44 @@ module tb_abq_slot;
     gate_start_work = gate_start_reg;
     gate_end_work = gate_end_reg;
     ap_work = ap_reg;
+
+    commit_sift();
+  endfunction
+
+  // The committed seed mark toggles once at each commit that follows a
+  // change of the written mark, so two SIFT_SEED writes never cancel out
+  function automatic void commit_sift();
+    logic mark;
+    mark = sift_work.seed_mark ^ seed_written_ref;
+    sift_work = sift_reg;
+    sift_work.seed_mark = mark;
+    seed_written_ref = 1'b0;
+  endfunction
+
+  function automatic void write_sift(input sift_cfg_t value);
+    if (value.seed_mark != sift_reg.seed_mark) seed_written_ref = 1'b1;
+    sift_reg = value;
+  endfunction
+
+  // SIFT_* register values at reset, as the register table gives them
+  function automatic sift_cfg_t sift_reset_value();
+    sift_cfg_t value;
+    value = '0;
+    value.drop.unlocked = 1'b1;
+    value.drop.afterpulse = 1'b1;
+    value.drop.in_marker = 1'b1;
+    value.early.stop = 13'd2048;
+    value.late.start = 12'd2048;
+    value.late.stop = 13'd4096;
+    value.accept.stop = 13'd4096;
+    value.seed = 32'd1;
+    return value;
+  endfunction
+
+  function automatic sift_cfg_t random_sift();
+    logic [159:0] bits;
+    bits = {$urandom, $urandom, $urandom, $urandom, $urandom};
+    return sift_cfg_t'(bits[$bits(sift_cfg_t)-1:0]);
   endfunction
 
   function automatic void model_reset();
@@ -308,6 +352,8 @@ module tb_abq_slot;
     gate_start_work = 0;
     gate_end_work = 0;
     ap_work = 0;
+    sift_work = sift_reset_value();
+    seed_written_ref = sift_reg.seed_mark;
     offset_ref = 0;
     next_boundary = 0;
     frame_begin = -65536;
@@ -348,6 +394,8 @@ module tb_abq_slot;
       item.word0 = pack_frame_first(realign, 1'b0, FRAME_W'(frame_ref));
       item.word1 = pack_frame_second(SERVO_OPEN_LOOP, dco_of(period_reg, dco_shift_reg), '0);
       item.mapped = '0;
+      item.covered = 1'b0;
+      item.sift = sift_work;
       expected.push_back(item);
     end
   endfunction
@@ -380,6 +428,8 @@ module tb_abq_slot;
                                   FRAME_W'(frame_ref));
       item.word1 = '0;
       item.mapped = SLOT_W'(modulo(position - slot_zero, len_work));
+      item.covered = covered;
+      item.sift = sift_work;
       expected.push_back(item);
     end
     if (covered && !flags.in_gate) begin
@@ -613,6 +663,14 @@ module tb_abq_slot;
           fail($sformatf("unexpected frame start %h %h", rec.word[0], rec.word[1]));
         end else begin
           item = expected.pop_front();
+          if (item.frame_start && item.sift != rec.sift_cfg) begin
+            fail($sformatf(
+                 "frame start %h carries sifting settings %h, expected %h",
+                 rec.word[0],
+                 rec.sift_cfg,
+                 item.sift
+                 ));
+          end
           if (!item.frame_start || item.word0 != rec.word[0] || item.word1 != rec.word[1]) begin
             fail($sformatf(
                  "frame start %h %h, expected %s %h %h",
@@ -632,6 +690,18 @@ module tb_abq_slot;
               fail($sformatf("unexpected record %h on lane %0d", rec.word[lane], lane));
             end else begin
               item = expected.pop_front();
+              if (!item.frame_start && (item.covered != rec.covered[lane]
+                  || item.sift != rec.sift_cfg)) begin
+                fail($sformatf(
+                     "record %h on lane %0d: covered %0b, settings %h, expected %0b, %h",
+                     rec.word[lane],
+                     lane,
+                     rec.covered[lane],
+                     rec.sift_cfg,
+                     item.covered,
+                     item.sift
+                     ));
+              end
               if (item.frame_start || item.word0 != rec.word[lane]
                   || item.mapped != rec.mapped_slot[lane]) begin
                 fail($sformatf(
@@ -845,6 +915,20 @@ module tb_abq_slot;
     gate_start_reg = gate_start;
     gate_end_reg = gate_end;
     ap_reg = ap;
+    write_sift(random_sift());
+    model_config_written();
+  endtask
+
+  // Two SIFT_SEED writes in a row: the written mark toggles back
+  task automatic write_seed_twice();
+    sift_cfg_t value;
+    value = sift_reg;
+    repeat (2) begin
+      @(negedge clk);
+      value.seed_mark = !value.seed_mark;
+      value.seed = $urandom;
+      write_sift(value);
+    end
     model_config_written();
   endtask
 
@@ -1099,6 +1183,12 @@ module tb_abq_slot;
     write_config(5, 0, 1234, 1234, 0);
     resume();
     wait_cycles(frame_cycles(2.5));
+
+    // Two seed writes in one frame, and the commit still marks a new seed
+    pause();
+    write_seed_twice();
+    resume();
+    wait_cycles(frame_cycles(2.5));
     finish_stream();
   endtask
 
@@ -1301,6 +1391,7 @@ module tb_abq_slot;
     gate_start_reg = 0;
     gate_end_reg = 0;
     ap_reg = 0;
+    sift_reg = random_sift();
     run_reg = 1'b1;
     apply_reset(3);
     pilots_on = 1'b0;
@@ -1421,6 +1512,7 @@ module tb_abq_slot;
     gate_start_reg = 0;
     gate_end_reg = 0;
     ap_reg = 0;
+    sift_reg = sift_reset_value();
     dco_shift_reg = DCO_SHIFT_DEFAULT;
     set_period(PERIOD_NOMINAL);
     paused = 1'b0;

@@ -20,6 +20,11 @@ module abq_csr_chk #(
     input logic [abq_pkg::IRQ_W-1:0] irq_cause,
     input logic [abq_pkg::IRQ_W-1:0] irq_mask,
 
+    // RUN as the DMA sees it
+    input logic run,
+    input logic dma_run,
+    input logic sift_busy,
+
     // Self-clearing commands
     input logic [PULSES-1:0] pulses
 );
@@ -54,6 +59,17 @@ module abq_csr_chk #(
   irq_is_masked_or :
   assert property (@(posedge clk) rst_n |=> irq == $past(|(irq_cause & irq_mask)));
 
+  // The DMA runs while RUN is set, and on for one cycle past a busy sifting
+  // unit; with the sifting unit idle it sees RUN as written
+  dma_runs_with_run :
+  assert property (@(posedge clk) disable iff (!rst_n) run |-> dma_run);
+
+  dma_runs_past_sift_busy :
+  assert property (@(posedge clk) disable iff (!rst_n) sift_busy |=> dma_run);
+
+  dma_stops_with_sift_idle :
+  assert property (@(posedge clk) disable iff (!rst_n) !sift_busy |=> dma_run == run);
+
   // Commands last one cycle
   for (genvar i = 0; i < PULSES; i++) begin : g_pulse
     pulse_one_cycle :
@@ -78,6 +94,9 @@ bind abq_csr abq_csr_chk #(
     .irq(irq),
     .irq_cause(irq_cause),
     .irq_mask(irq_mask),
+    .run(run),
+    .dma_run(dma.run),
+    .sift_busy(sift.busy),
     .pulses({
       tdc.preload_load,
       tdc.cal_start,

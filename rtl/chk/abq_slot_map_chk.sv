@@ -10,6 +10,8 @@ module abq_slot_map_chk (
     input abq_pkg::record_t [abq_pkg::LANES-1:0] rec_word,
     input logic [abq_pkg::LANES-1:0][abq_pkg::SLOT_W-1:0] rec_mapped_slot,
     input logic rec_frame_start,
+    input logic [abq_pkg::LANES-1:0] rec_covered,
+    input abq_pkg::sift_cfg_t rec_sift_cfg,
     input abq_slot_pkg::len_t out_len,
     input logic [abq_pkg::FRAME_W-1:0] frame_number,
     input logic queue_overflow,
@@ -51,6 +53,34 @@ module abq_slot_map_chk (
     ))
     else $error("slot map: detection word %0d has a bad input or mapped slot", lane);
   end
+
+  // An uncovered detection always carries the servo-unlocked flag
+  for (genvar lane = 0; lane < LANES; lane++) begin : g_covered
+    assert property (@(posedge clk) disable iff (!rst_n)
+        rec_valid[lane] && !rec_frame_start && !rec_covered[lane] |->
+            rec_word[lane][REC_FLAGS_LSB+FLAG_UNLOCKED])
+    else $error("slot map: uncovered detection on lane %0d without the unlocked flag", lane);
+  end
+
+  // The sifting settings change only with a frame start while records flow;
+  // a RUN gap may bring settings taken at once
+  logic sift_cfg_known;
+  sift_cfg_t sift_cfg_last;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n || !run) begin
+      sift_cfg_known <= 1'b0;
+    end else if (rec_valid[0]) begin
+      sift_cfg_known <= 1'b1;
+    end
+    if (rec_valid[0]) begin
+      sift_cfg_last <= rec_sift_cfg;
+    end
+  end
+
+  assert property (@(posedge clk) disable iff (!rst_n)
+      rec_valid[0] && !rec_frame_start && sift_cfg_known |-> rec_sift_cfg == sift_cfg_last)
+  else $error("slot map: sifting settings changed inside a frame");
 
   // The frame counter moves by one at a time
   assert property (@(posedge clk) disable iff (!rst_n) frame_number == $past(
@@ -187,6 +217,8 @@ bind abq_slot_map abq_slot_map_chk u_slot_map_chk (
     .rec_word       (rec.word),
     .rec_mapped_slot(rec.mapped_slot),
     .rec_frame_start(rec.frame_start),
+    .rec_covered    (rec.covered),
+    .rec_sift_cfg   (rec.sift_cfg),
     .out_len        (u_out.len),
     .frame_number   (ctl.frame_number),
     .queue_overflow (queue_overflow),

@@ -18,6 +18,7 @@ module abq_csr (
     abq_fsync_ctl_if.csr fsync,
     abq_stats_ctl_if.csr stats,
     abq_gate_ctl_if.csr gate,
+    abq_sift_ctl_if.csr sift,
     output logic irq
 );
   import abq_pkg::*;
@@ -66,6 +67,9 @@ module abq_csr (
   logic [APB_DATA_W-1:0] gate_rdata;
   logic gate_hit;
   logic gate_error;
+  logic [APB_DATA_W-1:0] sift_rdata;
+  logic sift_hit;
+  logic sift_error;
 
   logic table_hit;
   logic table_done;
@@ -77,6 +81,7 @@ module abq_csr (
   logic [APB_DATA_W-1:0] resid_rdata;
 
   logic run;
+  logic dma_idle;
   logic [IRQ_W-1:0] cause_set;
 
   // Read by the bound checker only
@@ -135,10 +140,14 @@ module abq_csr (
   assign apb.prdata = rdata_q;
 
   assign read_data = core_rdata | irq_rdata | tdc_rdata | servo_rdata | slot_rdata | dma_rdata
-      | stats_rdata | gate_rdata;
+      | stats_rdata | gate_rdata | sift_rdata;
   assign access_error = !(core_hit || irq_hit || tdc_hit || servo_hit || slot_hit || dma_hit
-      || stats_hit || gate_hit) || (apb.pwrite && core_hit && core_read_only)
-      || tdc_error || servo_error || slot_error || dma_error || stats_error || gate_error;
+      || stats_hit || gate_hit || sift_hit) || (apb.pwrite && core_hit && core_read_only)
+      || tdc_error || servo_error || slot_error || dma_error || stats_error || gate_error
+      || sift_error;
+
+  // The DMA counts as idle only once the sifting unit holds nothing
+  assign dma_idle = dma.idle && !sift.busy;
 
   // Identity, RUN and STATUS
   always_comb begin
@@ -154,7 +163,7 @@ module abq_csr (
       end
       REG_STATUS: begin
         core_rdata[0] = tdc.tables_ready;
-        core_rdata[1] = dma.idle;
+        core_rdata[1] = dma_idle;
         core_rdata[2] = dma.error;
         core_rdata[3] = servo.locked;
         core_rdata[4] = fsync.fs_locked;
@@ -278,6 +287,7 @@ module abq_csr (
       .hit         (dma_hit),
       .error       (dma_error),
       .run         (run),
+      .sift_busy   (sift.busy),
       .dma         (dma)
   );
 
@@ -312,5 +322,22 @@ module abq_csr (
       .error       (gate_error),
       .gate        (gate)
   );
+
+  abq_csr_sift u_sift (
+      .clk         (clk),
+      .rst_n       (rst_n),
+      .addr        (apb.paddr),
+      .write       (apb.pwrite),
+      .wdata       (apb.pwdata),
+      .wmask       (wmask),
+      .write_commit(write_commit),
+      .rdata       (sift_rdata),
+      .hit         (sift_hit),
+      .error       (sift_error),
+      .sift        (sift),
+      .settings    (slot.sift)
+  );
+
+  assign sift.run = run;
 
 endmodule

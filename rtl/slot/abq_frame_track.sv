@@ -188,6 +188,31 @@ module abq_frame_track (
   assign commit_idle = !run && !stall;
   assign len_next = fire || commit_idle ? new_len : len;
 
+  // The seed mark of the registers toggles on every SIFT_SEED write, so two
+  // writes between commits would cancel out. We note every change of it
+  // instead and toggle the committed mark once at the commit that follows.
+  logic seed_mark_last;
+  logic seed_written;
+  logic seed_pending;
+  sift_cfg_t sift_next;
+
+  assign seed_pending = seed_written || shadow.sift.seed_mark != seed_mark_last;
+
+  always_comb begin
+    sift_next = shadow.sift;
+    sift_next.seed_mark = cfg.sift.seed_mark ^ seed_pending;
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      seed_mark_last <= 1'b0;
+      seed_written   <= 1'b0;
+    end else begin
+      seed_mark_last <= shadow.sift.seed_mark;
+      seed_written   <= seed_pending && !(fire || commit_idle);
+    end
+  end
+
   // Slots in frame, never below the previous record's
   logic [SLOT_W-1:0] slot_current;
   logic [SLOT_W-1:0] slot_second;
@@ -238,7 +263,8 @@ module abq_frame_track (
           marker_len: MARKER_LEN_RESET,
           gate_start: '0,
           gate_end: '0,
-          ap_window: '0
+          ap_window: '0,
+          sift: SIFT_CFG_RESET
       };
       len <= LEN_RESET;
       next_pos <= '0;
@@ -252,6 +278,7 @@ module abq_frame_track (
     end else begin
       if (fire || commit_idle) begin
         cfg <= shadow;
+        cfg.sift <= sift_next;
       end
       len <= len_next;
 
@@ -373,21 +400,28 @@ module abq_frame_track (
     end
   end
 
-  // Placed cycle
+  // Placed cycle. A frame start carries the sifting settings of the frame
+  // it opens, so that the sifting unit sees the new frame's mode with it.
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       out.frame_start  <= 1'b0;
       out.rec[0].valid <= 1'b0;
       out.rec[1].valid <= 1'b0;
+      out.cfg.sift     <= SIFT_CFG_RESET;
     end else begin
       out.frame_start  <= fire;
       out.rec[0].valid <= emit_current;
       out.rec[1].valid <= emit_second;
+      out.cfg.sift     <= fire ? sift_next : cfg.sift;
     end
     out.realign <= armed;
     out.info <= fire_by_watermark ? in_entry.info : head.info;
     out.frame <= fire ? frame + 1'b1 : frame;
-    out.cfg <= cfg;
+    out.cfg.len_pilots_m1 <= cfg.len_pilots_m1;
+    out.cfg.marker_len <= cfg.marker_len;
+    out.cfg.gate_start <= cfg.gate_start;
+    out.cfg.gate_end <= cfg.gate_end;
+    out.cfg.ap_window <= cfg.ap_window;
     out.offset <= offset;
 
     out.rec[0].phase <= current.phase;

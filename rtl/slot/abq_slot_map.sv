@@ -271,7 +271,8 @@ module abq_slot_map (
           marker_len: ctl.marker_len,
           gate_start: ctl.gate_start,
           gate_end: ctl.gate_end,
-          ap_window: ctl.ap_window
+          ap_window: ctl.ap_window,
+          sift: ctl.sift
       };
 
   abq_frame_track u_frame (

@@ -1,6 +1,6 @@
-// Output stage of the slot map: flags, record words and the mapped slot,
-// with the configuration each record's frame committed; background samples
-// and residuals go out whatever RUN is
+// Output stage of the slot map: flags, record words, the mapped slot and
+// coverage, with the configuration each record's frame committed; background
+// samples and residuals go out whatever RUN is
 module abq_slot_out (
     input logic clk,
     input logic rst_n,
@@ -54,6 +54,7 @@ module abq_slot_out (
   record_flags_t [LANES-1:0] flags;
   record_t [LANES-1:0] word;
   logic [LANES-1:0][SLOT_W-1:0] slot_mapped;
+  logic [LANES-1:0] covered;
 
   assign len = frame_len(placed.cfg.len_pilots_m1);
   assign centre = placed.cfg.gate_start + ((placed.cfg.gate_end - placed.cfg.gate_start) >> 1);
@@ -73,28 +74,34 @@ module abq_slot_out (
         placed.frame
       );
       slot_mapped[lane] = mapped(placed.rec[lane].slot_raw, placed.offset, len);
+      covered[lane] = placed.rec[lane].covered;
     end
 
     if (placed.frame_start) begin
       word[0] = pack_frame_first(placed.realign, !servo_is_locked(placed.info.state), placed.frame);
       word[1] = pack_frame_second(placed.info.state, placed.info.dco_word, placed.info.phase_error);
       slot_mapped = '0;
+      covered = '0;
     end
   end
 
-  // Records, gated by RUN
+  // Records, gated by RUN, and the sifting settings of their frame in every
+  // cycle
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       rec.valid <= '0;
       rec.frame_start <= 1'b0;
+      rec.sift_cfg <= SIFT_CFG_RESET;
     end else begin
       rec.frame_start <= placed.frame_start && run;
       for (int lane = 0; lane < LANES; lane++) begin
         rec.valid[lane] <= (placed.frame_start || placed.rec[lane].valid) && run;
       end
+      rec.sift_cfg <= placed.cfg.sift;
     end
     rec.word <= word;
     rec.mapped_slot <= slot_mapped;
+    rec.covered <= covered;
   end
 
   // A whole-slot gate gives no residuals: light spread over the slot has a
