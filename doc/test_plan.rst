@@ -212,6 +212,75 @@ Features and tests
        grid.
      - none
      - ``top_gate_tracking_10ms`` (outside CI)
+   * - Sifting with every KIND on the eight inputs in both bases, in
+       three runs with other maps, DROP 0xF, 0x2 and 0x9 and windows with
+       gaps between them, and the eleven counts of each run's snapshot
+     - ``sift_kinds``, ``sift_counters``, ``sift_saturation``
+     - ``top_sift_modes``
+   * - Groups of all eight inputs in one slot with equal codes, over both
+       lanes and four cycles, and with codes that put a raw and a
+       drop-mode input among the members, MULTI 0 and 1, one basis and
+       mixed bases
+     - ``sift_multi_drop``, ``sift_multi_squash``, ``sift_interleave``
+     - ``top_sift_multi``
+   * - Pulses at both slot edges: records outside the windows counted
+       inconclusive, events only in the slot the slot map gives, windows
+       written with START >= END empty, and END = 4096
+     - ``sift_windows``
+     - ``top_sift_edges``
+   * - RESTART at RUN = 1 with DROP.unlocked clear: every uncovered record
+       counted in SIFT_UNCOVERED, and groups in the held stretch of the
+       new epochs
+     - ``sift_held``
+     - ``top_sift_restart``
+   * - Groups in the held stretch after armed offsets (+1, -1 and a jump
+       of 4,000 slots)
+     - none
+     - ``top_sift_slip``
+   * - Commits at the frame start with RUN = 1, raw to sifted and back,
+       a new map and windows, SIFT_SEED and a seed of 0, and two SIFT_SEED
+       writes in one frame (equal and different values)
+     - ``sift_seeds``, ``sift_frames``
+     - ``top_sift_commit``, ``top_sift_seed_twice``
+   * - Word packing at its limits with pulses placed in chosen slots: deltas
+       of 255 and 256, four events in adjacent slots, a raw record closing a
+       word while a group stays open, a drop-mode record, events in the
+       last and first slots around a frame start, and pulses at the two
+       edges of adjacent slots
+     - ``sift_delta``, ``sift_full_words``, ``sift_burst``
+     - ``top_sift_deltas``
+   * - Twelve seeded changes of the SIFT_* registers at RUN = 1, each
+       committed at a frame start: random maps, ENABLE, MULTI, DROP, seeds
+       and windows, some with START >= END
+     - none
+     - ``top_sift_random``
+   * - Sifting from random initial state, and random streams against
+       the unit bench's model
+     - ``sift_random*``
+     - ``top_sift_random_init``
+   * - Sifting at 320 M detections/s for 2 ms (8 x 40 Mcps Poisson, 20 ns
+       dead time), AXI accepting 60%, B up to 1 us, 2 us stalls: no event
+       lost, duplicated or out of order, at most 0.3 ring words per event
+     - none
+     - ``top_sift_throughput``, ``top_sift_throughput_short``
+   * - Sifting at RUN = 0 in mid-word: the last word reaches the old ring
+       before DMA_STAT.IDLE reads 1, SIFT_STAT.BUSY reads 1 and IDLE 0
+       while a group is held, a RING_BASE write retried back to back is
+       refused until then, and nothing reaches the new ring
+     - ``sift_run_stop``
+     - ``top_sift_run_stop``
+   * - Sifted stream with the ring full, and with a bus error whose error
+       state lasts over 64 frames of 256 slots: drop markers, lost words
+       counted, every surviving event placed in its frame by the frame rule
+     - none
+     - ``top_sift_ring_full``, ``top_sift_bus_error``
+   * - Sifted words and a frame start in the last ring entry
+     - none
+     - ``top_sift_ring_wrap``
+   * - Reset in traffic with sifting on, and sifting left disabled with
+       its registers written
+     - ``sift_reset_mid``, ``sift_disabled``, ``csr_sift``
+     - ``top_sift_reset``, ``top_sift_disabled``
 
 The gate tests check the gate ports cycle by cycle against the gate model
 in dv/model/gates.py. The testbench logs every cycle with a gate, every
@@ -224,6 +293,18 @@ GATES, HELD and LATE counts of each snapshot must match exactly. The
 closed-loop tests also hold each gate, less its GATE_DELAY, to the true
 slot grid of the pilot source after lock: 5 ps RMS and 25 ps peak, every
 gated slot once.
+
+The sifting tests pass the model's record stream through the sifting
+model in dv/model/sifting.py, which applies the settings committed for
+each frame, groups the kept records by mapped slot and packs the events.
+The ring is compared with it word for word, and each snapshot's
+SIFT_COUNT registers with the model's counts of that interval. The check
+also decodes both streams into events with the host's frame rule and
+prints the ring words per event as a FIGURE line. The sifting cases use
+delay lines of uniform taps spanning 1.006 periods and the ideal skews,
+so the linear tables put a photon within a few picoseconds of its true
+time and the slot phases of the sources' pulses stay where the case puts
+them.
 
 Cover points
 ------------
@@ -300,6 +381,18 @@ as hit when any test of the set hits it.
      - stops for an epoch out of reach, while running and at a start, and
        a period boundary whose changed settings are taken or kept out
      - ``gate_reach``, ``gate_commit_*``, ``top_gate_commit_random``
+   * - ``queue_cg`` (abq_sift)
+     - one to four words pushed in a cycle, the queue empty, at one, two
+       and three or four words, one and two words sent, and a frame start
+       sent
+     - ``sift_burst``, ``sift_frames``, ``top_sift_throughput``
+   * - ``tokens_cg`` (abq_sift)
+     - events and raw records on either lane and every pair of them, a
+       frame start, the end of a run, and a squashed event on lane 1
+     - ``sift_interleave``, ``sift_multi_squash``, ``sift_run_stop``
+   * - ``path_cg`` (abq_sift)
+     - records passed straight through and held back in the pipeline
+     - ``sift_disabled``, ``sift_kinds``, ``top_sift_commit``
 
 Frame starts always leave as a pair, first word on lane 0 and second
 word on lane 1, so the other two lane and kind pairs have no bin.
@@ -339,6 +432,13 @@ The proofs run with ``make formal``. Each file gives its size and depth.
        and no gate is emitted twice or out of order
      - one walker and its output stage at full width, with the shared
        precompute, settings, count and hits free; k-induction of depth 6
+   * - formal/sift.sby
+     - the sifting unit's grouping and packing lose and duplicate no
+       event and keep their order, and its output queue never holds more
+       than four words
+     - group stage, packer and queue at full size with the input stage
+       free; order by k-induction of depth 8 over the first 65,533 kept
+       records after reset, the queue unbounded (PDR)
 
 Coverage
 --------

@@ -15,6 +15,7 @@ from checker import check, read_meta  # noqa: E402
 from datapath import (CaseError, LATENCY_MAX, build, ideal_table,  # noqa: E402
                       removal_windows)
 from registers import RegisterMap  # noqa: E402
+import sifting  # noqa: E402
 from script import Script, linear_table  # noqa: E402
 from stimulus import (NUM_INPUTS, TICKS_PER_U, generate_hits, make_taps,  # noqa: E402
                       write_hits, write_taps)
@@ -124,6 +125,9 @@ def generate(case_path, out_dir):
     if len(hits) and hits.cycle.max() > script.end_cycle:
         raise CaseError("hits past the end step at cycle %d" % script.end_cycle)
     expected = build(case, delays, hits, script)
+    if sifting.wanted(case, script):
+        result = sifting.apply(expected, script)
+        expected.meta["reg_expect"] = sifting.count_reads(result, script, expected.segment)
 
     values = {}
     ring = case.get("ring", {})

@@ -7,6 +7,7 @@ from loopcheck import check_loop
 
 CODE_FRAME = 0xF
 CODE_DROP = 0xE
+CODE_SIFT = 0xD
 CLOCK_HZ = 384e6
 STATES = ["idle", "open-loop", "acquiring", "pull-in", "locked", "holdover", "coasting", "?"]
 HEX_WORD = re.compile(r"^[0-9a-fA-F]{16}$")
@@ -39,6 +40,18 @@ def decode(word):
                "slot=%d frame=%d" % (code, flags >> 3, (flags >> 2) & 1, (flags >> 1) & 1,
                                      flags & 1, (word >> 44) & 0xFFF, (word >> 28) & 0xFFFF,
                                      word & 0xFFFFFFF)
+    if code == CODE_SIFT:
+        count = ((word >> 58) & 3) + 1
+        slot = (word >> 36) & 0xFFFF
+        events = []
+        for index in range(count):
+            if index:
+                slot += (word >> (36 - 8 * index)) & 0xFF
+            value = (word >> (9 - 3 * index)) & 7
+            events.append("%d:%s%d%d" % (slot, "m" if value >> 2 else "", (value >> 1) & 1,
+                                         value & 1))
+        return "sifted: check=%d events(slot:basis bit)=%s" % ((word >> 52) & 0x3F,
+                                                              " ".join(events))
     return "unknown code %d" % code
 
 
@@ -263,6 +276,15 @@ def invariants(words, run_gaps=0):
             marker_since = True
             if (word >> 56) & 0x8 or (word >> 32) & 0xFFFFFF:
                 problems.append((index, "drop marker with reserved bits set"))
+        elif code == CODE_SIFT:
+            if frame is not None and not marker_since and (word >> 52) & 0x3F != frame & 0x3F:
+                if jumps > 0:
+                    jumps -= 1
+                    frame = None
+                    last_slot = None
+                else:
+                    problems.append((index, "sifted word with check bits %d inside frame %d" %
+                                     ((word >> 52) & 0x3F, frame)))
         elif code <= 7:
             slot = (word >> 28) & 0xFFFF
             low = word & 0xFFFFFFF
@@ -417,6 +439,10 @@ def check(out_dir):
         elif abs(int(reported[0]) - wanted) > tolerance:
             failures.append("first hit at count %s, the model puts it at %d" %
                             (reported[0], wanted))
+
+    if "sift_counts" in meta:
+        from sifting import check_events
+        failures += check_events(expected_words, seen, meta, comparison.markers)
 
     print("summary: expected %d records and %d frame starts (%d optional); seen %d records, "
           "%d frame starts, %d drop markers accounting for %d lost records, %d frame starts "

@@ -652,7 +652,8 @@ def build(case, delays, hits, script):
         items.append({"kind": "det", "words": [word], "frame": frame,
                       "cycle": int(ports[event_index]), "time": int(times[event_index]),
                       "code": int(codes[event_index]), "gap": int(gaps[event_index]),
-                      "optional": False})
+                      "optional": False, "mapped": int(slots[event_index]) % length,
+                      "covered": bool(covered[event_index]), "commit": window})
 
     # Frame starts between the last record of a frame and the first of the next
     if epochs is not None:
@@ -668,7 +669,8 @@ def build(case, delays, hits, script):
             late = cycle + LATENCY_MAX + 1 >= segment.end
             starts.append({"kind": "frame", "words": list(words), "frame": frame, "cycle": cycle,
                            "slot": slot, "realign": realign,
-                           "optional": bool(unsure[0]) or late})
+                           "optional": bool(unsure[0]) or late,
+                           "commit": commit_window(frame, cycle)})
         merged = []
         position = 0
         for start in starts:

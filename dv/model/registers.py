@@ -3,6 +3,8 @@
 import os
 import re
 
+import sifting
+
 PKG_PATH = os.path.join(os.path.dirname(os.path.abspath(__file__)), "..", "..", "rtl", "pkg",
                         "abq_pkg.sv")
 
@@ -53,7 +55,9 @@ FIELDS = {
     "CAL_STAT": {"DONE": (0, 1), "BUSY": (1, 1), "TABLES_READY": (2, 1),
                  "ACTIVE_BANK": (16, 9)},
     "LOCK_STAT": {"PILOT_LOCK": (0, 1), "STATE": (1, 3)},
+    "SIFT_STAT": {"ACTIVE": (0, 1), "BUSY": (1, 1)},
 }
+FIELDS.update(sifting.FIELDS)
 
 # Self-clearing command bits, which a read-modify-write must not repeat
 COMMAND_BITS = {
@@ -99,6 +103,7 @@ RESET_VALUES = {
     "IRQ_COUNT": 64,
     "IRQ_TIMEOUT": 3840,
 }
+RESET_VALUES.update(sifting.RESET_VALUES)
 for _i in range(9):
     RESET_VALUES["SKEW%d" % _i] = 0
 for _i, _word in enumerate((0xF4F4F4F4, 0x2004F4F4, 0xF4042040, 0xF4F4F4F4)):
@@ -112,6 +117,7 @@ INDEXED = {
     "SPAN_TAPS": ("SPAN_TAPS0", 9),
     "TEMPLATE": ("TEMPLATE0", 4),
     "MARKER": ("MARKER0", 32),
+    "SIFT_COUNT": ("SIFT_COUNT0", sifting.NUM_COUNTS),
 }
 
 

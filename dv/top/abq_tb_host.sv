@@ -31,8 +31,10 @@ module abq_tb_host
   logic [SLOT_W-1:0] last_slot = '0;
   bit expect_second = 0;
   bit after_drop = 0;
+  bit frame_from_start = 0;
   int run_gaps = 0;
   longint detections = 0;
+  longint sifted_words = 0;
   longint frame_starts = 0;
   longint drop_markers = 0;
   longint records_lost = 0;
@@ -51,6 +53,7 @@ module abq_tb_host
       "enable": enabled = value != 0;
       "poll_interval": poll_interval = int'(value);
       "log_causes": log_causes = value != 0;
+      "take": take(value);
       default: abq_tb_pkg::fail($sformatf("unknown host key %s", key));
     endcase
   endtask
@@ -69,11 +72,13 @@ module abq_tb_host
     slot_known = 0;
     expect_second = 0;
     after_drop = 0;
+    frame_from_start = 0;
   endfunction
 
   // A RUN 1 -> 0 write lets one later frame number jump
   function automatic void note_run_gap();
     run_gaps++;
+    frame_from_start = 0;
   endfunction
 
   function automatic bit may_jump();
@@ -119,6 +124,7 @@ module abq_tb_host
       end
       frame = number;
       frame_known = 1;
+      frame_from_start = 1;
       slot_known = 0;
       after_drop = 0;
       expect_second = 1;
@@ -130,6 +136,21 @@ module abq_tb_host
       drop_markers++;
       records_lost += longint'(word[31:0]);
       after_drop = 1;
+      frame_from_start = 0;
+    end else if (code == REC_CODE_SIFT) begin
+      // The check bits are compared only while the frame comes from a frame start of
+      // this run with nothing lost since, because a word before the first frame start
+      // of a run or after a drop marker belongs to the frame that the next one closes.
+      if (frame_from_start &&
+          word[SIFT_WORD_CHECK_LSB+:SIFT_CHECK_W] != frame[SIFT_CHECK_W-1:0]) begin
+        abq_tb_pkg::fail($sformatf(
+                         "sifted word with check bits %0d inside frame %0d: %016h",
+                         word[SIFT_WORD_CHECK_LSB+:SIFT_CHECK_W],
+                         frame,
+                         word
+                         ));
+      end
+      sifted_words++;
     end else if (code < NUM_DATA_INPUTS) begin
       slot = word[REC_SLOT_LSB+:SLOT_W];
       frame_low = word[REC_FRAME_LSB+:FRAME_LOW_W];
@@ -161,6 +182,35 @@ module abq_tb_host
       abq_tb_pkg::fail($sformatf("record with code %0d: %016h", code, word));
     end
   endfunction
+
+  // Read the ring from memory up to a given count of words written since reset, for a
+  // ring that firmware leaves behind once the DMA is idle. RING_WR is not read, because
+  // the block may already point it into the next ring.
+  task automatic take(input longint total);
+    logic [63:0] word;
+    longint unsigned ring;
+    longint unsigned last;
+    while (busy) @(posedge clk);
+    busy = 1;
+    ring = ring_size();
+    last = ring == 0 ? 0 : (longint'(total) * 8) % ring;
+    while (abq_tb_pkg::host_rd != last) begin
+      if (!u_axi.read_word(ring_base() + AXI_ADDR_W'(abq_tb_pkg::host_rd), word)) begin
+        abq_tb_pkg::fail($sformatf("ring entry 0x%0h taken but never written", abq_tb_pkg::host_rd
+                         ));
+        abq_tb_pkg::seen($sformatf("event unwritten %0d %0h", abq_tb_pkg::cycle, abq_tb_pkg::host_rd
+                         ));
+      end else begin
+        abq_tb_pkg::seen($sformatf("%016h", word));
+        check_record(word);
+      end
+      u_axi.forget_word(ring_base() + AXI_ADDR_W'(abq_tb_pkg::host_rd));
+      words_read++;
+      abq_tb_pkg::host_rd = (abq_tb_pkg::host_rd + 8) % ring;
+    end
+    abq_tb_pkg::known_wr = last;
+    busy = 0;
+  endtask
 
   // One round: look at the causes, read RING_WR, take the words, hand the space back
   task automatic service(input bit final_round);

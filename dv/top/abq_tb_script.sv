@@ -41,6 +41,12 @@ module abq_tb_script
     count = words.size() - 1;
     case (words[0])
       "wr", "wr_err": return count == 2 && numbers(words, 1, 2, 1);
+      "wr_retry": begin
+        if (count != 4 || !numbers(words, 1, 2, 1) || !numbers(words, 3, 3, 0)) return 0;
+        void'(abq_tb_pkg::parse_number(words[3], 0, value));
+        cycle_bound += value;
+        return 1;
+      end
       "rd": return count == 3 && numbers(words, 1, 3, 1);
       "rd_log": return count == 2 && numbers(words, 1, 1, 1);
       "poll_until": begin
@@ -175,6 +181,9 @@ module abq_tb_script
     logic [31:0] expect_value;
     logic [31:0] mask;
     logic run_before;
+    longint refused;
+    longint first_refused;
+    longint last_refused;
     abq_tb_pkg::split_words(line, words);
     where = $sformatf("script.txt:%0d", line_number);
     case (words[0])
@@ -188,6 +197,44 @@ module abq_tb_script
           abq_tb_pkg::fail($sformatf("%s: write 0x%s did not get PSLVERR", where, words[1]));
         end
         if (run_before && !abq_tb_pkg::run_bit()) u_host.note_run_gap();
+      end
+      // Write back to back while the write gets PSLVERR, for a guarded register, and log
+      // the setup cycles of the first and last refused attempts and of the one taken
+      "wr_retry": begin
+        value = number(words[3], 0);
+        start = abq_tb_pkg::cycle;
+        refused = 0;
+        first_refused = -1;
+        last_refused = -1;
+        forever begin
+          u_apb.write(APB_ADDR_W'(number(words[1], 1)), 32'(number(words[2], 1)), error);
+          if (error === 1'b0) break;
+          if (error !== 1'b1) begin
+            abq_tb_pkg::fail($sformatf("%s: write 0x%s ended with PSLVERR unknown", where, words[1]
+                             ));
+            break;
+          end
+          refused++;
+          if (first_refused < 0) first_refused = u_apb.setup_cycle;
+          last_refused = u_apb.setup_cycle;
+          if (abq_tb_pkg::cycle - start > value) begin
+            abq_tb_pkg::fail(
+                $sformatf("%s: write 0x%s still refused after %0d cycles", where, words[1], value));
+            break;
+          end
+          if (u_host.busy) begin
+            @(posedge clk);
+            #2;
+          end
+        end
+        abq_tb_pkg::seen($sformatf(
+                         "event retry %s %0d %0d %0d %0d",
+                         words[4],
+                         refused,
+                         first_refused,
+                         last_refused,
+                         error === 1'b0 ? u_apb.setup_cycle : -1
+                         ));
       end
       "rd": begin
         u_apb.read(APB_ADDR_W'(number(words[1], 1)), data, error);
