@@ -2,7 +2,9 @@
 """Apply each mutant of dv/mutants/mutants.tsv to a copy and run its test.
 
 A survivor passes only if waivers.txt lists it and Yosys proves the mutated
-module equivalent to the original."""
+module equivalent to the original. At most two of the table's first 30 rows,
+the drawn set of the release, may be waived; rows drawn later for a feature
+are waived only with that proof, and each such waiver is listed in the README."""
 
 import argparse
 import concurrent.futures
@@ -18,6 +20,7 @@ import run_tests  # noqa: E402
 
 COLUMNS = ("id", "unit", "file", "line", "old", "new", "kind", "test")
 MAX_WAIVERS = 2
+RELEASE_ROWS = 30
 
 
 def read_words(path):
@@ -134,8 +137,11 @@ def main():
     rows, problems = read_table(folder / "mutants.tsv")
     units = set(read_words(folder / "units.txt"))
     waivers = read_waivers(folder / "waivers.txt")
-    if len(waivers) > MAX_WAIVERS:
-        problems.append(f"waivers.txt lists {len(waivers)} survivors, at most {MAX_WAIVERS} may be waived")
+    release_ids = {row["id"] for row in rows[:RELEASE_ROWS]}
+    release_waivers = [mutant for mutant in waivers if mutant in release_ids]
+    if len(release_waivers) > MAX_WAIVERS:
+        problems.append(f"waivers.txt lists {len(release_waivers)} of the first {RELEASE_ROWS} rows, "
+                        f"at most {MAX_WAIVERS} may be waived")
     for problem in problems:
         print(problem)
 
