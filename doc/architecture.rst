@@ -563,7 +563,10 @@ slot 0 of period r - 1 to (c0 + 12) x 4096, and a cycle later subtracts
 the delay as seen in c0. It multiplies the whole part by the top 16
 bits of R (two 20 x 8 products), rounds the slot up onto the pattern in
 the same stage as it adds the products, multiplies the slot by T_r to
-get L0 and registers L0 before the walker takes it. The truncated
+get L0 and registers L0 before the walker takes it. The slot product
+is built in two halves from base-4 digits of the slot, each digit
+picking 0, T_r, 2 T_r or 3 T_r, so each half adds three rows. Three
+times T_r is registered a stage ahead, next to T_r. The truncated
 reciprocal can put the slot up to two below the true one, so the gate
 found is the first gate or the one before it. The walker skips a late
 gate without counting it in c0, which costs one of its three candidates
@@ -588,7 +591,10 @@ makes it act on the port register's input in h + 5, that is on the port
 from h + 6 (GATE_HIT_LATENCY). Both gates of a port cycle start in the
 same cycle, so the hold-off holds both or neither. The hold-off keeps
 only the latest end of the open windows, because a later end covers
-every earlier one.
+every earlier one. GATE_HOLDOFF comes straight from its register, so
+the two compares of a new hit's end (against the next start cycle and
+against the open window's end) add it last, to the difference of the
+registered terms, rather than forming the end first.
 
 The counts (abq_gate_count) register each cycle's emitted, held and
 dropped gates and add them one cycle later. The stats unit hands over

@@ -92,9 +92,12 @@ module abq_gate_out (
   coarse_t start_next;
   coarse_t window_end;
   coarse_t hit_end;
+  coarse_t hit_lead;
+  coarse_t hit_beyond;
   logic window_open;
   logic old_holds;
   logic new_holds;
+  logic new_inside;
   logic held;
 
   function automatic logic is_before(input coarse_t a, input coarse_t b);
@@ -103,10 +106,17 @@ module abq_gate_out (
     return difference[COARSE_W-1];
   endfunction
 
+  // The hold-off setting comes straight from its register, late in the
+  // cycle, so it is added last in each compare instead of forming the new
+  // end first: start_next - hit_end and hit_end - window_end, both modulo
+  // the count width.
   assign start_next = count + coarse_t'(START_AHEAD);
   assign hit_end = hit_coarse_q + coarse_t'(holdoff);
+  assign hit_lead = start_next - hit_coarse_q - coarse_t'(holdoff);
+  assign hit_beyond = hit_coarse_q - window_end + coarse_t'(holdoff);
   assign old_holds = window_open && is_before(start_next, window_end);
-  assign new_holds = hit_q && is_before(start_next, hit_end);
+  assign new_holds = hit_q && hit_lead[COARSE_W-1];
+  assign new_inside = hit_beyond[COARSE_W-1];
   assign held = old_holds || new_holds;
 
   always_ff @(posedge clk) begin
@@ -115,7 +125,7 @@ module abq_gate_out (
     end else begin
       window_open <= held;
     end
-    if (new_holds && !(old_holds && is_before(hit_end, window_end))) begin
+    if (new_holds && !(old_holds && new_inside)) begin
       window_end <= hit_end;
     end
   end

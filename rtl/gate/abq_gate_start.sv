@@ -103,6 +103,7 @@ module abq_gate_start #(
   logic [6:0] remaining_d;
   logic signed [3:0] period_num_d;
   logic [PERIOD_W-1:0] period_d;
+  logic [PERIOD_W+1:0] period3_d;
   logic [STEP_W-1:0] step_d;
   logic [LEFT_PRODUCT_W-1:0] product;
   logic [GATE_SLOT_W-1:0] slot_c;
@@ -122,6 +123,7 @@ module abq_gate_start #(
     slot_d <= gate_slot;
     left_d <= left_b;
     period_d <= period_b;
+    period3_d <= (PERIOD_W + 2)'(period_b) + ((PERIOD_W + 2)'(period_b) << 1);
     step_d <= STEP_W'(period_b) << pitch_b;
     if (past_b || gate_slot >= GATE_SLOT_W'(REACH_SLOTS)) begin
       remaining_d  <= '0;
@@ -135,7 +137,22 @@ module abq_gate_start #(
     end
   end
 
-  // m x T in two halves
+  // m x T in two halves, each from three base-4 digits of m. Three times the
+  // slot period is registered a stage ahead, so each half adds only three
+  // rows.
+  localparam int unsigned SLOT_DIGITS = HALF_SLOT_W / 2;
+
+  function automatic logic [SLOT_LEFT_PRODUCT_W-1:0] multiple(input logic [1:0] digit,
+                                                              input logic [PERIOD_W-1:0] once,
+                                                              input logic [PERIOD_W+1:0] thrice);
+    case (digit)
+      2'd0: return '0;
+      2'd1: return SLOT_LEFT_PRODUCT_W'(once);
+      2'd2: return SLOT_LEFT_PRODUCT_W'(once) << 1;
+      default: return SLOT_LEFT_PRODUCT_W'(thrice);
+    endcase
+  endfunction
+
   logic [REL_W-1:0] left_e;
   logic [1:0][SLOT_LEFT_PRODUCT_W-1:0] slot_part_e;
   logic [6:0] remaining_e;
@@ -145,8 +162,13 @@ module abq_gate_start #(
 
   always_ff @(posedge clk) begin
     for (int half = 0; half < 2; half++) begin
-      slot_part_e[half] <= SLOT_LEFT_PRODUCT_W'(period_d)
-          * SLOT_LEFT_PRODUCT_W'(slot_d[half*HALF_SLOT_W+:HALF_SLOT_W]);
+      logic [SLOT_LEFT_PRODUCT_W-1:0] rows;
+      rows = '0;
+      for (int digit = 0; digit < SLOT_DIGITS; digit++) begin
+        rows = rows + (multiple(slot_d[half*HALF_SLOT_W+digit*2+:2], period_d, period3_d)
+            << (2 * digit));
+      end
+      slot_part_e[half] <= rows;
     end
     left_e <= left_d;
     remaining_e <= remaining_d;
