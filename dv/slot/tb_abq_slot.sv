@@ -340,9 +340,17 @@ module tb_abq_slot;
     return value;
   endfunction
 
+  // The sifting settings draw from a generator of their own, so the tests'
+  // other stimulus stays what it was before the settings existed
+  int sift_random_state = 1;
+
+  function automatic logic [31:0] sift_random();
+    return 32'($random(sift_random_state));
+  endfunction
+
   function automatic sift_cfg_t random_sift();
     logic [159:0] bits;
-    bits = {$urandom, $urandom, $urandom, $urandom, $urandom};
+    bits = {sift_random(), sift_random(), sift_random(), sift_random(), sift_random()};
     return sift_cfg_t'(bits[$bits(sift_cfg_t)-1:0]);
   endfunction
 
@@ -926,7 +934,7 @@ module tb_abq_slot;
     repeat (2) begin
       @(negedge clk);
       value.seed_mark = !value.seed_mark;
-      value.seed = $urandom;
+      value.seed = sift_random();
       write_sift(value);
     end
     model_config_written();
