@@ -140,7 +140,8 @@ coverage:
 	$(coverage_command)
 
 # The calibration alone needs 2^20 pilot edges, about 107 ms of simulated time.
-# The four runs of dv/top/long.list took 530 s, 194 s, 129 s and 460 s here.
+# The four runs of dv/top/long.list took 804 s, 287 s, 360 s and 347 s here,
+# two at a time beside other jobs.
 driver-sequence:
 	$(TEST_RUNNER) --out $(BUILD)/driver-sequence --jobs 1 --timeout 14400 --sim $(SIM) \
 	  dv/top/long.list

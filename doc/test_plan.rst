@@ -480,12 +480,14 @@ Not covered
    * - function arms that end in ``return`` (abq_slot_out ``in_window``
        and ``mapped``, abq_frame_track ``held_slot``, abq_fsync_track
        ``weight_at``, abq_dma_admit ``reason_for``, abq_dma_pack
-       ``pick``)
+       ``pick``, abq_gate_start ``multiple``, abq_gate_walker
+       ``renumbered``)
      - they run in every test that carries records, but the coverage
        tool counts no block that leaves a function through ``return``,
        so they count as missed
    * - saturation of the 32-bit drop counters and of the 24-bit open
-       burst age in abq_dma_admit
+       burst age in abq_dma_admit, and of the full-width sift counts in
+       abq_sift_count (the narrow unit bench saturates them at 8 bits)
      - they need 2^32 drops or 2^24 cycles with a burst open, far past
        a simulation
    * - MARKER_LEN above 1,024 in abq_frame_sync

@@ -6,17 +6,18 @@ ASAP7. It time-stamps eight SNSPD inputs and a classical pilot through
 external delay lines, recovers the transmitter's slot grid from the
 pilot, numbers slots and frames, and writes one 64-bit record per
 detection into a host ring over AXI4. For gated InGaAs APDs it also
-emits gate start codes for every data input on the recovered slot grid.
-This is release 1.0 with the gate generator added, the first feature
-after it. The gate generator is disabled after reset, and the block then
-behaves exactly as release 1.0.
+emits gate start codes for every data input on the recovered slot grid,
+and it can sift the records in hardware into packed words of basis and
+bit per detected slot. This is release 1.0 with two features added, the
+gate generator and then sifting. Both are disabled after reset, and the
+block then behaves exactly as release 1.0.
 
 ```
  lat_therm[9] x 192, lat_hit[9]
         |
-  abq_tdc_fe x9 --> abq_tdc_cal --> abq_merge ==2 lanes + watermark==> abq_slot_map ==records==> abq_dma --> AXI4 write
-  (ones count)      (tables,        (time order)    |         ^           |   ^   |                 |
-        ^            code density)                  |         | epochs    |   |   +--> abq_stats    +--> irq
+  abq_tdc_fe x9 --> abq_tdc_cal --> abq_merge ==2 lanes + watermark==> abq_slot_map ==records==> abq_sift ==words==> abq_dma --> AXI4 write
+  (ones count)      (tables,        (time order)    |         ^           |   ^   |                                   |
+        ^            code density)                  |         | epochs    |   |   +--> abq_stats                      +--> irq
         | count           ^                         v         |           |   | offsets
   abq_timebase            +--- out-of-gate codes    abq_pilot_acq --> abq_servo --> dco_word, dco_strobe
                                                                  abq_frame_sync
@@ -68,7 +69,18 @@ with the tests that cover them. Firmware uses
   delay, emitted 8 cycles ahead as 12-bit fine codes, up to two per input
   and cycle, with settings committed per input at pilot boundaries, a
   hold-off after each detection, a minimum gap, and saturating GATES,
-  HELD and LATE counts in the stats snapshot.
+  HELD and LATE counts in the stats snapshot. A changed setting is taken
+  at the first period whose first gate can still be taken, so a legal
+  commit counts no LATE, and an epoch out of the unit's reach stops the
+  gates.
+- Sifting between the slot map and the DMA: per input raw, drop or sift
+  with a basis and a fixed or time-bin bit, non-wrapping phase windows,
+  a flag mask, groups by mapped slot over both lanes with multi-clicks
+  dropped or squashed from a seeded xorshift generator, and up to four
+  events per code-13 word, with settings committed at the frame start,
+  eleven saturating counts in the stats snapshot, and a DMA that sees RUN
+  fall only once the unit is empty. Frames that are not sifted pass
+  straight through in the same cycle.
 - The record DMA: admission against ring space, 16-beat bursts with up
   to 16 outstanding, moderated reporting with optional pointer
   writeback, drop markers and bus-error recovery without reset.
@@ -120,58 +132,73 @@ build/test/ (FIGURE lines, or check.log for top-level tests).
 | slot-phase error over 10 ms at the top, 30 ps RMS jitter, 1% missing pilots, BW 1 kHz | 5 ps RMS, 25 ps peak | 0.87 ps RMS, 3.19 ps peak | `make driver-sequence` (`top_tracking_10ms`) |
 | slot-phase error over 10 ms on the loop bench, BW 100 Hz / 1 kHz / 10 kHz | 5 ps RMS, 25 ps peak | 0.51 / 0.81 / 2.63 ps RMS, 2.98 / 2.85 / 9.95 ps peak | `servo_tracking_100`, `_1000`, `_10000` |
 | 200 us pilot dropout at the top with RUN = 1 | no slot slip, lock held | lock held (LOCK_LOSS 0), no slip, 2.11 ps RMS after it | `top_pilot_dropout` |
-| the driver sequence from cold with 2^20 calibration hits per input | passes | passes: CAL DONE at cycle 41,645,689 (model 41,645,686), lock at 1003.8 us, 8,508 records checked, 1.68 ps RMS | `make driver-sequence` (`top_driver_sequence_full`; both runs 724 s beside layouts) |
+| the driver sequence from cold with 2^20 calibration hits per input | passes | passes: CAL DONE at cycle 41,645,689 (model 41,645,686), lock at 1003.8 us, 8,508 records checked, 1.68 ps RMS | `make driver-sequence` (`top_driver_sequence_full`, 804 s beside other runs) |
 | acquisition hand-off on the unit, -20 / 0 / +20 ppm | | 854.9 / 853.0 / 851.5 us, frequency error -7 / +5 / +25 ppb | `acq_full_m20`, `acq_full_0`, `acq_full_p20` |
 | acquired frequency against the specification's accuracy, DWELL_US 10 / 25 / 100 | every draw within the stated bound (1,700 / 600 / 100 ppb) | 326 to 373 / 104 to 133 / 26.9 ppb RMS over 40 to 100 draws each, largest 1,085 / 354 / 57.5 ppb | `acq_spread_*` |
 | frame sync, pilot-aligned, 100 seeded acquisitions | 98 within 64 frames, no false lock | 100, no false lock; 100 noise-only runs never lock | `fsync_figure`, `fsync_figure_noise` |
 | frame sync, all offsets, 100 seeded acquisitions | 98 within 64 frames, no false lock | 100, no false lock; 100 noise-only runs never lock | `fsync_figure_all`, `fsync_figure_all_noise` |
 | frame-sync tracking at the figure light and the reset FS_TRACK (WINDOW 32, BAD 9) | no wrong-way or false slip; one-slot steps corrected within 6 windows, two-slot errors within 8 (the specification's bounds) | 2,200 one-slot steps and 2,100 two-slot steps all corrected the right way, within 4 and 5 windows; 20 steps right after locks in each mode; no false slip or lock loss in 10,000 locked frames | `fsync_steps_*`, `fsync_hold_figure` |
 | frame-sync tracking at WINDOW 4 and 16 | no wrong-way or false slip | 20 of 20 steps right at each; no false slip in 2,000 and 4,000 locked frames | `fsync_slip_figure`, `fsync_slip_figure_w16`, `fsync_track_figure`, `fsync_track_figure_w16` |
+| two-slot steps of the frame offset at the top, reset FS_TRACK | corrected within 8 windows, realigned records match the model | +2 and -2 at about the figure light and dense, and a step across the frame boundary: each corrected within 1 to 3 windows, every record and frame start equal to the model | `top_frame_sync_slip2*` |
 | correlator surfaces against `scipy.signal.correlate` | every score equal | equal, acquisition (2,048 scores a round) and frame sync | `acq_scan_surface`, `fsync_surface_*` |
-| gate stream against the reference model: every pitch, offsets, delays of both signs, commits, hold-off, widths, restarts, the count wrap, resets | bit for bit | every gate, code, width and count equal in the 12 top-level gate tests and the 17 unit tests, in both simulators | `top_gate_*`, `gate_*` |
+| gate stream against the reference model: every pitch, offsets, delays of both signs, commits, hold-off, widths, restarts, the count wrap, resets, an epoch out of reach | bit for bit | every gate, code, width and count equal in the 15 top-level gate tests and the 23 unit tests, in both simulators | `top_gate_*`, `gate_*` |
+| OFFSET, PITCH_LOG2 and every GATE_DELAY written at random points of the period, both delay limits | no LATE, bit for bit | 128,474 gate cycles equal to the model, 1,249 sets committed and 3,528 refused at first gates, every input gated at both limits, no LATE, GATE_LATE never set | `top_gate_commit_random` |
+| gates under the merge's largest backlog (DEAD_TIME 2, all inputs overloaded) | every gate as the model predicts or counted in LATE, LATE from the stated backlog | largest backlog 66 cycles, 35,969 gates in LATE and every other gate equal to the model; first gates at the most negative delay kept below B = 13 and LATE from B = 14, as stated (B = 13 either, since the bound is not a whole cycle); the run then fails on a servo checker (see known issues) | `top_gate_backlog` |
+| records and gates over one run from cold, RUN = 1, acquisition at -2 ppm, gates at N = 16 with delays at both limits | records against the record model, gates against the gate model | lock at 369.1 us, 10,684 records and 827,056 gate cycles equal to the models, no LATE; after lock 1.61 ps RMS (records) and 1.59 ps RMS, 3.62 ps peak over 375,296 gates against the true grid | `top_gate_loop_records` |
 | gates in closed loop at both GATE_DELAY limits with the merge at full detection rate | no LATE, one gate per gated slot | no LATE, every gated slot once, 0.84 ps RMS and 1.90 ps peak against the true grid | `top_gate_closed_limits` |
-| gate error against the true slot grid over 10 ms after lock, 30 ps RMS jitter, 1% missing pilots, BW 1 kHz | 5 ps RMS, 25 ps peak | 1.06 ps RMS, 6.39 ps peak over 786,722 gates in 10.07 ms (every 64th slot, inputs 3 and 4 at the two delay limits), bit for bit against the model, no LATE | `make driver-sequence` (`top_gate_tracking_10ms`, 460 s) |
-| 200 us pilot dropout with gates every 4th slot on all eight inputs | no gate lost or doubled | none lost or doubled, 1,134,533 gates checked against the true grid, 3.03 ps RMS and 5.35 ps peak, lock held | `make driver-sequence` (`top_gate_dropout`, 129 s) |
-| the same in CI, 20k cycles after lock and a 20 us dropout | 5 ps RMS, 25 ps peak | 0.55 and 2.08 ps RMS, 1.71 and 3.75 ps peak, no gate lost or doubled | `top_gate_tracking_short`, `top_gate_dropout_short` |
+| gate error against the true slot grid over 10 ms after lock, 30 ps RMS jitter, 1% missing pilots, BW 1 kHz | 5 ps RMS, 25 ps peak | 1.06 ps RMS, 6.39 ps peak over 786,722 gates in 10.07 ms (every 64th slot, inputs 3 and 4 at the two delay limits), bit for bit against the model, no LATE | `make driver-sequence` (`top_gate_tracking_10ms`, 347 s) |
+| 200 us pilot dropout at the tracking conditions (BW 1 kHz, 30 ps RMS jitter, 1% missing pilots, +20 ppm), gates every 4th slot on all eight inputs | no gate lost or doubled, 5 ps RMS, 25 ps peak | none lost or doubled, no LATE, 5,072,711 gates against the true grid over 1.015 ms from lock, 0.86 ps RMS and 2.75 ps peak, HOLDOVER inside the dropout and lock held (LOCK_LOSS 0) | `make driver-sequence` (`top_gate_dropout`, 360 s) |
+| the same in CI with a 50 us dropout, and 20k cycles of gates after lock | 5 ps RMS, 25 ps peak | 1.17 and 0.55 ps RMS, 1.92 and 1.71 ps peak, no gate lost or doubled, no LATE | `top_gate_dropout_short`, `top_gate_tracking_short` |
 | GATES, HELD and LATE at a counter width of 8 bits | saturate, never wrap | all three saturate | `gate_saturation` |
 | the gate generator left disabled | release 1.0 behaviour | ports and counts stay 0 and the records are unchanged; every release test passes unchanged | `top_gate_disabled`, `make test` |
-| synthesis at 384 MHz, slow corner, 15% (390.6 ps) held back on every path | every register path keeps 390 ps, every port meets its budget | 696,002 cells; one register path of the gate generator, from its start to a walker, runs 22.2 ps past the margin by the synthesis estimate (miss, see known issues), and none by the router's timing (worst +305.4 ps); ports meet their budgets with the margin held back (worst +7.4 ps, `rst_n` to `m_axi_bready`) | `make synth` (284 s on 3 threads) |
-| gate-level test of the synthesized block, from X | passes, control outputs known after reset | `top_smoke` passes, no X on the control outputs | `make gls` (114 s, on the netlist of `make synth`) |
-| layout at 384 MHz, unit by unit, slow and fast corners | every net routed, no DRC, no negative setup or hold slack | all twelve units meet: every net routed, no DRC, worst setup +26.6 ps (abq_dma), worst hold +13.5 ps (abq_stats) | `make pnr` (table below) |
-| each routed unit equal to its RTL | every unit proved | all twelve proved | `make equiv` (table below) |
-| proofs (merge order, no loss or duplicate; the ring never writes past the host read pointer; one whole table per event; frame-sync progress; saturation; no gate emitted twice or three in a cycle) | decided | all six pass: the ring by k-induction of depth 1 over the admission, AXI and report units (unbounded), merge by k-induction (36-bit times), tables unbounded, progress by k-induction of depth 4 at full size, saturation by k-induction of depth 4, the gate walker and output stage by k-induction of depth 6 | `make formal` |
-| line and branch coverage of the RTL, and the cover points | 90% each, every cover point hit | 97.9% of lines (1182/1207), 98.1% of branches (1522/1552), 116 of 116 cover bins; the gate generator's RTL alone 98.2% of lines (107/109) and 97.3% of branches (107/110) | `make coverage` |
-| mutants (deliberate test bugs) | 30, every one killed or at most two proved equivalent; the gate generator's own drawn in addition | 36 rows: the 30 of release 1.0 (28 killed, 2 proved equivalent by Yosys and waived) and 6 in the gate generator, all killed | `make mutants` |
+| sifted stream against the reference model: every mode and bit source, multi-clicks dropped and squashed, slot edges, restarts, slips, commits, deltas, RUN stops, ring full, bus errors, the ring wrap, reset, random initial state | word for word, counts equal | every word, drop marker and SIFT count equal in the 20 top-level sifting tests and the 20 unit tests, in both simulators; a bus error lasting 191 frames of 256 slots and ring-full losses of 97 to 119 frames leave every surviving event in its right frame | `top_sift_*`, `sift_*` |
+| sifting at the throughput load (8 x 40 Mcps Poisson, 20 ns dead time, AXI accepting 60%, B up to 1 us, 2 us stalls, 2 ms) | no event lost, duplicated or out of order, at most 0.3 words per sifted event | 600,577 events, none lost, duplicated or out of order, 0.2503 ring words per event | `top_sift_throughput` |
+| RUN = 0 in mid-word with an IDLE poll and a RING_BASE write at the earliest cycles | the last word in the old ring before IDLE, nothing in the new ring | the last word's B 176 cycles after RUN = 0, IDLE first read 1 eight cycles later in 730 back-to-back reads, the RING_BASE write refused 136 times and taken after the last B, nothing in the new ring | `top_sift_run_stop` |
+| sifting left disabled | the release stream word for word | the release stream word for word with a drop-all map written, SIFT counts 0; every release test passes unchanged | `top_sift_disabled`, `make test` |
+| synthesis at 384 MHz, slow corner, 15% (390.6 ps) held back on every path | every register path keeps 390 ps, every port meets its budget | 805,938 cells; by the synthesis estimate register paths run past the margin in the calibration (worst 181.9 ps, a lookup's cycle count, a unit this change did not touch) and the gate generator (139.9 ps, a walker's seen pitch to its gate time), and one port path, `rst_n` to `m_axi_awvalid`, by 87.5 ps (misses, see known issues); by the router's timing of the same netlist every register and port endpoint keeps the margin | `make synth` (about 3 minutes) |
+| gate-level test of the synthesized block, from X | passes, control outputs known after reset | `top_smoke` passes, no X on the control outputs | `make gls` (on the netlist of `make synth`) |
+| layout at 384 MHz, unit by unit, slow and fast corners | every net routed, no DRC, no negative setup or hold slack | all thirteen units meet: every net routed, no DRC, worst setup +20.6 ps (abq_gate_gen), worst hold +13.5 ps (abq_stats) | `make pnr` (table below) |
+| each routed unit equal to its RTL | every unit proved | twelve of thirteen proved; abq_gate_gen gave no answer in two attempts (miss, see known issues) | `make equiv` (table below) |
+| proofs (merge order, no loss or duplicate; the ring never writes past the host read pointer; one whole table per event; frame-sync progress; saturation; no gate emitted twice or three in a cycle; sifting loses, duplicates and reorders no event and its queue never overflows) | decided | all seven pass: the ring by k-induction of depth 1 over the admission, AXI and report units (unbounded), merge by k-induction (36-bit times), tables unbounded, progress by k-induction of depth 4 at full size, saturation by k-induction of depth 4, the gate walker and output stage by k-induction of depth 6, the sifting group stage, packer and queue at full size by k-induction of depth 8 (the first 65,533 kept records) and PDR (the queue, unbounded) | `make formal` |
+| line and branch coverage of the RTL, and the cover points | 90% each, every cover point hit | 97.7% of lines (1306/1337), 98.1% of branches (1680/1712), 144 of 144 cover bins; no line of rtl/sift missed (one branch in part, the full-width counts' saturation), and the gate generator's five missed lines leave functions by `return` | `make coverage` |
+| mutants (deliberate test bugs) | 30, every one killed or at most two proved equivalent; the gate generator's and the sifting unit's own drawn in addition | 42 rows: the 30 of release 1.0 (28 killed, 2 proved equivalent by Yosys and waived), 6 in the gate generator, all killed, and 6 in the sifting unit, 5 killed and 1 proved equivalent and waived (see known issues) | `make mutants` |
 
 Layout figures, from `make pnr` (one `make pnr-unit UNIT=<unit>` each,
 ASAP7 at 384 MHz, setup at the slow corner WC and hold at the fast
 corner BC) and `make equiv` (one `make equiv-unit UNIT=<unit>` each,
 with no reset named, so every power-up state of the layout acts as some
 power-up state of the RTL; the checker's own time). Cells are counted
-after synthesis, and a layout run includes its synthesis. abq_csr,
-abq_stats and abq_gate_gen were laid out from their final RTL, with the
-gate generator wired in, and abq_frame_sync from release 1.0, whose
-frame-sync RTL is the same. The other eight units were laid out from
-copies of rtl/ in which every file of the unit is the same as now, but
-for the package of abq_timebase's copy, which then lacked the gate
-generator's constants that the time base does not use
+after synthesis, and a layout run includes its synthesis. abq_sift,
+abq_csr, abq_slot_map and abq_gate_gen were laid out from their final
+RTL, with sifting wired in. abq_stats was laid out with the gate
+generator wired in and abq_frame_sync from release 1.0, and the other
+six units from earlier copies of rtl/. In each of these copies every
+file of the unit is the same as now but the shared package and the
+record interface, which have since gained the sifting constants and the
+record's covered bit and settings, which these units do not read, and
+for abq_timebase's copy the gate generator's constants
 (build/units/<unit>.rtl.commit records the commit and the uncommitted
-files). Two or three layouts ran at a time on 3 or 4 threads each,
-beside simulations, so the run times are rough.
+files). Only the layouts of abq_sift, abq_csr, abq_slot_map and
+abq_gate_gen ran with the constraint line that gives a path from a
+unit's input straight to its output a tenth of the period beyond the
+two port budgets, which only abq_sift has. Two or three layouts ran at
+a time on 3 or 4 threads each, beside simulations, so the run times are
+rough.
 
 | Unit | Cells | Setup slack WC | Hold slack BC | DRC, unrouted nets | Layout run | Equivalence |
 |---|---|---|---|---|---|---|
 | abq_timebase | 287 | +707.8 ps | +28.8 ps | 0, 0 | 146 s | proved (1 s) |
 | abq_tdc_fe | 1,394 | +1056.8 ps | +24.1 ps | 0, 0 | 120 s | proved (8 s) |
-| abq_csr | 13,882 | +484.9 ps | +29.6 ps | 0, 0 | 154 s | proved (18 s) |
-| abq_slot_map | 19,837 | +375.1 ps | +17.2 ps | 0, 0 | 224 s | proved (102 s) |
+| abq_sift | 7,586 | +138.5 ps | +18.6 ps | 0, 0 | 284 s | proved (9 s) |
+| abq_csr | 14,685 | +334.8 ps | +24.9 ps | 0, 0 | 425 s | proved (62 s) |
+| abq_slot_map | 20,977 | +421.6 ps | +17.9 ps | 0, 0 | 383 s | proved (21 s) |
 | abq_dma | 22,081 | +26.6 ps | +15.5 ps | 0, 0 | 957 s | proved (54 s) |
 | abq_servo | 31,088 | +73.0 ps | +13.6 ps | 0, 0 | 1052 s | proved (117 s) |
 | abq_stats | 64,086 | +797.6 ps | +13.5 ps | 0, 0 | 480 s | proved (68 s) |
-| abq_gate_gen | 75,037 | +105.0 ps | +14.6 ps | 0, 0 | 536 s | proved (252 s) |
 | abq_merge | 78,114 | +83.7 ps | +26.8 ps | 0, 0 | 799 s | proved (112 s) |
 | abq_frame_sync | 81,557 | +45.0 ps | +16.3 ps | 0, 0 | 1022 s | proved (103 s) |
 | abq_pilot_acq | 108,921 | +56.9 ps | +19.5 ps | 0, 0 | 799 s | proved (204 s) |
+| abq_gate_gen | 157,636 | +20.6 ps | +16.9 ps | 0, 0 | about 620 s | no answer (2,990 s) |
 | abq_tdc_cal | 195,334 | +107.2 ps | +21.0 ps | 0, 0 | 860 s | proved (100 s) |
 
 The calibration unit's first layout missed setup by 68.6 ps on a path
@@ -180,7 +207,14 @@ the register file's skew guard. The calibration now registers its part
 of that status and the register file its merge part, which keeps the
 status one cycle old as before, and the second layout meets. The first
 layout of abq_frame_sync likewise missed by 58.5 ps on a path from
-ENABLE to the loss pulse, which now leaves from a flop.
+ENABLE to the loss pulse, which now leaves from a flop. The gate
+generator's commit rule doubled the unit, and its first layout then
+missed setup by 53.2 ps on the path from the GATE_HOLDOFF setting to the
+end of a new hit's hold-off window. The compares now add the setting
+last, and the start builds its slot product from base-4 digits; the
+second layout meets. The first layout of abq_sift missed by 99.0 ps on
+its pass-through, a path from input to output that the port budgets
+leave no time for, and met once that path got its tenth of the period.
 
 The servo's equivalence check used to give no answer. Its spread
 multipliers registered every carry chunk down each row, although a
@@ -200,36 +234,81 @@ an inverted output, and setup slack fell in most units (abq_dma from
 
 ## Known issues
 
-- By the synthesis estimate of `make synth`, one register path of the
-  gate generator, from a start unit's time left to a walker's gate time,
-  runs 22.2 ps past the 15% margin (release 1.0 kept the margin on every
-  path, worst +36.4 ps). The router's timing of the same netlist keeps
-  the margin everywhere, and the unit's own layout meets with +105.0 ps.
-  The fix is one more register stage at the end of the start, taken a
-  cycle earlier inside the 16-cycle epoch delay. It was not tried.
-- A change of PITCH_LOG2 or OFFSET that an input sees while it waits on
-  the first gate of a period applies to that period, as the
-  specification says, so the gates of the new pattern that already lie
-  in the past are dropped and counted in LATE (up to 139 per input at
-  the mid-period pitch changes of `top_gate_open_pitch`). Firmware that
-  wants no LATE count changes the pattern with the gate generator
-  disabled.
-- The gate generator keeps every time relative to the count in 46 bits,
-  so an epoch in use must lie within about 2,048 cycles of the count.
-  The servo keeps its epochs that close, and the specification does not
-  state the limit.
-- The reach of the gate generator's epochs holds while the merge backlog
-  stays below 13 cycles. No test drives the merge that far behind with
-  gates running. The closed-loop gate tests keep RUN = 0, because the
-  record model covers closed loop only after an acquisition, so their
-  records are not checked.
-- The gate dropout runs use BW_HZ 20,000, 10 ps of pilot jitter, no
-  frequency offset and no missing pilots, gentler than the tracking
-  conditions. The 10 ms gate run gates every 64th slot on two inputs
-  (the two delay limits); dense gating on all inputs is run over 200 us
-  only.
-- abq_gate_gen has 75,037 cells, past the 40,000 at which the flow
-  should take it at a reduced size; it was laid out whole.
+- `make synth` misses the 15% margin by its synthesis estimate after
+  two attempts (listed as a miss): a calibration lookup's cycle count by
+  181.9 ps, in a unit that neither feature touched, a gate generator
+  walker path from the seen pitch to its gate time by 139.9 ps, and the
+  port path from `rst_n` to `m_axi_awvalid` by 87.5 ps. The router's
+  timing of the same netlist keeps the margin on every endpoint, and
+  every unit's own layout meets. The estimate grows with the block (the
+  gate generator's commit rule doubled that unit to 157,636 cells) and
+  moved by about 100 ps between runs of nearly the same RTL. The run
+  before the gate generator's last timing change gave -48.6 ps for the
+  gate generator and -38.1 ps for the calibration. The original 22.2 ps
+  miss from the start to a walker is gone. The fix left for the walker
+  path is to hand the walker the seen reading already placed by
+  candidate, so its operand muxes no longer wait on the pitch.
+- A committed gate setting whose first gate would come closer than the
+  minimum gap to the last gate of the period before, or is already
+  past, is refused at every period boundary while the input is
+  unmasked (for example OFFSET 3 to 0 at N = 4, or a GATE_DELAY cut by
+  more than about 470 u at N = 4), so it never takes effect on its own.
+  The specification gives firmware the sequence through the input's
+  MASK bit that applies it. The rule is the price of a legal commit
+  never counting LATE.
+- The gate generator stops its gates when the epoch in use lies more
+  than 1,024 cycles from the count (the specification's reach limit),
+  half of what its 46-bit times allow. The servo keeps its epochs far
+  closer, so only a broken epoch stream meets the limit.
+- The equivalence check of abq_gate_gen's layout gave no answer in two
+  attempts (budgets of 1,800 s and 3,000 s; 5,612 compare points open
+  at the end, and 5,854 registers of the layout with no partner in the
+  RTL), so that layout is not proved equal to its RTL (listed as a
+  miss). Its release layout proved in 252 s at half the size. Registers
+  without a partner point at registers that synthesis merged or removed
+  in the doubled walkers, which the check would need kept as they are.
+- `top_gate_backlog` fails (known failure): with DEAD_TIME = 2 and
+  bursts of 100 M and 180 M detections/s per input, above what two lanes
+  carry, the merge backlog reaches 66 cycles and the merge overflows
+  (counted). Each time it drains, the watermark runs more than 1.5 pilot
+  periods past the newest epoch before the servo publishes the next one,
+  which the servo checker's a_epoch_in_time forbids, because the slot
+  map leaves a detection uncovered once it lies past the reach of the
+  newest epoch (about 1.6 periods). The test keeps RUN = 0, so whether
+  any record was mapped uncovered there is not checked. Every epoch is
+  still published in order, and every gate is emitted as the model
+  predicts or counted in LATE. The specification's
+  rates (20 ns dead time, 400 M/s at most) never build such a backlog.
+  No fix was tried.
+- The 10 ms gate run gates every 64th slot on two inputs (the two delay
+  limits); dense gating on all inputs is run over the 200 us dropout.
+- abq_gate_gen has 157,636 cells and abq_sift 7,586. abq_gate_gen is
+  past the 40,000 at which the flow should take it at a reduced size;
+  it was laid out whole.
+- Mutant m043 of the sifting unit widens the declaration of the output
+  queue's two words, which changes nothing, and Yosys proves it
+  equivalent. It is waived as a third survivor, beyond the two that the
+  30 release rows may have; the limit is kept for those 30 rows.
+- The sifting unit's own testbench checks against a model its designer
+  wrote, so it is no independent check. The top-level sifting tests use
+  the reference model written from the specification by verifiers who
+  read no RTL. Those tests run in open loop, where the unlocked flag
+  marks only uncovered records, so the unlocked bit of SIFT_CTRL.DROP is
+  exercised on the unit bench only, and sifting after an acquisition is
+  not run at the top. No top-level test writes a SIFT register in the
+  slot map's commit cycle or takes a snapshot while a group is open. The
+  model's decoder expects a run to start just before a frame boundary,
+  which the cases keep to.
+- When RUN falls in the cycle in which a sifted record reaches the
+  sifting unit while it held nothing before, the DMA sees RUN fall, rise
+  for a cycle and fall again, which costs an extra flush and report;
+  the words and their order are unchanged. In the cycle in which a
+  record reaches an empty sifting unit with RUN already 0, IDLE can read
+  1 for that one cycle, the same race as at the DMA's port in release
+  1.0.
+- The sifting unit's own synthesis estimate puts its pass-through 53 ps
+  short, because the estimate leaves out the constraint line for paths
+  from input to output; its layout meets with that line.
 - The ring proof (`formal/dma_ring.sby`) fixes the ring from reset, so
   a change of ring is not covered, and it leaves out record data, the
   packer and the buffer banks. Its cover run reaches a full ring and a
@@ -237,7 +316,11 @@ an inverted output, and setup slack fell in most units (abq_dma from
 - Timing across unit borders is checked by no layout beyond the port
   budgets of syn/abq_unit.sdc (half the period each way, 2% of the
   period for hold on both sides), which leave out clock skew between
-  units. Five units (abq_stats, abq_frame_sync, abq_merge,
+  units. A path from a unit's input straight to its output gets a tenth
+  of the period beyond the two budgets. Only abq_sift has such paths
+  (its pass-through and BUSY), from the slot map's output registers to
+  the DMA, which registers the records as they arrive, and to the
+  register file. Five units (abq_stats, abq_frame_sync, abq_merge,
   abq_pilot_acq, abq_tdc_cal) are past the 40,000 cells at which the
   flow should take them at reduced sizes; they were laid out whole.
   Every equivalence proof compares the RAM macros at their pins only.
@@ -255,23 +338,28 @@ an inverted output, and setup slack fell in most units (abq_dma from
   before the bad windows drop lock. The per-window figures in
   doc/architecture.rst come from a Monte Carlo model of the rule that is
   not kept in the project; the `fsync_steps_*` and `fsync_hold_figure`
-  tests check the stated bounds by simulation. The top-level frame-sync
-  tests write WINDOW 4 and BAD 3, and no top-level test makes a two-slot
-  slip, which only the unit bench exercises.
+  tests check the stated bounds by simulation. The top-level two-slot
+  tests (`top_frame_sync_slip2*`) run at the reset values and always
+  slip by two at once; a two-slot error corrected in two one-slot steps
+  is made only on the unit bench.
 - The merge proof holds by induction for the first 2^22 cycles after
   reset, because it cuts times to 36 bits; doc/architecture.rst lists
   what the cut leaves out (the 48 and 60-bit wraps, times 2^34 u or more
   apart, time-base loads, ready low two cycles running, mid-run resets).
   It takes about 9 minutes of CI's run.
 - CI aims at half an hour, and takes longer. A dry run of .ci/run from
-  a fresh clone of the final tree, with an empty HOME and CI=true, took
-  50 minutes on 8 cores: lint, elab and formal clean, `make test` 301
-  passed, `make coverage` 300 passed and 1 known failure in Verilator,
+  a fresh clone of the final tree, with an empty HOME and CI=true,
+  passed in 47 minutes on 8 cores, beside an equivalence check: lint,
+  elab and the seven proofs clean, `make test` 353 passed and 1 known
+  failure, `make coverage` 352 passed and 2 known failures in Verilator,
   which is most of the time (the top-level bench runs about 5,000
-  cycles a second there). That run failed on one mutant row of the gate
-  counter whose line a late change had renamed. The row was followed to
-  the new line, and `make mutants` on the final tree then gave 34 killed
-  and 2 waived; .ci/run was not repeated whole after it.
+  cycles a second there), and `make mutants` 39 killed and 3 waived.
+  After that run only the README, the test plan and a Makefile comment
+  changed. An earlier dry run on the tree before the gate generator's
+  timing change failed on two mutant rows: one register-file row whose
+  line had moved (followed), and one servo row that the slot bench's
+  random test no longer caught, because the new sifting settings drew
+  from the same random stream; they now draw from their own.
 - The stats residual histograms take one bin per cycle for each input,
   so an input loses updates only where its cycles with two records on
   two bins outnumber its cycles with none by 31 (counted in
