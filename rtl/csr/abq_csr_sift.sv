@@ -41,20 +41,6 @@ module abq_csr_sift (
 
   localparam int unsigned MAP_W = NUM_DATA_INPUTS * SIFT_MAP_W;
 
-  // Reset values
-  localparam sift_drop_t DROP_RESET = '{
-      out_of_gate: 1'b0,
-      in_marker: 1'b1,
-      afterpulse: 1'b1,
-      unlocked: 1'b1
-  };
-  localparam logic [END_W-1:0] HALF_SLOT = END_W'(1 << (PHASE_W - 1));
-  localparam logic [END_W-1:0] WHOLE_SLOT = END_W'(1 << PHASE_W);
-  localparam sift_window_t EARLY_RESET = '{stop: HALF_SLOT, start: '0};
-  localparam sift_window_t LATE_RESET = '{stop: WHOLE_SLOT, start: PHASE_W'(HALF_SLOT)};
-  localparam sift_window_t ACCEPT_RESET = '{stop: WHOLE_SLOT, start: '0};
-  localparam logic [SIFT_SEED_W-1:0] SEED_RESET = SIFT_SEED_W'(1);
-
   // Register fields
   logic enable;
   logic squash;
@@ -126,15 +112,15 @@ module abq_csr_sift (
   // Settings
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      enable <= 1'b0;
-      squash <= 1'b0;
-      drop <= DROP_RESET;
-      map <= '0;
-      early <= EARLY_RESET;
-      late <= LATE_RESET;
-      accept <= ACCEPT_RESET;
-      seed <= SEED_RESET;
-      seed_mark <= 1'b0;
+      enable <= SIFT_CFG_RESET.enable;
+      squash <= SIFT_CFG_RESET.squash;
+      drop <= SIFT_CFG_RESET.drop;
+      map <= SIFT_CFG_RESET.map;
+      early <= SIFT_CFG_RESET.early;
+      late <= SIFT_CFG_RESET.late;
+      accept <= SIFT_CFG_RESET.accept;
+      seed <= SIFT_CFG_RESET.seed;
+      seed_mark <= SIFT_CFG_RESET.seed_mark;
     end else if (write_commit) begin
       case (addr)
         REG_SIFT_CTRL: begin

@@ -220,6 +220,21 @@ package abq_pkg;
     logic seed_mark;
   } sift_cfg_t;
 
+  // Sifting settings at reset, as the SIFT_* registers reset
+  localparam logic [PHASE_W:0] SIFT_HALF_SLOT = (PHASE_W + 1)'(1 << (PHASE_W - 1));
+  localparam logic [PHASE_W:0] SIFT_WHOLE_SLOT = (PHASE_W + 1)'(1 << PHASE_W);
+  localparam sift_cfg_t SIFT_CFG_RESET = '{
+      enable: 1'b0,
+      squash: 1'b0,
+      drop: '{out_of_gate: 1'b0, in_marker: 1'b1, afterpulse: 1'b1, unlocked: 1'b1},
+      map: '0,
+      early: '{stop: SIFT_HALF_SLOT, start: '0},
+      late: '{stop: SIFT_WHOLE_SLOT, start: PHASE_W'(SIFT_HALF_SLOT)},
+      accept: '{stop: SIFT_WHOLE_SLOT, start: '0},
+      seed: SIFT_SEED_W'(1),
+      seed_mark: 1'b0
+  };
+
   // Counter order of the sift counts
   localparam int unsigned SIFT_CNT_EVENTS0 = 0;
   localparam int unsigned SIFT_CNT_SQUASHED = 4;
