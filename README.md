@@ -151,7 +151,7 @@ build/test/ (FIGURE lines, or check.log for top-level tests).
 | the same in CI with a 50 us dropout, and 20k cycles of gates after lock | 5 ps RMS, 25 ps peak | 1.17 and 0.55 ps RMS, 1.92 and 1.71 ps peak, no gate lost or doubled, no LATE | `top_gate_dropout_short`, `top_gate_tracking_short` |
 | GATES, HELD and LATE at a counter width of 8 bits | saturate, never wrap | all three saturate | `gate_saturation` |
 | the gate generator left disabled | release 1.0 behaviour | ports and counts stay 0 and the records are unchanged; every release test passes unchanged | `top_gate_disabled`, `make test` |
-| sifted stream against the reference model: every mode and bit source, multi-clicks dropped and squashed, slot edges, restarts, slips, commits, deltas, RUN stops, ring full, bus errors, the ring wrap, reset, random initial state | word for word, counts equal | every word, drop marker and SIFT count equal in the 20 top-level sifting tests and the 20 unit tests, in both simulators; a bus error lasting 191 frames of 256 slots and ring-full losses of 97 to 119 frames leave every surviving event in its right frame | `top_sift_*`, `sift_*` |
+| sifted stream against the reference model: every mode and bit source, multi-clicks dropped and squashed, slot edges, restarts, slips, commits, deltas, RUN stops, ring full, bus errors, the ring wrap, reset, random initial state | word for word, counts equal | every word, drop marker and SIFT count equal in the 18 top-level sifting tests and the 20 unit tests, in both simulators; a bus error lasting 191 frames of 256 slots and ring-full losses of 97 to 119 frames leave every surviving event in its right frame | `top_sift_*`, `sift_*` |
 | sifting at the throughput load (8 x 40 Mcps Poisson, 20 ns dead time, AXI accepting 60%, B up to 1 us, 2 us stalls, 2 ms) | no event lost, duplicated or out of order, at most 0.3 words per sifted event | 600,577 events, none lost, duplicated or out of order, 0.2503 ring words per event | `top_sift_throughput` |
 | RUN = 0 in mid-word with an IDLE poll and a RING_BASE write at the earliest cycles | the last word in the old ring before IDLE, nothing in the new ring | the last word's B 176 cycles after RUN = 0, IDLE first read 1 eight cycles later in 730 back-to-back reads, the RING_BASE write refused 136 times and taken after the last B, nothing in the new ring | `top_sift_run_stop` |
 | sifting left disabled | the release stream word for word | the release stream word for word with a drop-all map written, SIFT counts 0; every release test passes unchanged | `top_sift_disabled`, `make test` |
