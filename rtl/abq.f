@@ -14,6 +14,9 @@ if/abq_merge_ctl_if.sv
 if/abq_offset_if.sv
 if/abq_raw_event_if.sv
 if/abq_record_if.sv
+if/abq_decoy_tap_if.sv
+if/abq_fsync_verdict_if.sv
+if/abq_decoy_ctl_if.sv
 if/abq_residual_if.sv
 if/abq_servo_ctl_if.sv
 if/abq_slot_ctl_if.sv

@@ -92,6 +92,16 @@ package abq_pkg;
   localparam int unsigned SIFT_COUNTERS = 11;
   localparam int unsigned SIFT_COUNTER_W = 32;
 
+  // Decoy-state counters
+  localparam int unsigned DECOY_CLASSES = 4;
+  localparam int unsigned DECOY_CLASS_W = $clog2(DECOY_CLASSES);
+  localparam int unsigned DECOY_TABLE_DEPTH = 65536;
+  localparam int unsigned DECOY_ENTRIES_PER_WORD = 16;
+  localparam int unsigned DECOY_WORD_ADDR_W = $clog2(DECOY_TABLE_DEPTH / DECOY_ENTRIES_PER_WORD);
+  localparam int unsigned DECOY_FRAMES_W = 16;
+  localparam int unsigned DECOY_COUNTERS = 17;
+  localparam int unsigned DECOY_COUNTER_W = 32;
+
   typedef logic [TIME_W-1:0] time_t;
   typedef logic [COARSE_W-1:0] coarse_t;
   typedef logic [INPUT_W-1:0] input_id_t;
@@ -234,6 +244,23 @@ package abq_pkg;
       seed: SIFT_SEED_W'(1),
       seed_mark: 1'b0
   };
+
+  // Decoy settings, committed with FRAME_CFG
+  typedef struct packed {
+    logic enable;
+    logic qualify;
+    logic [DECOY_FRAMES_W-1:0] frames;
+  } decoy_cfg_t;
+
+  localparam decoy_cfg_t DECOY_CFG_RESET = '{enable: 1'b0, qualify: 1'b1, frames: DECOY_FRAMES_W'(1)};
+
+  // Counter order of the decoy counts: DETECT, EVENT of basis 0, EVENT of
+  // basis 1 and MULTI, each by class, then UNCOVERED
+  localparam int unsigned DECOY_CNT_DETECT0 = 0;
+  localparam int unsigned DECOY_CNT_EVENT_B0_0 = 4;
+  localparam int unsigned DECOY_CNT_EVENT_B1_0 = 8;
+  localparam int unsigned DECOY_CNT_MULTI0 = 12;
+  localparam int unsigned DECOY_CNT_UNCOVERED = 16;
 
   // Counter order of the sift counts
   localparam int unsigned SIFT_CNT_EVENTS0 = 0;
@@ -398,6 +425,7 @@ package abq_pkg;
   localparam logic [APB_ADDR_W-1:0] REG_GATE_GATES0 = 16'h0860;
   localparam logic [APB_ADDR_W-1:0] REG_GATE_HELD0 = 16'h0880;
   localparam logic [APB_ADDR_W-1:0] REG_GATE_LATE0 = 16'h08A0;
+  localparam logic [APB_ADDR_W-1:0] REG_GATE_SKIPPED0 = 16'h08C0;
 
   localparam logic [APB_ADDR_W-1:0] REG_SIFT_CTRL = 16'h0900;
   localparam logic [APB_ADDR_W-1:0] REG_SIFT_MAP = 16'h0904;
@@ -407,6 +435,18 @@ package abq_pkg;
   localparam logic [APB_ADDR_W-1:0] REG_SIFT_SEED = 16'h0914;
   localparam logic [APB_ADDR_W-1:0] REG_SIFT_STAT = 16'h0918;
   localparam logic [APB_ADDR_W-1:0] REG_SIFT_COUNT0 = 16'h0940;
+
+  localparam logic [APB_ADDR_W-1:0] REG_DECOY_CTRL = 16'h0A00;
+  localparam logic [APB_ADDR_W-1:0] REG_DECOY_CFG = 16'h0A04;
+  localparam logic [APB_ADDR_W-1:0] REG_DECOY_STAT = 16'h0A08;
+  localparam logic [APB_ADDR_W-1:0] REG_DECOY_RELEASE = 16'h0A0C;
+  localparam logic [APB_ADDR_W-1:0] REG_DECOY_TBL_ADDR = 16'h0A10;
+  localparam logic [APB_ADDR_W-1:0] REG_DECOY_TBL_DATA = 16'h0A14;
+  localparam logic [APB_ADDR_W-1:0] REG_DECOY_FRAMES = 16'h0A18;
+  localparam logic [APB_ADDR_W-1:0] REG_DECOY_FIRST_LO = 16'h0A1C;
+  localparam logic [APB_ADDR_W-1:0] REG_DECOY_FIRST_HI = 16'h0A20;
+  localparam logic [APB_ADDR_W-1:0] REG_DECOY_OVERRUN = 16'h0A24;
+  localparam logic [APB_ADDR_W-1:0] REG_DECOY_COUNT0 = 16'h0A40;
 
   localparam logic [31:0] ID_VALUE = 32'h4142_514B;
   localparam logic [31:0] VERSION_VALUE = 32'h0001_0000;
@@ -430,5 +470,7 @@ package abq_pkg;
   localparam int unsigned IRQ_SNAPSHOT = 14;
   localparam int unsigned IRQ_HIST_DROP = 15;
   localparam int unsigned IRQ_GATE_LATE = 16;
+  localparam int unsigned IRQ_DECOY_DONE = 17;
+  localparam int unsigned IRQ_DECOY_OVERRUN = 18;
 
 endpackage

@@ -126,6 +126,11 @@ module abq_sift #(
   // by registers alone and the input reaches the output through one mux.
   always_comb begin
     out.sift_cfg = in.sift_cfg;
+    out.decoy_cfg = in.decoy_cfg;
+    out.run = in.run;
+    out.restart = in.restart;
+    out.reconfig = in.reconfig;
+    out.slot_class = '0;
     if (holding) begin
       out.valid = pop_valid;
       out.word = pop_word;

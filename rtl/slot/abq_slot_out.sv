@@ -91,9 +91,11 @@ module abq_slot_out (
     if (!rst_n) begin
       rec.valid <= '0;
       rec.frame_start <= 1'b0;
+      rec.run <= 1'b0;
       rec.sift_cfg <= SIFT_CFG_RESET;
     end else begin
       rec.frame_start <= placed.frame_start && run;
+      rec.run <= run;
       for (int lane = 0; lane < LANES; lane++) begin
         rec.valid[lane] <= (placed.frame_start || placed.rec[lane].valid) && run;
       end
@@ -103,6 +105,11 @@ module abq_slot_out (
     rec.mapped_slot <= slot_mapped;
     rec.covered <= covered;
   end
+
+  assign rec.slot_class = '0;
+  assign rec.restart = 1'b0;
+  assign rec.reconfig = 1'b0;
+  assign rec.decoy_cfg = DECOY_CFG_RESET;
 
   // A whole-slot gate gives no residuals: light spread over the slot has a
   // phase mean with no restoring force, and the photon offset would walk.
