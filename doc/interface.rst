@@ -649,6 +649,16 @@ frame-start record. One that leaves six or more cycles before it gets
 the uncovered mapping with no epoch. The same holds for the first epoch
 after every restart of the epochs.
 
+Above the specification's rates, with a dead time of 2 cycles and bursts
+beyond what two lanes carry, the merge can build a backlog of tens of
+cycles. While it drains, the watermark runs ahead of the count and can
+pass the newest epoch by more than one and a half pilot periods before
+the servo publishes the next one. Records stay exact as long as each
+detection lies within the reach of the epoch it is compared with (its dt
+fits in 18 bits, about 1.6 periods), and a detection beyond that reach is
+mapped uncovered as above. In `top_gate_backlog_records` (`make test`) a
+backlog of 66 cycles left no detection uncovered.
+
 The merge sends two events per cycle while it has eligible ones, and
 tied events are eligible together, so the eight data inputs leave at
 most four cycles before the pilot. Only a hold by the slot map stretches

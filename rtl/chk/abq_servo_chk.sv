@@ -119,11 +119,28 @@ module abq_servo_chk (
   // for the events that follow. Checked in closed loop, where the servo's own
   // decisions pace the epochs; open-loop benches may move the watermark
   // faster than the contract allows on purpose.
+  //
+  // A merge that drains a backlog moves the watermark faster than the count,
+  // past pilots whose epochs the servo has not yet published. We hold the
+  // check off for two pilot periods after the backlog exceeds the 13 cycles
+  // within which the gate generator's reach is stated, which the
+  // specification's rates never build. The backlog is measured against a
+  // pace that follows the watermark up and otherwise gains one cycle a cycle.
+  localparam int unsigned BACKLOG_MAX = 13;
+  localparam int unsigned HOLD_OFF = 80;
+  localparam int unsigned HOLD_OFF_W = $clog2(HOLD_OFF + 1);
+  localparam time_t CYCLE = TIME_W'(1) << FINE_W;
+
   logic epochs_running;
   time_t newest_epoch;
   logic [PERIOD_W-PERIOD_FRAC_W-1:0] newest_period;
   time_t lead;
   logic late;
+  time_t pace;
+  time_t pace_next;
+  time_t last_watermark;
+  time_t backlog;
+  logic [HOLD_OFF_W-1:0] drain_hold;
 
   always_ff @(posedge clk) begin
     if (!rst_n || restart || ctl_restart) begin
@@ -137,11 +154,30 @@ module abq_servo_chk (
     end
   end
 
+  assign pace_next = pace + CYCLE;
+  assign backlog = pace - watermark;
+
+  always_ff @(posedge clk) begin
+    last_watermark <= watermark;
+    if (!rst_n || time_before(watermark, last_watermark)) begin
+      pace <= watermark;
+      drain_hold <= '0;
+    end else begin
+      pace <= time_before(pace_next, watermark) ? watermark : pace_next;
+      if (!backlog[TIME_W-1] && backlog > TIME_W'(BACKLOG_MAX) * CYCLE) begin
+        drain_hold <= HOLD_OFF_W'(HOLD_OFF);
+      end else if (drain_hold != '0) begin
+        drain_hold <= drain_hold - 1'b1;
+      end
+    end
+  end
+
   assign lead = watermark - newest_epoch;
   assign late = !lead[TIME_W-1] && lead > TIME_W'(384) * TIME_W'(newest_period);
 
   a_epoch_in_time :
-  assert property (@(posedge clk) disable iff (!rst_n) epochs_running && closed_mode && !publish |-> !late)
+  assert property (@(posedge clk) disable iff (!rst_n)
+      epochs_running && closed_mode && !publish && drain_hold == '0 |-> !late)
   else
     $error(
         "servo: watermark %h is 1.5 pilot periods past the newest epoch %h", watermark, newest_epoch
