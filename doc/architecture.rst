@@ -624,21 +624,22 @@ Sifting
 -------
 
 abq_sift sits between the slot map and the DMA and has four stages:
-classification, grouping, packing and an output queue. Records of a
-frame that is not sifted skip all of them while the unit holds nothing,
-so the DMA sees the slot map's stream in the same cycle, as it did
-before sifting existed. As soon as anything is held (a kept record in a
-stage, an open group or word, a queued word) every record goes through
-the stages, the records of an unsifted frame as raw records, so nothing
-overtakes what is held. The unit returns to the pass-through once the
-queue has drained.
+classification, grouping, packing and an output queue, and an output
+register behind them. Records of a frame that is not sifted skip the
+stages while the unit holds nothing and go straight to the output
+register, so the DMA sees the slot map's stream one cycle later. As
+soon as anything is held (a kept record in a stage, an open group or
+word, a queued word, an end of run on its way) every record goes
+through the stages, the records of an unsifted frame as raw records, so
+nothing overtakes what is held. The unit returns to the pass-through
+once the queue has drained.
 
 The input stage (abq_sift_classify) looks up each lane's SIFT_MAP nibble
 by input number and sorts the record into raw, kept (with basis and bit)
 or dropped, in the order the specification gives: coverage, DROP flags,
 then the windows. A window test is two 13-bit compares, so the whole
 stage is a short mux and compare path. The stage register also carries
-the frame start, RUN (as the end of a run), MULTI of the cycle and a
+the frame start, the end of a run (the fall of rec.run), MULTI of the cycle and a
 seed reload flag, set when the committed seed mark differs from the one
 seen the cycle before. The record counts (SIFT_FLAG_DROP and the other
 three) leave this register, so they count in the cycle the record
@@ -653,9 +654,10 @@ opened. That is two 16-bit compares and a mux, not a loop. Raw,
 drop-mode and dropped records leave the group alone, so a raw click
 between two clicks of one slot does not split them. Each lane hands on
 at most one token, the event of the group its record closed or its raw
-record. A frame start, or a cycle at the end of a run that brings no raw
-or kept record, closes the group into lane 0. Waiting for such a cycle
-keeps the worst case at two events a cycle. A dropped multi-click makes
+record. A frame start, or the end of a run, closes the group into lane
+0. The end of a run never comes with a record, because rec.run falls
+only in the cycle after the last one, which keeps the worst case at two
+events a cycle. A dropped multi-click makes
 no token, only a count.
 
 The packing stage (abq_sift_pack) takes the two tokens in lane order,
@@ -686,22 +688,36 @@ PDR that the words queued after a cycle's writes and sends never exceed
 four, and a bounded search finds a case with four, so three would not
 do.
 
-Latency in a sifted frame is four cycles for a raw record or a frame
-start (input stage, group stage, the queue's write register, then the
-queue, read in the next cycle), and up to two more while the queue
-drains a burst. At the end of a run the close waits for the first cycle
-with no record, so the last word leaves at most 7 cycles after RUN reads
-0. BUSY is the OR of everything held plus a record at the input that
-will not pass straight through, so the DMA's RUN stays up until the last
-word has left.
+Latency in a sifted frame is five cycles for a raw record or a frame
+start (input stage, group stage, the queue's write register, the queue,
+then the output register), and up to two more while the queue drains a
+burst. The pass-through takes one cycle. Every output is a register, so
+no path crosses the unit from its input to its output, and the unit's
+layout needs no constraint beyond the two port budgets.
 
-The pass-through mux is steered by registers alone: while nothing is
-held the output shows the input's words, and only the valid bits and
-frame_start look at the committed ENABLE. So the path from the slot map
-to the DMA crosses one mux level and a few gates for the valid bits. In
-the unit's own layout such an input-to-output path gets 10% of the
-period on top of the two port budgets (syn/abq_unit.sdc), because both
-ends are registers at the unit borders.
+The run state leaves with the words. While the unit holds nothing,
+out.run is rec.run one cycle late, like the records. Otherwise the end
+of a run travels through the stages as a token beside the records. The
+queue marks the last word written before it (or the newest word left,
+or ends the run at once if nothing is left), pops that word last in its
+cycle, and pops nothing in the cycle after it. out.run falls in that
+gap, so the DMA sees exactly one fall per run, after the run's last
+word, even when RUN is written 1 again before the unit has drained. An
+end that meets the gap of the run before belongs to a run that left no
+word, so the unit shows that run as one cycle high after the gap. The
+last word leaves at most 9 cycles after RUN reads 0.
+
+BUSY is registered: it is set in the cycle after the unit held anything
+or took a record that does not pass straight through, which covers
+everything inside the unit, its output register included. A record at
+the unit's input, or one in the output register that came straight
+through, is not in BUSY, so the register file also holds IDLE clear with
+RUN = 0 while the unit's copy of the input's run state (run_seen, rec.run
+one cycle late) is still 1. That covers the two cycles after RUN falls
+in which the slot map's last record can be at the unit's input or in its
+output register, and after that BUSY and the DMA's own IDLE take over.
+The register file's sift_hold, which kept the DMA's RUN up a cycle past
+BUSY, is gone: the DMA acts on the rec.run it receives.
 
 At most one squashed event reaches the packer in a cycle, because a
 group that lane 0 opens has one member when lane 1 closes it. The
@@ -719,7 +735,10 @@ counts and their copy, like abq_gate_count.
 The bound checker abq_sift_chk checks in every simulation that the queue
 never overflows, that the write ports fill in order, that the lanes and
 frame starts leave as the DMA expects, that the pass-through changes
-nothing, that the unit is busy while it holds anything, that packing
+nothing and takes one cycle, that the unit is busy while it holds
+anything, that records travel only inside a run at both ends, that the
+run state falls at the output only with the queue empty or in the gap
+after a run, that packing
 neither loses nor duplicates an event and that the queue gives its words
 back in order.
 

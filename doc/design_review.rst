@@ -544,10 +544,16 @@ LEN = 65,536 with marker slots dropped), and found both to hold.
        RING_WR and wrote a new RING_BASE, and the word was written into
        the new ring.
      - medium
-     - The DMA sees RUN fall only after the sifting unit has closed its
-       group and word and emptied its queue, and no idle status is set
-       while it holds anything.
-     - top-level ``top_sift_run_stop``
+     - The run state travels on the record interface with the records
+       (rec.run), and the sifting unit lets it fall only after its last
+       word, so the DMA's RUN = 0 drain starts after that word. No idle
+       status is set while the sifting unit, or the path from the slot
+       map to the DMA, holds a record of the stopped run. This replaced
+       a register-file hold of the DMA's RUN past BUSY, which let RUN
+       fall, rise and fall again, and let IDLE read 1 with a record at
+       the sifting unit's input or the DMA's port.
+     - top-level ``top_sift_run_stop``; sift, slot and DMA unit tests;
+       the checkers abq_sift_chk and abq_record_path_chk
    * - SF4
      - DROP.unlocked cleared to keep holdover records, then
        SERVO_CTRL.RESTART at RUN = 1: for a pilot period about 33

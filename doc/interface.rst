@@ -762,6 +762,15 @@ neither detections nor frame starts, but its numbering and frame number
 run on. The timing path (front ends, calibration, merge, servo) runs
 whenever its inputs are enabled.
 
+The slot map takes RUN into its output register, one cycle after the
+register, and this run state travels with the records through every
+later stage. The sifting unit and the DMA act on that copy, never on the
+register, so each of them sees a run end exactly once per RUN = 0 write,
+after the last record of the run, however the run state was delayed on
+the way. A run with no record still passes as one rise and one fall.
+Past the slot map only the register file's guard of the ring registers
+reads RUN itself.
+
 Records
 -------
 
@@ -944,13 +953,20 @@ failing one. RING_WR stays before the first word, and after recovery the
 drop marker is written where the first word was, so the host never reads
 a frame-start first word followed by anything but its second word.
 
-RUN = 0 outside the error state stops new records at the slot map,
-drains the buffer, reports and goes idle (DMA_STAT.IDLE). Outside the
-error state IDLE is clear from the cycle after a record reaches the DMA,
-and while the DMA owes a report, a writeback or, with RUN = 1, a drop
-marker. With RUN = 0 a drop marker waits for the next record or for
-RUN = 1 and leaves IDLE set. When the error state is released, IDLE
-clears in the same cycle as ERROR.
+RUN = 0 outside the error state stops new records at the slot map. Once
+the run state that comes with the records falls at the DMA (see `RUN`_),
+the DMA drains the buffer, reports and goes idle (DMA_STAT.IDLE). The
+last record of a run reaches the DMA in the cycle after the first cycle
+in which RUN reads 0 while no frame is sifted, and within 9 cycles of
+it in a sifted frame (see `RUN and idle`_). Outside the error state
+IDLE is clear from the cycle after a record reaches the DMA, and while
+the DMA owes a report, a writeback or, with RUN = 1, a drop marker.
+With RUN = 0 it is also clear while a record of the run is still on its
+way to the DMA, so IDLE is never set while a record of a stopped run can
+still be written. In the error state such a record is dropped on
+arrival, so it leaves IDLE set there. With RUN = 0 a drop marker waits for the next record
+or for RUN = 1 and leaves IDLE set. When the error state is released,
+IDLE clears in the same cycle as ERROR.
 
 Registers
 ---------
@@ -1330,8 +1346,9 @@ error state, and a write to its RESP bits is ignored.
      -
    * - 0x740
      - DMA_STAT
-     - RO. [0] IDLE, set while the DMA is idle and SIFT_STAT.BUSY is
-       clear, [1] ERROR, [8:4] BURSTS_OUTSTANDING, the writes (pointer
+     - RO. [0] IDLE, set while the DMA is idle, SIFT_STAT.BUSY is
+       clear and, with RUN = 0 outside the error state, no record of
+       the run is on its way to the DMA, [1] ERROR, [8:4] BURSTS_OUTSTANDING, the writes (pointer
        writebacks included) counted from the cycle in which their
        AWVALID rises until the cycle after their B handshake. A read
        returns the values of its setup cycle.
@@ -2041,9 +2058,10 @@ host.
 Sifting is disabled after reset. A frame is sifted when SIFT_CTRL.ENABLE
 is set in the settings committed for it. In a frame that is not sifted
 every record passes unchanged, and while nothing is held from a sifted
-frame it reaches the DMA in the same cycle as it would without the
-sifting unit. So with sifting disabled the stream, its timing and every
-register behave as in the block without sifting.
+frame it reaches the DMA one cycle after the slot map sends it, through
+the sifting unit's output register. So with sifting disabled the stream
+and every register behave as in release 1.0, with every record one
+cycle later at the DMA.
 
 Normal operation
 ~~~~~~~~~~~~~~~~
@@ -2205,17 +2223,28 @@ frame start still use the old sequence.
 RUN and idle
 ~~~~~~~~~~~~
 
-When RUN is written 0 the slot map stops sending records, and the
-sifting unit closes its group and word and sends the last word. The
-DMA sees RUN fall only once the sifting unit holds nothing, so the last
-word is written before the DMA's RUN = 0 flush. While the sifting unit
-holds a record, a group, an open word or a word still to leave,
-SIFT_STAT.BUSY is set, and DMA_STAT.IDLE and STATUS.DMA_IDLE read 0, so
-a ring written after IDLE never receives a word of the old run. The last
-word leaves the sifting unit within 7 cycles of the cycle in which RUN
-reads 0. BUSY can stay set for up to two cycles after a group that closes
-with nothing to send, a dropped multi-click, because the unit still holds
-it while it closes.
+When RUN is written 0 the slot map stops sending records, and its run
+state falls in the second cycle in which RUN reads 0. That cycle is the
+end of the run at the sifting unit's input, which then closes its group
+and word and sends the last word. The unit's own run state falls only
+after that word has left, so the DMA sees the run end after the last
+word and writes it before its RUN = 0 flush. The last word leaves the
+sifting unit within 9 cycles of the first cycle in which RUN reads 0.
+If RUN is written 1 again before then, the unit keeps the two runs
+apart: the new run's words leave after a cycle with the run state low.
+
+SIFT_STAT.BUSY shows what the unit held or took in the cycle before.
+It is set in the cycle after the unit takes a record of a sifted frame
+(a record of an unsifted frame that goes straight through does not
+count) or the end of a run, and while it holds a record, a group, an
+open word, a word still to leave or an end of run on its way. BUSY can
+stay set for up to two cycles after a group that closes with nothing to
+send, a dropped multi-click, because the unit still holds it while it
+closes. DMA_STAT.IDLE and STATUS.DMA_IDLE read 0 while BUSY is set, and
+with RUN = 0 outside the DMA's error state also in the two cycles after
+the run state falls at the unit's input, in which a record of the run can be at its input or in
+its output register. So a ring written after IDLE never receives a word
+of the old run.
 
 Rates, latency and losses
 ~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -2228,8 +2257,25 @@ a word closed by a large delta and the next one closed by a frame start,
 ahead of that frame start) waits in an output queue of 4 words, which
 never overflows, and the DMA takes up to two words a cycle. A frame start
 leaves alone on both lanes, so a single word ahead of it leaves in a
-cycle of its own. In a sifted frame a raw record or a frame start leaves
-4 to 6 cycles after the slot map sends it. An event leaves in its word
+cycle of its own, and the last word of a run leaves last in its cycle,
+with no word in the cycle after it.
+
+The unit's outputs are registered, which adds one fixed cycle in every
+mode:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 60 40
+
+   * - Record
+     - Leaves after the slot map sends it
+   * - a record of an unsifted frame, while the unit holds nothing
+     - 1 cycle
+   * - a raw record or a frame start in a sifted frame, or any record
+       while the unit holds something
+     - 5 to 7 cycles
+
+An event leaves in its word
 at the latest with the frame start after it, so it waits at most one
 frame (26.2 us at LEN = 65,536) plus those cycles.
 
@@ -2270,8 +2316,8 @@ A record counts in the interval of the cycle in which it reaches the
 sifting unit. An event, a multi-click and a word count in the interval
 of the cycle in which its group or word closes, which is two cycles
 after the record, frame start or end of run that closes it reaches the
-unit. The end of a run is the first cycle with RUN = 0 that brings no
-raw or kept record. So a snapshot can split a group's records from its
+unit. The end of a run is the cycle in which the run state at the
+unit's input falls, the second cycle in which RUN reads 0. So a snapshot can split a group's records from its
 event, and the sift counts from the STATS_COUNT of the same records. The counts saturate at 2^32 - 1. None
 grows by more than two in a cycle, so they stay exact for snapshot
 intervals up to 5.5 s.

@@ -269,6 +269,17 @@ Features and tests
        refused until then, and nothing reaches the new ring
      - ``sift_run_stop``
      - ``top_sift_run_stop``
+   * - The run state on the record path: rec.run is RUN one cycle late at
+       the slot map and falls once per RUN = 0 write, after the last
+       record, at the slot map, the sifting unit's input and output and
+       the DMA's port, with sifting on and off; the output register's
+       exact cycle for every word (one cycle through, five and more in a
+       sifted frame); BUSY and run_seen; IDLE clear with RUN = 0 while a
+       record of the run is at the sifting unit's input, inside it or at
+       the DMA's port, checked in every cycle by abq_record_path_chk
+     - ``slot_run``, ``sift_run_stop``, ``sift_random*``, ``sift_disabled``,
+       ``dma_idle_record``, ``csr_sift``
+     - ``top_sift_run_stop``, ``top_dma_idle_watch`` (the checker)
    * - Sifted stream with the ring full, and with a bus error whose error
        state lasts over 64 frames of 256 slots: drop markers, lost words
        counted, every surviving event placed in its frame by the frame rule

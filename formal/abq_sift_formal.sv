@@ -29,6 +29,11 @@ module abq_sift_formal #(
   logic pop_frame_start;
   logic [FILL_W-1:0] fill;
   logic [QUEUE_PORTS-1:0] write_valid;
+  logic push_run_end;
+  logic write_run_end;
+  logic run_gap;
+  logic run_idle_end;
+  logic run_owed;
 
   always_ff @(posedge clk) begin
     rst_n <= 1'b1;
@@ -48,6 +53,7 @@ module abq_sift_formal #(
       .grouped      (grouped),
       .push_valid   (push_valid),
       .push_entry   (push_entry),
+      .push_run_end (push_run_end),
       .closed_counts(closed_counts),
       .word_open    (word_open),
       .word_events  (word_events)
@@ -58,11 +64,16 @@ module abq_sift_formal #(
       .rst_n          (rst_n),
       .push_valid     (push_valid),
       .push_entry     (push_entry),
+      .push_run_end   (push_run_end),
       .pop_valid      (pop_valid),
       .pop_word       (pop_word),
       .pop_frame_start(pop_frame_start),
       .fill           (fill),
-      .write_valid    (write_valid)
+      .write_valid    (write_valid),
+      .write_run_end  (write_run_end),
+      .run_gap        (run_gap),
+      .run_idle_end   (run_idle_end),
+      .run_owed       (run_owed)
   );
 
   // Identities of kept records
@@ -75,9 +86,25 @@ module abq_sift_formal #(
     end
   end
 
+  // An end of run comes in a cycle of its own, the run state stays low for
+  // the cycle after it, and the next end is at least four cycles later, as
+  // two register writes apart
+  logic [2:0] since_end = '1;
+
+  always_ff @(posedge clk) begin
+    since_end <= classified.run_end ? 3'd0 : since_end == '1 ? since_end : since_end + 1'b1;
+  end
+
   // What the input stage sends: a frame start alone and with its own code,
   // detection records with their input number, fresh identities in order
   always_comb begin
+    if (classified.run_end || since_end == 3'd0) begin
+      assume (!classified.frame_start);
+      for (int lane = 0; lane < LANES; lane++) begin
+        assume (classified.lanes[lane].record_class == CLASS_NONE);
+      end
+    end
+    if (since_end < 3'd3) assume (!classified.run_end);
     if (classified.frame_start) begin
       for (int lane = 0; lane < LANES; lane++) begin
         assume (classified.lanes[lane].record_class == CLASS_NONE);

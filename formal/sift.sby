@@ -1,5 +1,7 @@
 # Sifting unit: group stage, packer and output queue at full size, with the
-# input stage's register free every cycle.
+# input stage's register free every cycle but for the end of a run, which
+# comes alone, with an empty cycle after it and at least four cycles after
+# the one before, as the record path sends it.
 # order: no event is lost or duplicated in grouping (groups opened less groups
 # closed is the open group) or in packing (events handed on less those in
 # pushed words is the open word), and events leave in words in the order of

@@ -14,3 +14,4 @@ chk/abq_servo_loop_chk.sv
 chk/abq_frame_sync_chk.sv
 chk/abq_gate_gen_chk.sv
 chk/abq_sift_chk.sv
+chk/abq_record_path_chk.sv

@@ -28,11 +28,3 @@ set reset_max [expr {0.20 * $clk_period}]
 set reset_min [expr {0.05 * $clk_period}]
 set_input_delay -clock clk -max $reset_max [get_ports rst_n]
 set_input_delay -clock clk -min $reset_min [get_ports rst_n]
-
-# A path from an input straight to an output (the sifting unit passes the
-# records of frames that are not sifted through a mux) runs from the slot
-# map's output register to the DMA's input register, neither of which uses
-# its half of the period, so such a path gets 10% of the period on top of
-# the two port budgets
-set through_max [expr {$in_max + $out_max + 0.10 * $clk_period}]
-set_max_delay $through_max -from $data_inputs -to $data_outputs

@@ -173,9 +173,8 @@ module tb_abq_csr;
     logic [31:0] frame_high_model;
     int arms_expected;
 
-    // Models of the seed mark and of BUSY as the DMA's RUN holds it
+    // Model of the seed mark
     logic seed_mark_model;
-    logic sift_hold_model;
     logic [7:0] len_m1_values[5] = '{8'h00, 8'h01, 8'h7F, 8'hFE, 8'hFF};
 
     // Pulse sources onto the unit side, by cause bit
@@ -239,7 +238,6 @@ module tb_abq_csr;
       forever begin
         @(posedge bench.clk);
         if (!bench.rst_n && apb.pready) fail("PREADY high while rst_n is low");
-        sift_hold_model = bench.rst_n && sift.busy;
         if (bench.rst_n) begin
           if (tdc.preload_load) pulse_count[PULSE_LOAD]++;
           if (tdc.cal_start) begin
@@ -549,7 +547,7 @@ module tb_abq_csr;
         16'h004: image = 32'h0001_0000;
         16'h00C: begin
           image[0] = tdc.tables_ready;
-          image[1] = dma.idle && !sift.busy;
+          image[1] = idle_model();
           image[2] = dma.error;
           image[3] = servo.locked;
           image[4] = fsync.fs_locked;
@@ -597,7 +595,7 @@ module tb_abq_csr;
         16'h734: image = dma.drop_ring;
         16'h738: image = dma.drop_buffer;
         16'h73C: image = dma.drop_bus;
-        16'h740: image = {23'd0, dma.bursts_outstanding, 2'd0, dma.error, dma.idle && !sift.busy};
+        16'h740: image = {23'd0, dma.bursts_outstanding, 2'd0, dma.error, idle_model()};
         16'h6C0: image = stats.slips;
         16'h6C4: image = stats.lock_losses;
         16'h6D0: image = stats.hist_drops;
@@ -754,8 +752,15 @@ module tb_abq_csr;
       end
       sift.busy   = 1'($urandom);
       sift.active = 1'($urandom);
+      sift.run_seen = 1'($urandom);
       for (int n = 0; n < SIFT_COUNTERS; n++) sift.counts[n] = $urandom;
     endtask
+
+    // Idle as firmware reads it: the DMA idle, the sifting unit empty and,
+    // with RUN = 0, no record of the run at the sifting unit's input
+    function logic idle_model();
+      return dma.idle && !sift.busy && (mirror[16'h008][0] || dma.error || !sift.run_seen);
+    endfunction
 
     // Every bench task returns just after a falling edge
     task bus_idle();
@@ -856,7 +861,7 @@ module tb_abq_csr;
     function logic write_refused(int index, logic [31:0] wdata, logic [3:0] strobe);
       logic [31:0] merged;
       case (regs[index].kind)
-        KIND_GUARDED: return mirror[16'h008][0] || !dma.idle || sift.busy;
+        KIND_GUARDED: return mirror[16'h008][0] || !idle_model();
         KIND_SKEW: return tdc.input_busy[(regs[index].addr - 16'h040) / 4]
             || merge.pending[(regs[index].addr - 16'h040) / 4];
         KIND_ARM: begin
@@ -970,6 +975,7 @@ module tb_abq_csr;
       apply_reset(3);
       dma.idle  = 1'b1;
       sift.busy = 1'b0;
+      sift.run_seen = 1'b0;
       foreach (regs[i]) begin
         if (!is_stored(regs[i].kind)) continue;
         if (regs[i].addr == 16'h008) continue;
@@ -983,16 +989,12 @@ module tb_abq_csr;
       write_stored(find_reg(16'h008), 32'hFFFF_FFFF, 4'hE);
       write_stored(find_reg(16'h008), 32'h1, 4'h1);
       expect_equal("RUN to the slot map", 32'(slot.run), 1);
-      expect_equal("RUN to the DMA", 32'(dma.run), 1);
-      expect_equal("RUN to the sifting unit", 32'(sift.run), 1);
 
       // A refused write changes nothing, whatever its strobes
       write_stored(find_reg(16'h700), 32'hFFFF_FFFF, 4'hF);
       write_stored(find_reg(16'h71C), 32'h0000_0001, 4'h1);
       write_stored(find_reg(16'h008), 32'h0, 4'h1);
       expect_equal("RUN to the slot map", 32'(slot.run), 0);
-      expect_equal("RUN to the DMA", 32'(dma.run), 32'(sift_hold_model));
-      expect_equal("RUN to the sifting unit", 32'(sift.run), 0);
 
       // Self-clearing and write-only bits read 0
       write_expect(16'h028, 32'hFFFF_FFFE, 4'hF, 1'b0);
@@ -1365,6 +1367,7 @@ module tb_abq_csr;
       $display("test ring_guard");
       apply_reset(2);
       sift.busy = 1'b0;
+      sift.run_seen = 1'b0;
       for (int case_index = 0; case_index < 4; case_index++) begin
         dma.idle = case_index[0];
         write_stored(find_reg(16'h008), {31'd0, case_index[1]}, 4'hF);
@@ -2011,7 +2014,7 @@ module tb_abq_csr;
     endtask
 
     // Sifting registers: interface timing, the seed mark, status and counts,
-    // RUN to the sifting unit, and BUSY in the DMA's RUN, idle and guard
+    // and BUSY and the record path's run state in idle and the ring guard
     task test_sift();
       logic [31:0] rdata;
       logic slverr;
@@ -2019,6 +2022,7 @@ module tb_abq_csr;
       $display("test sift");
       apply_reset(2);
       sift.busy = 1'b0;
+      sift.run_seen = 1'b0;
       dma.idle  = 1'b1;
       foreach (regs[i]) begin
         if (regs[i].addr < 16'h900 || !is_stored(regs[i].kind)) continue;
@@ -2079,18 +2083,30 @@ module tb_abq_csr;
       write_expect(16'h901, 32'h1, 4'hF, 1'b1);
       read_expect(16'h900, mirror[16'h900], "SIFT_CTRL after writes to holes");
 
-      // DMA_IDLE and DMA_STAT.IDLE need the sifting unit empty
-      for (int combination = 0; combination < 4; combination++) begin
+      // DMA_IDLE and DMA_STAT.IDLE need the DMA idle, the sifting unit empty
+      // and, with RUN = 0, no record of the run at the sifting unit's input
+      for (int combination = 0; combination < 16; combination++) begin
+        if (combination[3] != mirror[16'h008][0]) begin
+          write_stored(find_reg(16'h008), 32'(combination[3]), 4'hF);
+        end
         dma.idle  = combination[0];
         sift.busy = combination[1];
+        sift.run_seen = combination[2];
         read_expect(16'h00C, status_image(16'h00C), "STATUS with BUSY");
         read_expect(16'h740, status_image(16'h740), "DMA_STAT with BUSY");
-        expect_equal($sformatf("DMA_IDLE, idle %0d busy %0d", combination[0], combination[1]),
-                     32'(status_image(16'h00C) >> 1) & 32'h1, 32'(combination == 1));
+        expect_equal($sformatf("DMA_IDLE, idle %0d busy %0d run seen %0d RUN %0d", combination[0],
+                               combination[1], combination[2], combination[3]),
+                     32'(status_image(16'h00C) >> 1) & 32'h1,
+                     32'(combination[1:0] == 2'b01 && (combination[3] || dma.error
+                         || !combination[2])));
       end
+      write_stored(find_reg(16'h008), 32'h0, 4'hF);
+      sift.run_seen = 1'b0;
 
-      // The ring guard refuses a write while the sifting unit is busy
+      // The ring guard refuses a write while the sifting unit is busy, and
+      // while a record of the run can still be at its input
       dma.idle  = 1'b1;
+      dma.error = 1'b0;
       sift.busy = 1'b1;
       idle(2);
       write_stored(find_reg(16'h700), 32'h1234_5600, 4'hF);
@@ -2099,51 +2115,14 @@ module tb_abq_csr;
       write_stored(find_reg(16'h71C), 32'h1, 4'hF);
       expect_equal("WB_EN kept while the sifting unit is busy", 32'(dma.wb_enable), 0);
       sift.busy = 1'b0;
+      sift.run_seen = 1'b1;
+      idle(1);
+      write_stored(find_reg(16'h700), 32'h1234_5600, 4'hF);
+      expect_equal("RING_BASE kept while the run drains", dma.ring_base[31:0], 32'h0000_0000);
+      sift.run_seen = 1'b0;
       idle(1);
       write_stored(find_reg(16'h700), 32'h1234_5600, 4'hF);
       expect_equal("RING_BASE once the sifting unit is empty", dma.ring_base[31:0], 32'h1234_5600);
-
-      // RUN reaches the sifting unit at once, and the DMA sees it fall only in
-      // the cycle after BUSY falls
-      write_stored(find_reg(16'h008), 32'h1, 4'hF);
-      expect_equal("RUN to the sifting unit", 32'(sift.run), 1);
-      expect_equal("RUN to the DMA", 32'(dma.run), 1);
-      sift.busy = 1'b1;
-      write_stored(find_reg(16'h008), 32'h0, 4'hF);
-      expect_equal("RUN to the sifting unit after the clear", 32'(sift.run), 0);
-      for (int cycle = 0; cycle < 6; cycle++) begin
-        expect_equal($sformatf("RUN to the DMA while busy, cycle %0d", cycle), 32'(dma.run), 1);
-        @(negedge bench.clk);
-      end
-      sift.busy = 1'b0;
-      expect_equal("RUN to the DMA in the cycle BUSY falls", 32'(dma.run), 1);
-      @(negedge bench.clk);
-      expect_equal("RUN to the DMA in the cycle after", 32'(dma.run), 0);
-
-      // A single busy cycle holds the DMA's RUN for exactly one cycle
-      sift.busy = 1'b1;
-      @(negedge bench.clk);
-      sift.busy = 1'b0;
-      expect_equal("RUN to the DMA after one busy cycle", 32'(dma.run), 1);
-      @(negedge bench.clk);
-      expect_equal("RUN to the DMA two cycles after it", 32'(dma.run), 0);
-
-      // With the sifting unit idle the DMA sees RUN in the cycle it changes
-      write_expect(16'h008, 32'h1, 4'hF, 1'b0);
-      expect_equal("RUN to the DMA with the sifting unit idle", 32'(dma.run), 1);
-      apb.psel   = 1'b1;
-      apb.pwrite = 1'b1;
-      apb.paddr  = 16'h008;
-      apb.pwdata = 32'h0;
-      apb.pstrb  = 4'hF;
-      @(negedge bench.clk);
-      apb.penable = 1'b1;
-      expect_equal("RUN to the DMA in the access cycle", 32'(dma.run), 1);
-      @(negedge bench.clk);
-      bus_idle();
-      expect_equal("RUN register after the write", 32'(dut.run), 0);
-      expect_equal("RUN to the DMA after the write", 32'(dma.run), 0);
-      mirror[16'h008] = 32'h0;
     endtask
 
     function logic selected(string name);

@@ -73,7 +73,6 @@ module tb_abq_dma;
   logic error_clear;
   logic [31:0] host_rd_reg;
 
-  assign ctl.run = run;
   assign ctl.ring_base = ring_base;
   assign ctl.ring_size = ring_bytes;
   assign ctl.ring_rd = host_rd_reg;
@@ -83,6 +82,12 @@ module tb_abq_dma;
   assign ctl.irq_timeout = irq_timeout;
   assign ctl.error_clear = error_clear;
   assign rec.mapped_slot = '0;
+  assign rec.covered = '0;
+  assign rec.slot_class = '0;
+  assign rec.restart = 1'b0;
+  assign rec.reconfig = 1'b0;
+  assign rec.sift_cfg = SIFT_CFG_RESET;
+  assign rec.decoy_cfg = DECOY_CFG_RESET;
 
   function automatic longint unsigned ring_words();
     return longint'(ring_bytes) / 8;
@@ -142,6 +147,7 @@ module tb_abq_dma;
     end
     rec.valid <= '0;
     rec.frame_start <= 1'b0;
+    placed = 0;
     if (source_on) begin
       lanes  = 32'($urandom_range(999) < lane_permille) + 32'($urandom_range(999) < lane_permille);
       placed = 0;
@@ -168,6 +174,10 @@ module tb_abq_dma;
         held_valid = 1'b0;
       end
     end
+    // The run state comes with the records, as the slot map applies it: a
+    // record sent after RUN fell still belongs to the run, which then ends
+    // in the next cycle
+    rec.run <= run || placed != 0;
   end
 
   // Host: reads reported entries in record order and frees them

@@ -7,9 +7,9 @@ module tb_abq_sift #(
 
   localparam int unsigned WATCHDOG_CYCLES = 2000000;
   localparam longint unsigned COUNT_MAX = (64'd1 << COUNT_W) - 1;
-  localparam int LATENCY_MIN = 4;
-  localparam int LATENCY_MAX = 6;
-  localparam int END_OF_RUN_MAX = 7;
+  localparam int LATENCY_MIN = 5;
+  localparam int LATENCY_MAX = 7;
+  localparam int END_OF_RUN_MAX = 9;
 
   logic clk = 1'b0;
   logic rst_n = 1'b0;
@@ -41,6 +41,11 @@ module tb_abq_sift #(
     bit frame_first;
     bit timed;
     longint arrival;
+    int run_id;
+    bit passed;
+    bit run_last;
+    longint end_at;
+    longint pop_cycle;
   } expect_t;
 
   expect_t expected[$];
@@ -91,7 +96,19 @@ module tb_abq_sift #(
   longint end_of_run_worst;
   longint run_fall_cycle;
   bit run_fall_open;
+  int run_fall_id;
   int queue_high;
+
+  // Run state on the record path: falls at the input and the output, and
+  // the end of a run the unit still holds
+  int input_falls;
+  int output_falls;
+  bit out_run_before;
+  int model_popped;
+  longint gap_cycle;
+  longint end_cycle;
+  longint owed_until;
+  longint owed_check;
 
   function automatic void add_count(longint cycle, int index, int amount);
     if (!count_log.exists(cycle)) begin
@@ -111,6 +128,61 @@ module tb_abq_sift #(
     interval_start = 0;
     for (int k = 0; k < SIFT_COUNTERS; k++) copy_count[k] = 0;
     run_fall_open = 0;
+    input_falls = 0;
+    output_falls = 0;
+    out_run_before = 0;
+    model_popped = 0;
+    gap_cycle = -10;
+    end_cycle = -10;
+    owed_until = -10;
+    owed_check = -10;
+  endfunction
+
+  // Output queue by the specification's rules: a word closed by the input of
+  // cycle t can leave from t + 4, two a cycle, a frame start alone, the last
+  // word of a run last in its cycle, and nothing in the cycle after it
+  function automatic void model_pop(longint cycle);
+    int taken;
+    if (model_popped < expected.size() && expected[model_popped].passed) begin
+      while (model_popped < expected.size() && expected[model_popped].passed) begin
+        expected[model_popped].pop_cycle = cycle;
+        model_popped++;
+      end
+      return;
+    end
+    if (gap_cycle == cycle) return;
+    taken = 0;
+    while (taken < 2 && model_popped < expected.size()
+           && expected[model_popped].arrival + 4 <= cycle) begin
+      expect_t entry;
+      entry = expected[model_popped];
+      if (taken == 1 && entry.frame_first) break;
+      expected[model_popped].pop_cycle = cycle;
+      model_popped++;
+      taken++;
+      if (entry.run_last) begin
+        if (cycle >= entry.end_at + 3) gap_cycle = cycle + 1;
+        break;
+      end
+      if (entry.frame_first) begin
+        expected[model_popped].pop_cycle = cycle;
+        model_popped++;
+        break;
+      end
+    end
+  endfunction
+
+  // End of a run that reaches the unit: the run's last word is marked, and
+  // an end with no word that meets the gap of the run before is shown after
+  // it
+  function automatic void model_end(longint cycle);
+    end_cycle = cycle;
+    if (expected.size() > 0 && expected[expected.size()-1].run_id == input_falls) begin
+      expected[expected.size()-1].run_last = 1;
+      expected[expected.size()-1].end_at = cycle;
+    end else begin
+      owed_check = cycle + 3;
+    end
   endfunction
 
   function automatic bit [31:0] xorshift(bit [31:0] x);
@@ -143,6 +215,11 @@ module tb_abq_sift #(
     entry.frame_first = frame_first;
     entry.timed = timed;
     entry.arrival = arrival;
+    entry.run_id = input_falls;
+    entry.passed = bypass_now;
+    entry.run_last = 0;
+    entry.end_at = 0;
+    entry.pop_cycle = -1;
     expected.push_back(entry);
   endfunction
 
@@ -353,6 +430,7 @@ module tb_abq_sift #(
   bit run_now;
   bit run_before;
   int run_off_left;
+  int run_on_age;
   bit take_now;
 
   function automatic sift_window_t random_window();
@@ -527,6 +605,25 @@ module tb_abq_sift #(
 
   bit held_before;
   bit bypass_expected;
+  bit bypass_check;
+  bit busy_due;
+  bit busy_check;
+  bit active_due;
+  bit active_check;
+  bit run_seen_model;
+  bit run_seen_check;
+  logic [1:0] in_valid_now;
+  logic [1:0] input_valid_before;
+  bit in_frame_start_now;
+  bit frame_start_before;
+  record_t in_word_now[2];
+  record_t input_word_before[2];
+  logic [SLOT_W-1:0] in_mapped_now[2];
+  logic [SLOT_W-1:0] input_mapped_before[2];
+  bit in_covered_now[2];
+  bit input_covered_before[2];
+  logic [DECOY_CLASS_W-1:0] in_class_now[2];
+  logic [DECOY_CLASS_W-1:0] input_class_before[2];
   logic [1:0] valid_now;
   bit force_take;
   longint last_busy_cycle;
@@ -542,9 +639,11 @@ module tb_abq_sift #(
 
     // RUN: the register, and the slot map's gate one cycle behind
     run_before = run_now;
-    if (stimulus_on && run_now && $urandom_range(0, 9999) < run_stop_percent) begin
+    run_on_age = run_now ? run_on_age + 1 : 0;
+    if (stimulus_on && run_now && run_on_age >= 2 && $urandom_range(0, 9999) < run_stop_percent)
+    begin
       run_now = 0;
-      run_off_left = $urandom_range(2, 40);
+      run_off_left = $urandom_range(1, 40);
     end else if (!run_now && run_off_left > 0) begin
       run_off_left--;
       if ($urandom_range(0, 3) == 0) cfg_now = random_cfg(cfg_now);
@@ -562,20 +661,61 @@ module tb_abq_sift #(
       in_rec.covered[lane] = drive_covered[lane];
     end
     in_rec.sift_cfg = cfg_now;
-    ctl.run = run_now;
+    in_rec.run = run_before;
+    for (int lane = 0; lane < 2; lane++) in_rec.slot_class[lane] = 2'($urandom);
+    in_rec.restart = 1'b0;
+    in_rec.reconfig = 1'b0;
+    in_rec.decoy_cfg = DECOY_CFG_RESET;
     snapshot.take = take_now;
 
+    // What the output register holds now was sent in the cycle before
+    busy_check = busy_due;
+    active_check = active_due;
+    run_seen_check = run_seen_model;
+    bypass_check = bypass_expected && !in_reset;
+    input_valid_before = in_valid_now;
+    frame_start_before = in_frame_start_now;
+    for (int lane = 0; lane < 2; lane++) begin
+      input_word_before[lane] = in_word_now[lane];
+      input_mapped_before[lane] = in_mapped_now[lane];
+      input_covered_before[lane] = in_covered_now[lane];
+      input_class_before[lane] = in_class_now[lane];
+    end
+    in_valid_now = drive_valid;
+    in_frame_start_now = drive_frame_start;
+    for (int lane = 0; lane < 2; lane++) begin
+      in_word_now[lane] = drive_word[lane];
+      in_mapped_now[lane] = SLOT_W'(drive_mapped[lane]);
+      in_covered_now[lane] = drive_covered[lane];
+      in_class_now[lane] = in_rec.slot_class[lane];
+    end
+
     if (!in_reset) begin
-      held_before = expected.size() > 0 || g_open || w_open;
+      if (owed_check == cycle_number && gap_cycle == cycle_number) owed_until = cycle_number + 2;
+      held_before = model_popped < expected.size() || g_open || w_open
+          || cycle_number <= end_cycle + 3 || cycle_number == gap_cycle || cycle_number <= owed_until;
+      if (debug) begin
+        $display("cycle %0d unpopped %0d g %0d w %0d valid %b run %0d", cycle_number,
+                 expected.size() - model_popped, g_open, w_open, drive_valid, run_before);
+      end
       bypass_expected = !held_before && !cfg_now.enable;
       bypass_now = bypass_expected;
+      busy_due = held_before || (!bypass_expected && (|drive_valid || (run_seen_model && !run_before)));
+      active_due = cfg_now.enable;
       if (!run_now && run_before) begin
         run_fall_cycle = cycle_number;
         run_fall_open  = 1;
+        run_fall_id = input_falls;
       end
-      model_cycle(cycle_number, run_now, drive_valid, drive_word, drive_mapped, drive_covered,
+      model_cycle(cycle_number, run_before, drive_valid, drive_word, drive_mapped, drive_covered,
                   drive_frame_start, cfg_now);
+      if (run_seen_model && !run_before) begin
+        if (!bypass_expected) model_end(cycle_number);
+        input_falls++;
+      end
+      model_pop(cycle_number);
     end
+    run_seen_model = in_reset ? 1'b0 : run_before;
   end
 
   function automatic void fail(string what);
@@ -598,17 +738,33 @@ module tb_abq_sift #(
   task automatic check_output();
     if (out_rec.valid[1] && !out_rec.valid[0]) fail("lane 1 valid without lane 0");
     if (out_rec.frame_start && out_rec.valid != 2'b11) fail("frame start without both lanes");
-    if (bypass_expected) begin
+    if (out_rec.valid != '0 && !out_rec.run) fail("a word left with the run state low");
+    if (bypass_check) begin
       bypass_cycles++;
-      if (out_rec.valid !== in_rec.valid || out_rec.frame_start !== in_rec.frame_start)
-        fail("a cycle that is not sifted did not pass straight through");
+      if (out_rec.valid !== input_valid_before || out_rec.frame_start !== frame_start_before)
+        fail("a cycle that is not sifted did not pass through in one cycle");
       for (int lane = 0; lane < 2; lane++) begin
-        if (in_rec.valid[lane] && (out_rec.word[lane] !== in_rec.word[lane]
-            || out_rec.mapped_slot[lane] !== in_rec.mapped_slot[lane]
-            || out_rec.covered[lane] !== in_rec.covered[lane]))
+        if (input_valid_before[lane] && (out_rec.word[lane] !== input_word_before[lane]
+            || out_rec.mapped_slot[lane] !== input_mapped_before[lane]
+            || out_rec.covered[lane] !== input_covered_before[lane]
+            || out_rec.slot_class[lane] !== input_class_before[lane]))
           fail("a record that is not sifted changed on its way through");
       end
     end
+
+    // The run state falls once per end of run at the input, after the run's
+    // last word
+    if (out_run_before && !out_rec.run) begin
+      if (output_falls >= input_falls) fail("the run state fell with no end of run at the input");
+      foreach (expected[index]) begin
+        if (expected[index].run_id <= output_falls) begin
+          fail($sformatf("the run state fell before word %h of its run", expected[index].word));
+          break;
+        end
+      end
+      output_falls++;
+    end
+    out_run_before = out_rec.run;
     for (int lane = 0; lane < 2; lane++) begin
       expect_t entry;
       if (!out_rec.valid[lane]) continue;
@@ -617,6 +773,19 @@ module tb_abq_sift #(
         continue;
       end
       entry = expected.pop_front();
+      if (model_popped == 0) begin
+        fail($sformatf("word %h left before the model's queue let it", entry.word));
+      end else begin
+        model_popped--;
+      end
+      if (entry.pop_cycle + 1 != cycle_number) begin
+        fail($sformatf("word %h left at cycle %0d, the model's queue at %0d", entry.word,
+                       cycle_number, entry.pop_cycle + 1));
+      end
+      if (entry.run_id != output_falls) begin
+        fail($sformatf("word %h of run %0d left after %0d falls of the run state", entry.word,
+                       entry.run_id, output_falls));
+      end
       if (out_rec.word[lane] !== entry.word) begin
         fail($sformatf("lane %0d word %h, model %h", lane, out_rec.word[lane], entry.word));
       end
@@ -644,16 +813,19 @@ module tb_abq_sift #(
 
   task automatic check_status();
     bit busy_expected;
-    busy_expected = held_before || (|in_rec.valid && !bypass_expected);
-    // A group that closes with nothing to send (a dropped multi-click) is
-    // still held by the unit for the two cycles it takes to close it
+    // BUSY shows what the unit held or took in the cycle before. A group
+    // that closes with nothing to send (a dropped multi-click) is still held
+    // for the two cycles it takes to close it.
+    busy_expected = busy_check;
     if (busy_expected) last_busy_cycle = cycle_number;
     if (busy_expected && !ctl.busy) fail("idle while the model holds a record, group or word");
-    if (!busy_expected && ctl.busy && cycle_number - last_busy_cycle > 2) begin
+    if (!busy_expected && ctl.busy && cycle_number - last_busy_cycle > 3) begin
       fail("busy with nothing held");
     end
-    if (ctl.active !== in_rec.sift_cfg.enable) fail("active is not the committed enable");
-    if (run_fall_open && expected.size() == 0 && !g_open && !w_open) begin
+    if (ctl.active !== active_check) fail("active is not the committed enable");
+    if (ctl.run_seen !== run_seen_check) fail("the run state seen is not the input's");
+    if (run_fall_open && input_falls > run_fall_id
+        && (expected.size() == 0 || expected[0].run_id > run_fall_id)) begin
       longint took;
       took = cycle_number - run_fall_cycle;
       if (took > end_of_run_worst) end_of_run_worst = took;
@@ -684,6 +856,12 @@ module tb_abq_sift #(
     run_now = 0;
     run_before = 0;
     run_off_left = 0;
+    run_on_age = 0;
+    in_valid_now = '0;
+    in_frame_start_now = 0;
+    busy_due = 0;
+    active_due = 0;
+    bypass_expected = 0;
     take_now = 0;
     force_take = 0;
     pending.delete();
@@ -734,6 +912,11 @@ module tb_abq_sift #(
     wait_cycles(40);
     if (expected.size() != 0) fail($sformatf("%0d words never left", expected.size()));
     if (ctl.busy) fail("busy after the drain");
+    if (output_falls != input_falls) begin
+      fail($sformatf("the run state fell %0d times at the output for %0d ends of run", output_falls,
+                     input_falls));
+    end
+    if (out_rec.run) fail("the run state is still high after the drain");
   endtask
 
   task automatic start_sifting();
@@ -761,7 +944,11 @@ module tb_abq_sift #(
     in_rec.mapped_slot = '0;
     in_rec.covered = '0;
     in_rec.sift_cfg = '0;
-    ctl.run = 0;
+    in_rec.run = 0;
+    in_rec.slot_class = '0;
+    in_rec.restart = 0;
+    in_rec.reconfig = 0;
+    in_rec.decoy_cfg = DECOY_CFG_RESET;
     snapshot.take = 0;
     for (int k = 0; k < SIFT_COUNTERS; k++) total_count[k] = 0;
     default_knobs();

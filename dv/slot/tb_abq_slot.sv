@@ -661,6 +661,30 @@ module tb_abq_slot;
   // ---------------------------------------------------------------------
   // Monitors
 
+  // The run state on the record path is RUN one cycle late: it falls once
+  // per fall of RUN, in the cycle after the last record of the run
+  logic run_reg_before;
+  longint unsigned run_falls_written;
+  longint unsigned run_falls_seen;
+  logic run_seen_before;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      run_reg_before = 1'b0;
+      run_falls_written = 0;
+      run_falls_seen = 0;
+    end else begin
+      if (rec.run !== run_reg_before) begin
+        fail($sformatf("rec.run %b, RUN was %b in the cycle before", rec.run, run_reg_before));
+      end
+      if ((rec.valid != '0 || rec.frame_start) && !rec.run) fail("a record with rec.run low");
+      if (run_reg_before && !slot_ctl.run) run_falls_written++;
+      if (run_seen_before && !rec.run) run_falls_seen++;
+      run_reg_before = slot_ctl.run;
+    end
+    run_seen_before = rst_n && rec.run;
+  end
+
   always @(posedge clk) begin
     expect_t item;
     if (rst_n) begin
@@ -1555,6 +1579,12 @@ module tb_abq_slot;
       default: $fatal(1, "unknown test %s", test_name);
     endcase
     if (test_name != "recip") check_end();
+    if (run_falls_seen > run_falls_written || run_falls_seen + 1 < run_falls_written) begin
+      fail($sformatf("rec.run fell %0d times for %0d falls of RUN", run_falls_seen,
+                     run_falls_written));
+    end
+    $display("FIGURE run falls %0d written %0d on the record path", run_falls_written,
+             run_falls_seen);
     $display("%0d records, %0d frame starts, %0d realignments, %0d merge holds in %0d cycles",
              records_seen, frame_starts_seen, realigns_seen, holds_seen, cycle);
     if (errors == 0) begin

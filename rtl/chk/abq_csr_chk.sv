@@ -20,10 +20,13 @@ module abq_csr_chk #(
     input logic [abq_pkg::IRQ_W-1:0] irq_cause,
     input logic [abq_pkg::IRQ_W-1:0] irq_mask,
 
-    // RUN as the DMA sees it
+    // Idle as firmware reads it
     input logic run,
-    input logic dma_run,
+    input logic dma_idle,
+    input logic dma_unit_idle,
     input logic sift_busy,
+    input logic sift_run_seen,
+    input logic dma_error,
 
     // Self-clearing commands
     input logic [PULSES-1:0] pulses
@@ -59,16 +62,17 @@ module abq_csr_chk #(
   irq_is_masked_or :
   assert property (@(posedge clk) rst_n |=> irq == $past(|(irq_cause & irq_mask)));
 
-  // The DMA runs while RUN is set, and on for one cycle past a busy sifting
-  // unit; with the sifting unit idle it sees RUN as written
-  dma_runs_with_run :
-  assert property (@(posedge clk) disable iff (!rst_n) run |-> dma_run);
+  // IDLE reads 1 only with the DMA idle, the sifting unit empty and, with
+  // RUN = 0, no record of the run left ahead of the DMA
+  idle_needs_dma :
+  assert property (@(posedge clk) disable iff (!rst_n) dma_idle |-> dma_unit_idle);
 
-  dma_runs_past_sift_busy :
-  assert property (@(posedge clk) disable iff (!rst_n) sift_busy |=> dma_run);
+  idle_needs_sift_empty :
+  assert property (@(posedge clk) disable iff (!rst_n) dma_idle |-> !sift_busy);
 
-  dma_stops_with_sift_idle :
-  assert property (@(posedge clk) disable iff (!rst_n) !sift_busy |=> dma_run == run);
+  idle_not_while_run_drains :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      !run && !dma_error && sift_run_seen |-> !dma_idle);
 
   // Commands last one cycle
   for (genvar i = 0; i < PULSES; i++) begin : g_pulse
@@ -95,8 +99,11 @@ bind abq_csr abq_csr_chk #(
     .irq_cause(irq_cause),
     .irq_mask(irq_mask),
     .run(run),
-    .dma_run(dma.run),
+    .dma_idle(dma_idle),
+    .dma_unit_idle(dma.idle),
     .sift_busy(sift.busy),
+    .sift_run_seen(sift.run_seen),
+    .dma_error(dma.error),
     .pulses({
       tdc.preload_load,
       tdc.cal_start,

@@ -1,6 +1,6 @@
 // Assertions on the sifting unit: the output queue, the output lanes, the
-// pass-through, busy, and that packing and the queue lose, duplicate and
-// reorder nothing
+// pass-through, busy, the run state, and that packing and the queue lose,
+// duplicate and reorder nothing
 module abq_sift_chk #(
     parameter  int unsigned COUNT_W = abq_pkg::SIFT_COUNTER_W,
     parameter  int unsigned DEPTH   = abq_sift_pkg::QUEUE_DEPTH,
@@ -9,6 +9,7 @@ module abq_sift_chk #(
     input logic clk,
     input logic rst_n,
     input logic bypass,
+    input logic holding,
     input logic busy,
     input logic take,
     input logic group_open,
@@ -19,12 +20,17 @@ module abq_sift_chk #(
     input abq_sift_pkg::queue_entry_t [abq_sift_pkg::QUEUE_PORTS-1:0] push_entry,
     input logic [FILL_W-1:0] fill,
     input logic [abq_sift_pkg::QUEUE_PORTS-1:0] write_valid,
+    input logic [abq_pkg::LANES-1:0] pop_valid,
+    input abq_pkg::record_t [abq_pkg::LANES-1:0] pop_word,
+    input logic run_gap,
     input logic [abq_pkg::LANES-1:0] in_valid,
     input abq_pkg::record_t [abq_pkg::LANES-1:0] in_word,
     input logic in_frame_start,
+    input logic in_run,
     input logic [abq_pkg::LANES-1:0] out_valid,
     input abq_pkg::record_t [abq_pkg::LANES-1:0] out_word,
     input logic out_frame_start,
+    input logic out_run,
     input logic [abq_pkg::SIFT_COUNTERS-1:0][abq_pkg::SIFT_COUNTER_W-1:0] running_count
 );
   import abq_pkg::*;
@@ -42,11 +48,9 @@ module abq_sift_chk #(
   // Words written into the queue and sent this cycle
   int unsigned written;
   int unsigned popped;
-  logic sifted_out;
 
   assign written = ones(write_valid);
-  assign popped = bypass ? 0 : int'(out_valid[0]) + int'(out_valid[1]);
-  assign sifted_out = !bypass && |out_valid;
+  assign popped = int'(pop_valid[0]) + int'(pop_valid[1]);
 
   queue_no_overflow :
   assert property (@(posedge clk) disable iff (!rst_n) int'(fill) + written - popped <= DEPTH)
@@ -56,6 +60,10 @@ module abq_sift_chk #(
   assert property (@(posedge clk) disable iff (!rst_n)
       push_valid inside {4'b0000, 4'b0001, 4'b0011, 4'b0111, 4'b1111})
   else $error("sift: queue ports not filled in order");
+
+  pops_only_while_holding :
+  assert property (@(posedge clk) disable iff (!rst_n) |pop_valid |-> holding)
+  else $error("sift: the queue popped while the unit counted as empty");
 
   lane_order :
   assert property (@(posedge clk) disable iff (!rst_n) out_valid[1] |-> out_valid[0])
@@ -69,20 +77,47 @@ module abq_sift_chk #(
 
   frame_start_flagged :
   assert property (@(posedge clk) disable iff (!rst_n)
-      sifted_out && out_word[0][REC_INPUT_LSB+:INPUT_W] == REC_CODE_FRAME
+      out_valid[0] && out_word[0][REC_INPUT_LSB+:INPUT_W] == REC_CODE_FRAME
       && !out_word[0][REC_FLAGS_LSB+FRAME_FLAG_SECOND] |-> out_frame_start)
   else $error("sift: a frame start left without frame_start");
 
   bypass_unchanged :
   assert property (@(posedge clk) disable iff (!rst_n)
-      bypass |-> out_valid == in_valid && out_frame_start == in_frame_start
-      && (!in_valid[0] || out_word[0] == in_word[0]) && (!in_valid[1] || out_word[1] == in_word[1]))
-  else $error("sift: the pass-through changed a record");
+      $past(rst_n) && $past(bypass) |-> out_valid == $past(in_valid)
+      && out_frame_start == $past(in_frame_start)
+      && (!out_valid[0] || out_word[0] == $past(in_word[0]))
+      && (!out_valid[1] || out_word[1] == $past(in_word[1])))
+  else $error("sift: the pass-through changed a record or took other than one cycle");
 
   idle_empty :
   assert property (@(posedge clk) disable iff (!rst_n)
-      !busy |-> fill == '0 && !group_open && !word_open && !sifted_out)
+      !busy |-> fill == '0 && !group_open && !word_open && !holding)
   else $error("sift: not busy while holding a group, word or queued word");
+
+  // Run state: records only within a run at both ends, an end of run comes
+  // in a cycle of its own and lasts two cycles, and the output falls only
+  // with the unit empty or in the gap after the run's last word
+  in_records_in_run :
+  assert property (@(posedge clk) disable iff (!rst_n) |in_valid |-> in_run)
+  else $error("sift: a record arrived with the run state low");
+
+  in_run_low_two_cycles :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      $past(rst_n) && $past(in_run, 2) && !$past(in_run) |-> !in_run)
+  else $error("sift: the run state at the input rose again after one cycle");
+
+  out_records_in_run :
+  assert property (@(posedge clk) disable iff (!rst_n) |out_valid |-> out_run)
+  else $error("sift: a word left with the run state low");
+
+  out_falls_after_words :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      $past(rst_n) && $past(out_run) && !out_run |-> $past(fill) == '0 || $past(run_gap))
+  else $error("sift: the run state fell with words of the run still queued");
+
+  gap_holds_back :
+  assert property (@(posedge clk) disable iff (!rst_n) run_gap |-> pop_valid == '0)
+  else $error("sift: a word left in the gap after a run");
 
   // Events: those handed to the packer, less those in pushed words, are the
   // open word's
@@ -125,11 +160,9 @@ module abq_sift_chk #(
 
   always_comb begin
     pop_matches = 1'b1;
-    if (!bypass) begin
-      for (int lane = 0; lane < LANES; lane++) begin
-        if (out_valid[lane]) begin
-          pop_matches &= shadow.size() > lane && shadow[lane] == out_word[lane];
-        end
+    for (int lane = 0; lane < LANES; lane++) begin
+      if (pop_valid[lane]) begin
+        pop_matches &= shadow.size() > lane && shadow[lane] == pop_word[lane];
       end
     end
   end
@@ -183,6 +216,7 @@ bind abq_sift abq_sift_chk #(
     .clk            (clk),
     .rst_n          (rst_n),
     .bypass         (bypass),
+    .holding        (holding),
     .busy           (ctl.busy),
     .take           (snapshot.take),
     .group_open     (group_open),
@@ -193,11 +227,16 @@ bind abq_sift abq_sift_chk #(
     .push_entry     (push_entry),
     .fill           (fill),
     .write_valid    (write_valid),
+    .pop_valid      (pop_valid),
+    .pop_word       (pop_word),
+    .run_gap        (run_gap),
     .in_valid       (in.valid),
     .in_word        (in.word),
     .in_frame_start (in.frame_start),
+    .in_run         (in.run),
     .out_valid      (out.valid),
     .out_word       (out.word),
     .out_frame_start(out.frame_start),
+    .out_run        (out.run),
     .running_count  (running_count)
 );

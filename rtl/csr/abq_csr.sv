@@ -146,8 +146,12 @@ module abq_csr (
       || tdc_error || servo_error || slot_error || dma_error || stats_error || gate_error
       || sift_error;
 
-  // The DMA counts as idle only once the sifting unit holds nothing
-  assign dma_idle = dma.idle && !sift.busy;
+  // Idle as firmware reads it: the DMA idle, the sifting unit empty, and with
+  // RUN = 0 no record of the run left at the sifting unit's input or on its
+  // way past it, which its copy of the run state shows for the first two
+  // cycles after RUN falls. The DMA's error state drops such records, so
+  // they leave IDLE set there.
+  assign dma_idle = dma.idle && !sift.busy && (run || dma.error || !sift.run_seen);
 
   // Identity, RUN and STATUS
   always_comb begin
@@ -287,7 +291,7 @@ module abq_csr (
       .hit         (dma_hit),
       .error       (dma_error),
       .run         (run),
-      .sift_busy   (sift.busy),
+      .idle        (dma_idle),
       .dma         (dma)
   );
 
@@ -337,7 +341,5 @@ module abq_csr (
       .sift        (sift),
       .settings    (slot.sift)
   );
-
-  assign sift.run = run;
 
 endmodule

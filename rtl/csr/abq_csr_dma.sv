@@ -4,8 +4,7 @@
 // RUN = 0 and the DMA is idle. A write at any other time gets PSLVERR and
 // leaves them as they were. RING_RD is taken at any time and announced to
 // the DMA with a one-cycle pulse, and so is a write of 1 to DMA_ERR.ERROR.
-// While the sifting unit holds anything the DMA keeps running and reads as
-// busy, so the last sifted word of a run lands in the ring it was meant for.
+// The DMA takes RUN from the record path, not from here.
 module abq_csr_dma (
     input logic clk,
     input logic rst_n,
@@ -21,7 +20,7 @@ module abq_csr_dma (
     output logic                           error,
 
     input logic run,
-    input logic sift_busy,
+    input logic idle,
     abq_dma_ctl_if.csr dma
 );
   import abq_pkg::*;
@@ -48,10 +47,6 @@ module abq_csr_dma (
   logic read_only;
   logic guarded;
   logic error_clear_pulse;
-  logic idle;
-  logic sift_hold;
-
-  assign idle = dma.idle && !sift_busy;
 
   // Read image and decode
   always_comb begin
@@ -166,19 +161,7 @@ module abq_csr_dma (
     end
   end
 
-  // The DMA sees RUN fall in the cycle after the sifting unit empties. BUSY
-  // is taken through a register here because it comes from another unit and
-  // would otherwise run straight through to the DMA within one cycle.
-  always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      sift_hold <= 1'b0;
-    end else begin
-      sift_hold <= sift_busy;
-    end
-  end
-
   // Unit controls
-  assign dma.run = run || sift_hold;
   assign dma.ring_base = {ring_base_high, ring_base_low, BLOCK_LSB'(0)};
   assign dma.ring_size = {ring_size, BLOCK_LSB'(0)};
   assign dma.ring_rd = {ring_rd, ENTRY_LSB'(0)};

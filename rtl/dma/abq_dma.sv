@@ -50,7 +50,8 @@ module abq_dma
       || ctl.ring_size[OFFSET_W-1:BLOCK_BYTE_W] != size_blocks;
 
   // Positions restart at 0 the cycle after a new ring is taken. A ring written in the error state
-  // waits for the release, so the words completed in the old ring are reported there first.
+  // waits for the release, so the words completed in the old ring are reported there first. RUN
+  // here, and for the drain below, is the run state that arrives with the records.
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       base_blocks <= '0;
@@ -58,7 +59,7 @@ module abq_dma
       restart <= 1'b0;
     end else begin
       restart <= 1'b0;
-      if (config_change && !ctl.run && quiet && !error && !restart) begin
+      if (config_change && !rec.run && quiet && !error && !restart) begin
         base_blocks <= ctl.ring_base[abq_pkg::AXI_ADDR_W-1:BLOCK_BYTE_W];
         size_blocks <= ctl.ring_size[OFFSET_W-1:BLOCK_BYTE_W];
         restart <= 1'b1;
@@ -118,7 +119,7 @@ module abq_dma
       .rec_valid(rec.valid),
       .rec_word(rec.word),
       .rec_frame_start(rec.frame_start),
-      .run(ctl.run),
+      .run(rec.run),
       .size_blocks(size_blocks),
       .read_pos(read_pos),
       .irq_timeout(ctl.irq_timeout),
@@ -244,7 +245,7 @@ module abq_dma
       .b_event(b_event),
       .b_resp(b_resp),
       .b_entry(b_entry),
-      .run(ctl.run),
+      .run(rec.run),
       .ring_base(ring_base),
       .size_words(size_words),
       .wb_enable(ctl.wb_enable),

@@ -2,7 +2,6 @@
 interface abq_dma_ctl_if;
   import abq_pkg::*;
 
-  logic run;
   logic [AXI_ADDR_W-1:0] ring_base;
   logic [31:0] ring_size;
   logic [31:0] ring_rd;
@@ -26,7 +25,6 @@ interface abq_dma_ctl_if;
   logic buffer_drop_pulse;
 
   modport csr(
-      output run,
       output ring_base,
       output ring_size,
       output ring_rd,
@@ -50,7 +48,6 @@ interface abq_dma_ctl_if;
       input buffer_drop_pulse
   );
   modport dma(
-      input run,
       input ring_base,
       input ring_size,
       input ring_rd,

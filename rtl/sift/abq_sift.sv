@@ -2,8 +2,10 @@
 // records go through classification, grouping by mapped slot and packing into
 // code-13 words, and words, raw records and frame starts leave in stream
 // order from an output queue. Records of a frame that is not sifted pass
-// straight through in the same cycle while nothing is held, and through the
-// pipeline as raw records while something is.
+// straight to the output register while nothing is held, and through the
+// pipeline as raw records while something is. The run state leaves with the
+// records: it follows the input while nothing is held, and otherwise falls
+// only once the last word of the run has left.
 module abq_sift #(
     parameter int unsigned COUNT_W = abq_pkg::SIFT_COUNTER_W
 ) (
@@ -25,6 +27,7 @@ module abq_sift #(
   logic group_open;
   logic [QUEUE_PORTS-1:0] push_valid;
   queue_entry_t [QUEUE_PORTS-1:0] push_entry;
+  logic push_run_end;
   increments_t closed_counts;
   increments_t increments;
   logic word_open;
@@ -34,26 +37,47 @@ module abq_sift #(
   logic pop_frame_start;
   logic [FILL_W-1:0] fill;
   logic [QUEUE_PORTS-1:0] write_valid;
+  logic write_run_end;
+  logic run_gap;
+  logic run_idle_end;
+  logic run_owed;
   logic [SIFT_COUNTERS-1:0][SIFT_COUNTER_W-1:0] running_count;
 
-  // Anything held; a dropped record leaves nothing to send, so it holds
-  // nothing back
+  // End of a run at the input
+  logic run_seen;
+  logic run_end;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      run_seen <= 1'b0;
+    end else begin
+      run_seen <= in.run;
+    end
+  end
+
+  assign run_end = run_seen && !in.run;
+  assign ctl.run_seen = run_seen;
+
+  // Anything held, an end of run on its way included; a dropped record
+  // leaves nothing to send, so it holds nothing back
   logic classified_any;
   logic grouped_any;
+  logic ends_held;
   logic holding;
   logic bypass;
 
   always_comb begin
-    classified_any = classified.frame_start;
-    grouped_any = grouped.frame_start;
+    classified_any = classified.frame_start || classified.run_end;
+    grouped_any = grouped.frame_start || grouped.run_end;
     for (int lane = 0; lane < LANES; lane++) begin
       classified_any |= classified.lanes[lane].record_class inside {CLASS_RAW, CLASS_KEPT};
       grouped_any |= grouped.tokens[lane].kind != TOKEN_NONE;
     end
   end
 
+  assign ends_held = write_run_end || run_gap || run_owed || run_idle_end;
   assign holding = classified_any || grouped_any || group_open || word_open || write_valid != '0
-      || fill != '0;
+      || fill != '0 || ends_held;
   assign bypass = !holding && !in.sift_cfg.enable;
 
   // Stages
@@ -61,7 +85,7 @@ module abq_sift #(
       .clk          (clk),
       .rst_n        (rst_n),
       .enter        (!bypass),
-      .run          (ctl.run),
+      .run_end      (run_end),
       .valid        (in.valid),
       .word         (in.word),
       .mapped_slot  (in.mapped_slot),
@@ -86,6 +110,7 @@ module abq_sift #(
       .grouped      (grouped),
       .push_valid   (push_valid),
       .push_entry   (push_entry),
+      .push_run_end (push_run_end),
       .closed_counts(closed_counts),
       .word_open    (word_open),
       .word_events  (word_events)
@@ -96,11 +121,16 @@ module abq_sift #(
       .rst_n          (rst_n),
       .push_valid     (push_valid),
       .push_entry     (push_entry),
+      .push_run_end   (push_run_end),
       .pop_valid      (pop_valid),
       .pop_word       (pop_word),
       .pop_frame_start(pop_frame_start),
       .fill           (fill),
-      .write_valid    (write_valid)
+      .write_valid    (write_valid),
+      .write_run_end  (write_run_end),
+      .run_gap        (run_gap),
+      .run_idle_end   (run_idle_end),
+      .run_owed       (run_owed)
   );
 
   // Counts
@@ -121,32 +151,66 @@ module abq_sift #(
       .running_count(running_count)
   );
 
-  // Output: the input itself while nothing is held, else the queue. Only the
-  // valid bits look at the committed enable, so the wide word mux is steered
-  // by registers alone and the input reaches the output through one mux.
+  // Run state at the output. While something is held it rises with the
+  // first word of a run or as the run begins, and falls for the gap after
+  // the run's last word, or at once where the run ends with nothing to send.
+  logic out_run_next;
+
   always_comb begin
-    out.sift_cfg = in.sift_cfg;
-    out.decoy_cfg = in.decoy_cfg;
-    out.run = in.run;
-    out.restart = in.restart;
-    out.reconfig = in.reconfig;
-    out.slot_class = '0;
-    if (holding) begin
-      out.valid = pop_valid;
-      out.word = pop_word;
-      out.mapped_slot = '0;
-      out.covered = '0;
-      out.frame_start = pop_frame_start;
+    if (bypass) begin
+      out_run_next = in.run;
+    end else if (pop_valid != '0) begin
+      out_run_next = 1'b1;
+    end else if (run_gap || run_idle_end) begin
+      out_run_next = 1'b0;
+    end else if (classified.run_end || grouped.run_end || write_run_end || run_owed || in.run) begin
+      out_run_next = 1'b1;
     end else begin
-      out.valid = in.sift_cfg.enable ? '0 : in.valid;
-      out.word = in.word;
-      out.mapped_slot = in.mapped_slot;
-      out.covered = in.covered;
-      out.frame_start = in.frame_start && !in.sift_cfg.enable;
+      out_run_next = out.run;
     end
   end
 
-  assign ctl.busy   = holding || (|in.valid && !bypass);
-  assign ctl.active = in.sift_cfg.enable;
+  // Output register: the input itself while nothing is held, else the queue
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      out.valid <= '0;
+      out.frame_start <= 1'b0;
+      out.run <= 1'b0;
+      out.restart <= 1'b0;
+      out.reconfig <= 1'b0;
+      out.sift_cfg <= SIFT_CFG_RESET;
+      out.decoy_cfg <= DECOY_CFG_RESET;
+      ctl.busy <= 1'b0;
+      ctl.active <= 1'b0;
+    end else begin
+      out.run <= out_run_next;
+      out.sift_cfg <= in.sift_cfg;
+      out.decoy_cfg <= in.decoy_cfg;
+      if (holding) begin
+        out.valid <= pop_valid;
+        out.frame_start <= pop_frame_start;
+        out.restart <= 1'b0;
+        out.reconfig <= 1'b0;
+      end else begin
+        out.valid <= in.sift_cfg.enable ? '0 : in.valid;
+        out.frame_start <= in.frame_start && !in.sift_cfg.enable;
+        out.restart <= in.restart && !in.sift_cfg.enable;
+        out.reconfig <= in.reconfig && !in.sift_cfg.enable;
+      end
+      ctl.busy <= holding || (!bypass && (|in.valid || run_end));
+      ctl.active <= in.sift_cfg.enable;
+    end
+    if (holding) begin
+      out.word <= pop_word;
+      out.mapped_slot <= '0;
+      out.covered <= '0;
+      out.slot_class <= '0;
+    end else begin
+      out.word <= in.word;
+      out.mapped_slot <= in.mapped_slot;
+      out.covered <= in.covered;
+      out.slot_class <= in.slot_class;
+    end
+  end
 
 endmodule

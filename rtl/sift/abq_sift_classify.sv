@@ -1,13 +1,14 @@
 // Input stage of the sifting unit. Each lane's detection record is sorted by
 // its input's SIFT_MAP nibble into raw, kept (with basis and bit) or dropped,
 // using the settings committed for its frame, and registered together with
-// the frame start, the end of a run and a seed change. The record counts of
+// the frame start, the end of a run (the first cycle of rec.run = 0) and a
+// seed change. The record counts of
 // the cycle are registered alongside, so they line up with the stats take.
 module abq_sift_classify (
     input logic clk,
     input logic rst_n,
     input logic enter,
-    input logic run,
+    input logic run_end,
     input logic [abq_pkg::LANES-1:0] valid,
     input abq_pkg::record_t [abq_pkg::LANES-1:0] word,
     input logic [abq_pkg::LANES-1:0][abq_pkg::SLOT_W-1:0] mapped_slot,
@@ -29,7 +30,7 @@ module abq_sift_classify (
     next = '0;
     counts_next = '0;
     next.frame_start = enter && frame_start;
-    next.finish = !run;
+    next.run_end = enter && run_end;
     next.squash = cfg.squash;
     next.reload = cfg.seed_mark != mark_seen;
     next.seed = cfg.seed;
@@ -94,7 +95,7 @@ module abq_sift_classify (
     if (!rst_n) begin
       mark_seen <= 1'b0;
       classified.frame_start <= 1'b0;
-      classified.finish <= 1'b0;
+      classified.run_end <= 1'b0;
       classified.reload <= 1'b0;
       for (int lane = 0; lane < LANES; lane++) begin
         classified.lanes[lane].record_class <= CLASS_NONE;
@@ -103,7 +104,7 @@ module abq_sift_classify (
     end else begin
       mark_seen <= cfg.seed_mark;
       classified.frame_start <= next.frame_start;
-      classified.finish <= next.finish;
+      classified.run_end <= next.run_end;
       classified.reload <= next.reload;
       for (int lane = 0; lane < LANES; lane++) begin
         classified.lanes[lane].record_class <= next.lanes[lane].record_class;

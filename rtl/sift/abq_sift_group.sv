@@ -69,9 +69,9 @@ module abq_sift_group (
     grown = current;
   end
 
-  // A frame start closes the group, and so does the end of a run once no
-  // record is left in the stage
-  assign finish_close = classified.frame_start || (!records && classified.finish);
+  // A frame start closes the group, and so does the end of a run, which
+  // comes in a cycle of its own
+  assign finish_close = classified.frame_start || (!records && classified.run_end);
 
   always_comb begin
     next = '0;
@@ -79,6 +79,7 @@ module abq_sift_group (
     next.seed = classified.seed;
     next.frame_start = classified.frame_start;
     next.flush = finish_close && !classified.frame_start;
+    next.run_end = classified.run_end;
     for (int lane = 0; lane < LANES; lane++) begin
       logic close_lane;
       sift_event_t event_data;
@@ -113,6 +114,7 @@ module abq_sift_group (
       group.open <= 1'b0;
       grouped.frame_start <= 1'b0;
       grouped.flush <= 1'b0;
+      grouped.run_end <= 1'b0;
       grouped.reload <= 1'b0;
       grouped.closed <= '0;
       for (int lane = 0; lane < LANES; lane++) begin
@@ -122,6 +124,7 @@ module abq_sift_group (
       group.open <= group_next.open;
       grouped.frame_start <= next.frame_start;
       grouped.flush <= next.flush;
+      grouped.run_end <= next.run_end;
       grouped.reload <= next.reload;
       grouped.closed <= next.closed;
       for (int lane = 0; lane < LANES; lane++) begin

@@ -10,6 +10,7 @@ module abq_sift_pack (
     input abq_sift_pkg::grouped_t grouped,
     output logic [abq_sift_pkg::QUEUE_PORTS-1:0] push_valid,
     output abq_sift_pkg::queue_entry_t [abq_sift_pkg::QUEUE_PORTS-1:0] push_entry,
+    output logic push_run_end,
     output abq_sift_pkg::increments_t closed_counts,
     output logic word_open,
     output logic [abq_pkg::SIFT_COUNT_W:0] word_events
@@ -142,6 +143,9 @@ module abq_sift_pack (
       end
     end
   end
+
+  // The end of a run follows the words of its cycle
+  assign push_run_end = grouped.run_end;
 
   // Packing of the candidates onto the queue ports, in order
   always_comb begin

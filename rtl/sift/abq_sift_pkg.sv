@@ -31,7 +31,7 @@ package abq_sift_pkg;
   typedef struct packed {
     lane_record_t [LANES-1:0] lanes;
     logic frame_start;
-    logic finish;
+    logic run_end;
     logic squash;
     logic reload;
     logic [SIFT_SEED_W-1:0] seed;
@@ -64,6 +64,7 @@ package abq_sift_pkg;
     token_t [LANES-1:0] tokens;
     logic frame_start;
     logic flush;
+    logic run_end;
     logic reload;
     logic [SIFT_SEED_W-1:0] seed;
     logic [SIFT_COUNTERS-1:0][INCREMENT_W-1:0] closed;
@@ -84,9 +85,10 @@ package abq_sift_pkg;
     word_fields_t fields;
   } word_state_t;
 
-  // A word for the output queue
+  // A word for the output queue; run_last marks the last word of a run
   typedef struct packed {
     logic frame_first;
+    logic run_last;
     record_t word;
   } queue_entry_t;
 

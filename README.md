@@ -299,16 +299,6 @@ an inverted output, and setup slack fell in most units (abq_dma from
   slot map's commit cycle or takes a snapshot while a group is open. The
   model's decoder expects a run to start just before a frame boundary,
   which the cases keep to.
-- When RUN falls in the cycle in which a sifted record reaches the
-  sifting unit while it held nothing before, the DMA sees RUN fall, rise
-  for a cycle and fall again, which costs an extra flush and report;
-  the words and their order are unchanged. In the cycle in which a
-  record reaches an empty sifting unit with RUN already 0, IDLE can read
-  1 for that one cycle, the same race as at the DMA's port in release
-  1.0.
-- The sifting unit's own synthesis estimate puts its pass-through 53 ps
-  short, because the estimate leaves out the constraint line for paths
-  from input to output; its layout meets with that line.
 - The ring proof (`formal/dma_ring.sby`) fixes the ring from reset, so
   a change of ring is not covered, and it leaves out record data, the
   packer and the buffer banks. Its cover run reaches a full ring and a
@@ -316,11 +306,7 @@ an inverted output, and setup slack fell in most units (abq_dma from
 - Timing across unit borders is checked by no layout beyond the port
   budgets of syn/abq_unit.sdc (half the period each way, 2% of the
   period for hold on both sides), which leave out clock skew between
-  units. A path from a unit's input straight to its output gets a tenth
-  of the period beyond the two budgets. Only abq_sift has such paths
-  (its pass-through and BUSY), from the slot map's output registers to
-  the DMA, which registers the records as they arrive, and to the
-  register file. Five units (abq_stats, abq_frame_sync, abq_merge,
+  units. Five units (abq_stats, abq_frame_sync, abq_merge,
   abq_pilot_acq, abq_tdc_cal) are past the 40,000 cells at which the
   flow should take them at reduced sizes; they were laid out whole.
   Every equivalence proof compares the RAM macros at their pins only.
