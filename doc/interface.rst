@@ -1653,6 +1653,50 @@ frame start. The records in between are still mapped under the old
 offset and belong to no window, so every slip gives exactly one
 realignment.
 
+Every window that tracking judges is also handed on inside the block as
+a verdict, which the decoy counters read. A window that slips is SLIP, a
+bad window is BAD, and any other window is GOOD, so GOOD means no slip
+and S0 x ACCUMULATE >= T. The verdict is valid for one cycle, 6 cycles
+after the cycle in which the record interface carries the frame start
+that closes the window, which is the cycle in which a slip arms its
+offset. It names the window by two full 48-bit frame numbers, taken from
+the frame-start records.
+
+.. list-table:: Frame-sync verdict (abq_fsync_verdict_if)
+   :header-rows: 1
+   :widths: 20 15 65
+
+   * - Field
+     - Bits
+     - Meaning
+   * - valid
+     - 1
+     - one cycle per judged window
+   * - verdict
+     - 2
+     - GOOD (0), BAD (1) or SLIP (2)
+   * - first
+     - 48
+     - number of the window's first frame
+   * - next
+     - 48
+     - number of the frame whose start closed the window
+
+The first window after a realignment starts at the realignment frame
+start, and every later window at the frame start that closed the one
+before, so a window holds frames first to next - 1. For example, at
+WINDOW 32 after a realignment at frame 1,000, the verdicts name frames
+1,000 to 1,032, then 1,032 to 1,064, and so on until a slip or a loss of
+lock. Frame numbers run on while RUN = 0 but no frame start reaches frame
+sync then, so a window across such a stretch spans more than WINDOW frame
+numbers. The records between a slip and its realignment belong to no window
+and get no verdict, and nothing is judged while frame sync is not
+locked. The bad window that drops LOCKED still gets its BAD verdict, in
+the cycle in which LOCKED falls. A window gets no verdict when ENABLE
+reads 0, a setting change starts acquisition over or the reset is
+asserted in any cycle from its closing frame start to the cycle before
+its verdict is due.
+
 A histogram update that frame sync cannot apply is lost, never applied
 late. Every lost update adds one to FS_HIST_DROP and sets the HIST_DROP
 cause. Up to two updates can be lost in a cycle and they are counted one

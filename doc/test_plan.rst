@@ -82,6 +82,14 @@ Features and tests
        ``fsync_steps_lock_pilot``, ``fsync_steps_lock_all``,
        ``fsync_hold_figure``
      - none
+   * - Frame-sync verdicts against the window rule: kind, first and
+       closing frame numbers across the 48-bit wrap, 6 cycles after the
+       closing frame start, only after a cycle with LOCKED, none for the
+       frames between a slip and its realignment, the BAD verdict that
+       drops lock, and none when ENABLE falls or the reset comes before
+       the verdict is due (every unit test that tracks also checks them)
+     - ``fsync_verdict``
+     - none
    * - Two-slot steps of the transmitter's offset at the top with FS_TRACK
        at its reset values, +2 and -2 after a pilot-aligned lock. LEN is
        8,192 and MARKER_LEN 256, so a window of 32 frames takes about
@@ -362,6 +370,9 @@ as hit when any test of the set hits it.
        (down from 0, up from LEN - 1)
      - ``fsync_acquire_*``, ``fsync_noise_*``, ``fsync_lost_relock``,
        ``fsync_slip_plus``, ``fsync_slip_minus``, ``fsync_slip_wrap``
+   * - ``verdict_cg`` (abq_frame_sync)
+     - GOOD, BAD and SLIP verdicts, and the BAD verdict that drops LOCKED
+     - ``fsync_verdict``, ``fsync_lost``
    * - ``input_cycle_cg`` (abq_gate_gen)
      - one and two gates on the port in a cycle for each input, one and
        two gates held in a cycle, and a cycle with a dropped gate

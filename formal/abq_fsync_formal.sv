@@ -51,6 +51,9 @@ module abq_fsync_formal (
   logic              lock_pulse;
   logic              miss_pulse;
   logic              slip_pulse;
+  logic              verdict_valid;
+  logic              verdict_bad;
+  logic              verdict_slip;
 
   abq_fsync_ctrl u_ctrl (
       .clk             (clk),
@@ -93,7 +96,10 @@ module abq_fsync_formal (
       .peak_count      (peak_count),
       .lock_pulse      (lock_pulse),
       .miss_pulse      (miss_pulse),
-      .slip_pulse      (slip_pulse)
+      .slip_pulse      (slip_pulse),
+      .verdict_valid   (verdict_valid),
+      .verdict_bad     (verdict_bad),
+      .verdict_slip    (verdict_slip)
   );
 
   // Frames owed to the scans so far, and frames accumulated, since the clear

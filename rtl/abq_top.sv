@@ -86,6 +86,7 @@ module abq_top (
   abq_acq_handoff_if acq_handoff ();
   abq_gate_ctl_if gate_ctl ();
   abq_sift_ctl_if sift_ctl ();
+  abq_fsync_verdict_if verdict ();
 
   // APB
   assign apb.psel = psel;
@@ -126,6 +127,7 @@ module abq_top (
       .rec(rec),
       .offset(offset_bus),
       .ctl(fsync_ctl),
+      .verdict(verdict),
       .len_pilots_m1(slot_ctl.len_pilots_m1),
       .marker_len(slot_ctl.marker_len)
   );

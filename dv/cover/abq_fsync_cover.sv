@@ -12,7 +12,9 @@ module abq_fsync_cover
     input logic              arm,
     input logic [SLOT_W-1:0] offset,
     input logic [SLOT_W-1:0] offset_active,
-    input logic [SLOT_W-1:0] last_offset
+    input logic [SLOT_W-1:0] last_offset,
+    input logic              verdict_valid,
+    input logic [       1:0] verdict_kind
 );
 
   typedef enum logic [1:0] {
@@ -46,8 +48,19 @@ module abq_fsync_cover
     }
   endgroup
 
+  // The bad window that drops LOCKED has its own bin
+  covergroup verdict_cg with function sample (logic [1:0] kind, logic lock_kept);
+    cp_verdict: coverpoint {kind, lock_kept} {
+      bins good = {{VERDICT_GOOD, 1'b1}};
+      bins bad = {{VERDICT_BAD, 1'b1}};
+      bins bad_lock_lost = {{VERDICT_BAD, 1'b0}};
+      bins slip = {{VERDICT_SLIP, 1'b1}};
+    }
+  endgroup
+
   fsync_cg events = new();
   slip_cg slips = new();
+  verdict_cg verdicts = new();
 
   logic lost_once;
   logic locked_q;
@@ -64,6 +77,7 @@ module abq_fsync_cover
       if (lock_pulse) events.sample(lost_once ? EVENT_RELOCK : EVENT_LOCK, all_offsets);
       if (miss_pulse) events.sample(EVENT_MISS, all_offsets);
       if (slip_pulse) events.sample(EVENT_SLIP, all_offsets);
+      if (verdict_valid) verdicts.sample(verdict_kind, locked);
 
       if (lock_pulse) lost_once <= 1'b0;
       else if (locked_q && !locked) lost_once <= 1'b1;
@@ -92,5 +106,7 @@ bind abq_frame_sync abq_fsync_cover u_fsync_cover (
     .arm          (offset.arm),
     .offset       (offset.offset),
     .offset_active(offset.offset_active),
-    .last_offset  ({len_pilots_m1, 8'hFF})
+    .last_offset  ({len_pilots_m1, 8'hFF}),
+    .verdict_valid(verdict.valid),
+    .verdict_kind (verdict.verdict)
 );

@@ -2,6 +2,7 @@
 ../../rtl/if/abq_record_if.sv
 ../../rtl/if/abq_offset_if.sv
 ../../rtl/if/abq_fsync_ctl_if.sv
+../../rtl/if/abq_fsync_verdict_if.sv
 ../../rtl/lib/abq_ram_sp.sv
 ../../rtl/models/abq_sram_model.sv
 ../../rtl/models/fakeram7_256x256.sv

@@ -4,7 +4,7 @@
 // the next frame boundary. The reference model keeps its own histogram of
 // the counted records, scores every tested offset straight from the
 // definition over the nonzero bins, and predicts every acquisition and
-// tracking decision.
+// tracking decision and the verdict of every window.
 module tb_abq_fsync;
   import abq_pkg::*;
   import abq_fsync_pkg::*;
@@ -20,6 +20,7 @@ module tb_abq_fsync;
   abq_record_if rec ();
   abq_offset_if offset ();
   abq_fsync_ctl_if ctl ();
+  abq_fsync_verdict_if verdict ();
 
   logic [PILOT_INDEX_W-1:0] len_pilots_m1;
   logic [ MARKER_LEN_W-1:0] marker_len;
@@ -30,6 +31,7 @@ module tb_abq_fsync;
       .rec          (rec),
       .offset       (offset),
       .ctl          (ctl),
+      .verdict      (verdict),
       .len_pilots_m1(len_pilots_m1),
       .marker_len   (marker_len)
   );
@@ -157,6 +159,40 @@ module tb_abq_fsync;
     $error("%s", message);
   endtask
 
+  // Verdicts on the port. Each must come exactly VERDICT_LATENCY cycles
+  // after the frame start that closes its window and only after a cycle
+  // with LOCKED set.
+  localparam int unsigned VERDICT_LATENCY = 6;
+
+  typedef struct {
+    fsync_verdict_e kind;
+    logic [FRAME_W-1:0] first;
+    logic [FRAME_W-1:0] next;
+  } verdict_t;
+
+  verdict_t dut_verdicts[$];
+  verdict_t expected_verdicts[$];
+  longint unsigned start_cycles[logic [FRAME_W-1:0]];
+  logic locked_before;
+  int verdicts_checked[fsync_verdict_e];
+
+  always @(posedge clk) begin
+    if (rst_n && rec.frame_start && rec.valid[0]) begin
+      start_cycles[rec.word[0][FRAME_W-1:0]] = cycle;
+    end
+    if (rst_n && verdict.valid) begin
+      dut_verdicts.push_back('{kind: verdict.verdict, first: verdict.first, next: verdict.next});
+      if (!start_cycles.exists(verdict.next)) begin
+        fail($sformatf("verdict for frame %0d, which never started", verdict.next));
+      end else if (cycle - start_cycles[verdict.next] != VERDICT_LATENCY) begin
+        fail($sformatf("verdict %0d cycles after the frame start of frame %0d, not %0d",
+                       cycle - start_cycles[verdict.next], verdict.next, VERDICT_LATENCY));
+      end
+      if (!locked_before) fail($sformatf("verdict %s while not locked", verdict.verdict.name()));
+    end
+    locked_before <= rst_n && ctl.fs_locked;
+  end
+
   // Reference model
   int unsigned hist[];
   bit model_accumulate;
@@ -170,6 +206,7 @@ module tb_abq_fsync;
   longint model_hits;
   int model_window_frames;
   int model_bad_run;
+  logic [FRAME_W-1:0] model_window_first;
 
   function automatic int weight(input longint j);
     if (j < 0 || j >= cfg_marker_len) return 0;
@@ -516,6 +553,7 @@ module tb_abq_fsync;
       if (track_state == TRACK_ALIGN) begin
         track_state = TRACK_RUN;
         model_window_clear();
+        model_window_first = FRAME_W'(frame_number);
       end else if (track_state == TRACK_RUN) begin
         model_window_frames++;
         if (model_window_frames == (cfg_window == 0 ? 1 : cfg_window)) begin
@@ -548,6 +586,13 @@ module tb_abq_fsync;
           else judge = JUDGE_GOOD;
           if (step != 0) expected_arm = int'((offset_in_effect + len + step) % len);
           expected_judges.push_back(judge);
+          expected_verdicts.push_back('{
+              kind: judge == JUDGE_GOOD ? VERDICT_GOOD : judge == JUDGE_BAD ? VERDICT_BAD
+                  : VERDICT_SLIP,
+              first: model_window_first,
+              next: FRAME_W'(frame_number)
+          });
+          model_window_first = FRAME_W'(frame_number);
           model_windows++;
           if (verbose && judge != JUDGE_GOOD) begin
             $display(
@@ -589,6 +634,32 @@ module tb_abq_fsync;
         want = expected_judges.pop_front();
         got  = dut_judges.pop_front();
         if (want != got) fail($sformatf("window result %s, model %s", got.name(), want.name()));
+      end
+    end
+    while (expected_verdicts.size() > 0 || dut_verdicts.size() > 0) begin
+      if (expected_verdicts.size() == 0) begin
+        verdict_t got;
+        got = dut_verdicts.pop_front();
+        fail($sformatf("unexpected verdict %s for frames %0d to %0d", got.kind.name(), got.first,
+                       got.next));
+      end else if (dut_verdicts.size() == 0) begin
+        verdict_t want;
+        want = expected_verdicts.pop_front();
+        fail($sformatf("missing verdict %s for frames %0d to %0d", want.kind.name(), want.first,
+                       want.next));
+      end else begin
+        verdict_t want, got;
+        want = expected_verdicts.pop_front();
+        got  = dut_verdicts.pop_front();
+        if (want != got) begin
+          fail($sformatf("verdict %s for frames %0d to %0d, model %s for %0d to %0d",
+                         got.kind.name(), got.first, got.next, want.kind.name(), want.first,
+                         want.next));
+        end else if (verdicts_checked.exists(want.kind)) begin
+          verdicts_checked[want.kind]++;
+        end else begin
+          verdicts_checked[want.kind] = 1;
+        end
       end
     end
   endtask
@@ -637,6 +708,8 @@ module tb_abq_fsync;
     track_state = TRACK_APPLY;
     expected_judges.delete();
     dut_judges.delete();
+    expected_verdicts.delete();
+    dut_verdicts.delete();
     model_bad_run = 0;
   endtask
 
@@ -1398,6 +1471,8 @@ module tb_abq_fsync;
     track_state = TRACK_APPLY;
     expected_judges.delete();
     dut_judges.delete();
+    expected_verdicts.delete();
+    dut_verdicts.delete();
     model_bad_run = 0;
     // Somewhere else, off the pilot grid where the mode allows it
     true_offset = cfg_all ? (marker_at + 37 + rnd32() % 200) % len
@@ -1593,6 +1668,101 @@ module tb_abq_fsync;
     $display("surface: %0d scores written", scores.size());
   endtask
 
+  // Verdicts against the window rule over good windows, one- and two-slot
+  // slips, bad windows up to the loss of lock and a reacquisition, with
+  // frame numbers that cross the 48-bit wrap. Then ENABLE falls, and later
+  // the reset comes, between a window's closing frame start and its
+  // verdict, and neither that window nor the frame start in the first
+  // cycle after the reset may give a verdict.
+  task automatic close_and_stop(input bit by_reset);
+    int unsigned window_frames;
+    int unsigned gap;
+    window_frames = cfg_window == 0 ? 1 : cfg_window;
+    while (track_state != TRACK_RUN || model_window_frames != window_frames - 1) track_frames(1);
+    check_judges();
+    send_records(1'b0, 1'b1, 1'b0);
+    send_frame_start();
+    gap = rnd32() % (VERDICT_LATENCY - 1);
+    drive_idle(gap);
+    if (by_reset) begin
+      @(posedge clk);
+      rst_n <= 1'b0;
+      drive_idle(3);
+      @(posedge clk);
+      rst_n <= 1'b1;
+      rec.valid <= 2'b11;
+      rec.frame_start <= 1'b1;
+      frame_number++;
+      rec.word[0] <= pack_frame_first(1'b0, 1'b0, FRAME_W'(frame_number));
+      rec.word[1] <= pack_frame_second(SERVO_OPEN_LOOP, '0, '0);
+      rec.mapped_slot <= '0;
+    end else begin
+      enable(1'b0);
+    end
+    drive_idle(SETTLE);
+    if (dut_verdicts.size() != 0) begin
+      fail($sformatf("%0d verdicts after %s %0d cycles after the closing frame start",
+                     dut_verdicts.size(), by_reset ? "the reset" : "ENABLE fell", gap + 1));
+    end
+    dut_verdicts.delete();
+    dut_judges.delete();
+    model_window_clear();
+    track_state   = TRACK_APPLY;
+    model_bad_run = 0;
+  endtask
+
+  task automatic test_verdict();
+    int unsigned window_frames;
+    real signal_kept;
+    real dark_kept;
+    window_frames = cfg_window == 0 ? 1 : cfg_window;
+    configure(15, 1024, 1'b0);
+    frame_number = (longint'(1) << FRAME_W) - 40 - rnd32() % 20;
+    true_offset = 256 * (1 + rnd32() % 14);
+    restart();
+    expect_lock(true_offset);
+    track_frames(2 * window_frames + 1);
+    true_offset = (true_offset + 1) % len;
+    track_frames(3 * window_frames + 2);
+    true_offset = (true_offset + len - 2) % len;
+    track_frames(4 * window_frames + 2);
+    check_judges();
+    if (offset_in_effect != true_offset) begin
+      fail($sformatf("offset %0d after the slips, marker at %0d", offset_in_effect, true_offset));
+    end
+    if (frame_number < (longint'(1) << FRAME_W)) fail("the frame number did not wrap");
+    signal_kept = signal_prob;
+    dark_kept = dark_prob;
+    signal_prob = 0.0;
+    dark_prob = 0.0;
+    track_frames(window_frames * (cfg_bad + 2) + 4);
+    check_judges();
+    if (ctl.fs_locked) fail("lock held after BAD bad windows");
+    // Pilot-aligned acquisition finds only a marker on the pilot grid
+    signal_prob = signal_kept;
+    dark_prob = dark_kept;
+    true_offset = 256 * (1 + rnd32() % 14);
+    track_state = TRACK_APPLY;
+    model_bad_run = 0;
+    expect_lock(true_offset);
+    track_frames(window_frames + 2);
+    check_judges();
+    close_and_stop(1'b0);
+    restart();
+    expect_lock(true_offset);
+    track_frames(window_frames + 2);
+    check_judges();
+    close_and_stop(1'b1);
+    expect_lock(true_offset);
+    track_frames(2 * window_frames + 2);
+    check_judges();
+    $display("verdicts checked: %0d good, %0d bad, %0d slipping",
+             verdicts_checked.exists(VERDICT_GOOD) ? verdicts_checked[VERDICT_GOOD] : 0,
+             verdicts_checked.exists(VERDICT_BAD) ? verdicts_checked[VERDICT_BAD] : 0,
+             verdicts_checked.exists(VERDICT_SLIP) ? verdicts_checked[VERDICT_SLIP] : 0);
+    if (verdicts_checked.size() != 3) fail("not every verdict kind was checked");
+  endtask
+
   int unsigned runs;
   int unsigned permille;
   int unsigned steps;
@@ -1705,6 +1875,7 @@ module tb_abq_fsync;
         test_track_figure(frames);
       end
       "config": test_config();
+      "verdict": test_verdict();
       "slip_figure": begin
         cfg_accumulate = FIGURE_FRAMES - SCAN_FRAMES_PILOT;
         cfg_min_peak = 12;

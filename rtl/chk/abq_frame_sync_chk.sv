@@ -1,5 +1,5 @@
-// Checker of the frame sync: offset and status pulses, histogram access
-// rules and the bounds on scans and busy time
+// Checker of the frame sync: offset and status pulses, window verdicts,
+// histogram access rules and the bounds on scans and busy time
 module abq_frame_sync_chk (
     input logic clk,
     input logic rst_n,
@@ -16,6 +16,17 @@ module abq_frame_sync_chk (
     input logic                              miss_pulse,
     input logic                              slip_pulse,
     input logic [       abq_pkg::SLOT_W-1:0] offset_active,
+
+    // Frame starts on the record interface
+    input logic                        rec_frame_start,
+    input logic [abq_pkg::FRAME_W-1:0] rec_frame_number,
+
+    // Verdicts
+    input logic                        verdict_valid,
+    input logic [                 1:0] verdict_kind,
+    input logic [abq_pkg::FRAME_W-1:0] verdict_first,
+    input logic [abq_pkg::FRAME_W-1:0] verdict_next,
+    input logic                        tracking,
 
     // Tracking
     input logic                                track_window_end,
@@ -110,6 +121,73 @@ module abq_frame_sync_chk (
   assert property (@(posedge clk) disable iff (!rst_n) !enable |=> !locked && !busy)
   else $error("frame sync: status held with ENABLE low");
 
+  // Verdicts: one per judged window, 6 cycles after the frame start that
+  // closes it, only while tracking, and a slip exactly where SLIP is set
+  localparam int unsigned VERDICT_LATENCY = 6;
+  localparam logic [abq_pkg::FRAME_W-1:0] FRAME_HALF = abq_pkg::FRAME_W'(1) << (abq_pkg::FRAME_W - 1);
+
+  logic [VERDICT_LATENCY-1:0] start_seen;
+  logic [VERDICT_LATENCY-1:0][abq_pkg::FRAME_W-1:0] start_number;
+  logic tracking_seen;
+  logic locked_seen;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      start_seen <= '0;
+    end else begin
+      start_seen <= {start_seen[VERDICT_LATENCY-2:0], rec_frame_start};
+    end
+    start_number <= {start_number[VERDICT_LATENCY-2:0], rec_frame_number};
+    tracking_seen <= tracking;
+    locked_seen <= locked;
+  end
+
+  assert property (@(posedge clk) disable iff (!rst_n) verdict_valid |=> !verdict_valid)
+  else $error("frame sync: verdict valid longer than one cycle");
+
+  assert property (@(posedge clk) disable iff (!rst_n)
+      verdict_valid |-> start_seen[VERDICT_LATENCY-1]
+          && verdict_next == start_number[VERDICT_LATENCY-1])
+  else $error("frame sync: verdict for frame %0d not %0d cycles after its frame start",
+              verdict_next, VERDICT_LATENCY);
+
+  assert property (@(posedge clk) disable iff (!rst_n)
+      verdict_valid |-> tracking_seen && locked_seen && verdict_kind != 2'd3)
+  else $error("frame sync: verdict %0d outside tracking", verdict_kind);
+
+  assert property (@(posedge clk) disable iff (!rst_n)
+      verdict_valid |-> verdict_next - verdict_first != '0 && verdict_next - verdict_first < FRAME_HALF)
+  else $error("frame sync: verdict for frames %0d to %0d", verdict_first, verdict_next);
+
+  assert property (@(posedge clk) disable iff (!rst_n)
+      slip_pulse == (verdict_valid && verdict_kind == abq_pkg::VERDICT_SLIP))
+  else $error("frame sync: slip pulse and slip verdict apart");
+
+  assert property (@(posedge clk) disable iff (!rst_n)
+      verdict_valid && verdict_kind == abq_pkg::VERDICT_GOOD |-> locked)
+  else $error("frame sync: lock dropped on a good window");
+
+  // Windows follow each other until a slip or a loss of lock
+  logic                        chain_open;
+  logic [abq_pkg::FRAME_W-1:0] chain_next;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n || !locked) begin
+      chain_open <= 1'b0;
+    end else if (verdict_valid) begin
+      chain_open <= verdict_kind != abq_pkg::VERDICT_SLIP;
+      chain_next <= verdict_next;
+    end
+  end
+
+  assert property (@(posedge clk) disable iff (!rst_n)
+      verdict_valid && chain_open |-> verdict_first == chain_next)
+  else $error("frame sync: window from frame %0d after a window up to %0d", verdict_first,
+              chain_next);
+
+  assert property (@(posedge clk) disable iff (!rst_n) !enable |=> !verdict_valid)
+  else $error("frame sync: verdict with ENABLE low");
+
   // Histogram access
   assert property (@(posedge clk) disable iff (!rst_n) 32'(queue_count) <= QUEUE_DEPTH)
   else $error("frame sync: update queue over its depth");
@@ -193,6 +271,13 @@ bind abq_frame_sync abq_frame_sync_chk u_frame_sync_chk (
     .miss_pulse     (ctl.fs_miss_pulse),
     .slip_pulse     (ctl.fs_slip_pulse),
     .offset_active  (offset.offset_active),
+    .rec_frame_start (rec.frame_start && rec.valid[0]),
+    .rec_frame_number(rec.word[0][abq_pkg::FRAME_W-1:0]),
+    .verdict_valid   (verdict.valid),
+    .verdict_kind    (verdict.verdict),
+    .verdict_first   (verdict.first),
+    .verdict_next    (verdict.next),
+    .tracking        (track_enable),
     .track_window_end (u_track.window_end),
     .track_judge_valid(u_track.judge_valid),
     .track_count      (u_track.count),

@@ -4,7 +4,8 @@
 // map. Once locked, the same records are checked frame by frame against the
 // marker at the offset in effect and the two offsets on each side, so a
 // slip of one or two slots is corrected and a lost frame sends us back to
-// acquisition.
+// acquisition. Every window that tracking judges leaves as a verdict with the
+// numbers of its first frame and of the frame that closes it.
 module abq_frame_sync
   import abq_pkg::*;
   import abq_fsync_pkg::*;
@@ -15,6 +16,7 @@ module abq_frame_sync
     abq_record_if.sink     rec,
     abq_offset_if.fsync    offset,
     abq_fsync_ctl_if.fsync ctl,
+    abq_fsync_verdict_if.fsync verdict,
 
     input logic [PILOT_INDEX_W-1:0] len_pilots_m1,
     input logic [ MARKER_LEN_W-1:0] marker_len
@@ -25,6 +27,7 @@ module abq_frame_sync
   logic [LANES-1:0][SLOT_W-1:0] hit_mapped;
   logic [LANES-1:0][SLOT_W-1:0] hit_slot;
   logic                         frame_start;
+  logic [      FRAME_W-1:0]     frame_number;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -45,6 +48,9 @@ module abq_frame_sync
     for (int lane = 0; lane < LANES; lane++) begin
       hit_mapped[lane] <= rec.mapped_slot[lane];
       hit_slot[lane]   <= rec.word[lane][REC_SLOT_LSB+:SLOT_W];
+    end
+    if (rec.frame_start && rec.valid[0]) begin
+      frame_number <= rec.word[0][FRAME_W-1:0];
     end
   end
 
@@ -96,6 +102,11 @@ module abq_frame_sync
   logic                       window_slip;
   logic                       window_minus;
   logic                       window_two;
+  logic   [      FRAME_W-1:0] window_first;
+  logic   [      FRAME_W-1:0] window_next;
+  logic                       verdict_valid;
+  logic                       verdict_bad;
+  logic                       verdict_slip;
 
   abq_fsync_hist u_hist (
       .clk              (clk),
@@ -143,6 +154,7 @@ module abq_frame_sync
       .hit_valid   (hit_valid),
       .hit_slot    (hit_slot),
       .frame_start (frame_start),
+      .frame_number(frame_number),
       .marker_len  (marker_slots),
       .marker      (ctl.marker),
       .window      (ctl.fs_track_window),
@@ -152,7 +164,9 @@ module abq_frame_sync
       .window_bad  (window_bad),
       .window_slip (window_slip),
       .window_minus(window_minus),
-      .window_two  (window_two)
+      .window_two  (window_two),
+      .window_first(window_first),
+      .window_next (window_next)
   );
 
   abq_fsync_ctrl u_ctrl (
@@ -196,7 +210,26 @@ module abq_frame_sync
       .peak_count      (ctl.fs_peak_count),
       .lock_pulse      (ctl.fs_lock_pulse),
       .miss_pulse      (ctl.fs_miss_pulse),
-      .slip_pulse      (ctl.fs_slip_pulse)
+      .slip_pulse      (ctl.fs_slip_pulse),
+      .verdict_valid   (verdict_valid),
+      .verdict_bad     (verdict_bad),
+      .verdict_slip    (verdict_slip)
   );
+
+  // Verdict of each judged window, with its frame numbers taken alongside
+  logic [FRAME_W-1:0] verdict_first;
+  logic [FRAME_W-1:0] verdict_next;
+
+  always_ff @(posedge clk) begin
+    if (window_done) begin
+      verdict_first <= window_first;
+      verdict_next  <= window_next;
+    end
+  end
+
+  assign verdict.valid = verdict_valid;
+  assign verdict.verdict = verdict_slip ? VERDICT_SLIP : verdict_bad ? VERDICT_BAD : VERDICT_GOOD;
+  assign verdict.first = verdict_first;
+  assign verdict.next = verdict_next;
 
 endmodule

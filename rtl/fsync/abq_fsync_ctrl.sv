@@ -65,7 +65,12 @@ module abq_fsync_ctrl
     output logic [      15:0] peak_count,
     output logic              lock_pulse,
     output logic              miss_pulse,
-    output logic              slip_pulse
+    output logic              slip_pulse,
+
+    // Verdict of each window that tracking acts on
+    output logic verdict_valid,
+    output logic verdict_bad,
+    output logic verdict_slip
 );
 
   typedef enum logic [3:0] {
@@ -298,11 +303,15 @@ module abq_fsync_ctrl
       locked <= 1'b0;
       peak_offset <= '0;
       peak_count <= '0;
+      verdict_valid <= 1'b0;
+      verdict_bad <= 1'b0;
+      verdict_slip <= 1'b0;
     end else begin
       arm <= 1'b0;
       lock_pulse <= 1'b0;
       miss_pulse <= 1'b0;
       slip_pulse <= 1'b0;
+      verdict_valid <= 1'b0;
       if (!enable || config_changed) begin
         locked <= 1'b0;
       end else if (state == ST_TEST) begin
@@ -318,6 +327,9 @@ module abq_fsync_ctrl
           miss_pulse <= frames_out;
         end
       end else if (state == ST_TRACK && window_done) begin
+        verdict_valid <= 1'b1;
+        verdict_bad <= window_bad;
+        verdict_slip <= window_slip;
         if (window_slip) begin
           arm <= 1'b1;
           arm_offset <= slip_offset;

@@ -17,6 +17,7 @@ module abq_fsync_track
     input logic [LANES-1:0]             hit_valid,
     input logic [LANES-1:0][SLOT_W-1:0] hit_slot,
     input logic                         frame_start,
+    input logic [FRAME_W-1:0]           frame_number,
 
     input logic [MARKER_LEN_W-1:0] marker_len,
     input logic [  MARKER_MAX-1:0] marker,
@@ -28,7 +29,11 @@ module abq_fsync_track
     output logic window_bad,
     output logic window_slip,
     output logic window_minus,
-    output logic window_two
+    output logic window_two,
+
+    // Frame numbers of the window judged, held until the next one
+    output logic [FRAME_W-1:0] window_first,
+    output logic [FRAME_W-1:0] window_next
 );
 
   // Two dark counts at least before any lead counts
@@ -142,6 +147,24 @@ module abq_fsync_track
     end
   end
 
+  // Frame numbers of the open window. While tracking is off we follow
+  // every frame start, so the first window starts at the realignment frame
+  // start, the one that switched tracking on. Later windows start at the
+  // frame start that closed the one before.
+  logic [FRAME_W-1:0] frame_seen;
+  logic [FRAME_W-1:0] open_first;
+
+  always_ff @(posedge clk) begin
+    if (frame_start) begin
+      frame_seen <= frame_number;
+    end
+    if (!enable) begin
+      open_first <= frame_number;
+    end else if (window_end) begin
+      open_first <= frame_seen;
+    end
+  end
+
   // Margin: the least M >= 4 with M^2 >= 4 x count, one cycle behind count.
   //
   // We step M by at most one per cycle instead of taking a square root at the
@@ -181,8 +204,13 @@ module abq_fsync_track
   assign far_minus = lead_t'(sum_minus_two) - lead_t'(sum_minus);
   assign far_plus  = lead_t'(sum_plus_two) - lead_t'(sum_plus);
 
+  logic [FRAME_W-1:0] judge_first;
+  logic [FRAME_W-1:0] judge_next;
+
   always_ff @(posedge clk) begin
     if (window_end) begin
+      judge_first      <= open_first;
+      judge_next       <= frame_seen;
       judge_zero       <= lead_t'(sum_zero);
       judge_side_minus <= far_minus > 0 ? lead_t'(sum_minus_two) : lead_t'(sum_minus);
       judge_side_plus  <= far_plus > 0 ? lead_t'(sum_plus_two) : lead_t'(sum_plus);
@@ -218,9 +246,14 @@ module abq_fsync_track
     end
   end
 
+  logic [FRAME_W-1:0] scale_first;
+  logic [FRAME_W-1:0] scale_next;
+
   always_ff @(posedge clk) begin
     if (judge_valid) begin
       scale_margin <= margin;
+      scale_first  <= judge_first;
+      scale_next   <= judge_next;
     end
     minus_over_zero <= judge_side_minus - judge_zero;
     minus_over_plus <= judge_side_minus - judge_side_plus;
@@ -264,6 +297,13 @@ module abq_fsync_track
       window_minus <= minus_wins;
       window_two   <= minus_wins ? scale_far_minus >= margin_lead : scale_far_plus >= margin_lead;
       window_bad   <= scale_valid && !slip_now && scaled_zero < threshold;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (scale_valid) begin
+      window_first <= scale_first;
+      window_next  <= scale_next;
     end
   end
 

@@ -1,14 +1,10 @@
-// Frame sync's verdict on each tracking window, a fixed number of cycles
-// after the frame start that closes it; first and next are the numbers of
-// the window's first frame and of the frame that closes it
+// Frame sync's verdict on each tracking window, 6 cycles after the record
+// interface carries the frame start that closes it; first and next are the
+// numbers of the window's first frame and of the frame that closes it
 interface abq_fsync_verdict_if;
   import abq_pkg::*;
 
-  typedef enum logic [1:0] {
-    VERDICT_GOOD = 2'd0,
-    VERDICT_BAD = 2'd1,
-    VERDICT_SLIP = 2'd2
-  } verdict_e;
+  typedef fsync_verdict_e verdict_e;
 
   logic valid;
   verdict_e verdict;

@@ -254,6 +254,15 @@ package abq_pkg;
 
   localparam decoy_cfg_t DECOY_CFG_RESET = '{enable: 1'b0, qualify: 1'b1, frames: DECOY_FRAMES_W'(1)};
 
+  // Frame sync's verdict on a tracking window. It sits here rather than in
+  // the verdict interface because the lint and coverage builds find no enum
+  // item through an interface port.
+  typedef enum logic [1:0] {
+    VERDICT_GOOD = 2'd0,
+    VERDICT_BAD = 2'd1,
+    VERDICT_SLIP = 2'd2
+  } fsync_verdict_e;
+
   // Counter order of the decoy counts: DETECT, EVENT of basis 0, EVENT of
   // basis 1 and MULTI, each by class, then UNCOVERED
   localparam int unsigned DECOY_CNT_DETECT0 = 0;

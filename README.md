@@ -59,7 +59,9 @@ with the tests that cover them. Firmware uses
   16-lane correlator that reads only the counted words, pilot-aligned or
   all-offsets acquisition, tracking of offsets -2 to +2 that corrects
   one- and two-slot slips only on a lead that grows with the counts, and
-  reacquisition.
+  reacquisition. Every tracking window's verdict (good, bad or slipping,
+  with its frame numbers) leaves on an internal port for the decoy
+  counters.
 - Statistics: counts, gate efficiency, residual-phase histograms that
   take one bin per cycle for each input, and an atomic snapshot.
   Histogram updates lost to a full queue, in stats or frame sync, are
