@@ -26,6 +26,12 @@ module abq_tdc_lookup (
 
   localparam int unsigned SPLIT_W = 12;
 
+  // The distance splits where the gap ends: bits below NEAR_W of the time
+  // difference give the fine bits and the gap, and the bits above only need
+  // to be zero or not
+  localparam int unsigned NEAR_W = FINE_W + GAP_W;
+  localparam int unsigned FAR_W = TIME_W - NEAR_W;
+
   typedef logic signed [OFFSET_W-1:0] offset_t;
   typedef logic signed [SPLIT_W+1:0] coarse_low_t;
 
@@ -54,7 +60,12 @@ module abq_tdc_lookup (
 
   logic have_last;
   time_t last_time;
-  coarse_t cycles_since;
+  logic [FAR_W-1:0] last_far_next;
+  logic [NEAR_W:0] near_diff;
+  logic far_same;
+  logic far_next;
+  logic [GAP_W-1:0] cycles_near;
+  logic cycles_far;
   logic [DEAD_TIME_W-1:0] dead_cycles;
   logic far_enough;
   logic accept;
@@ -105,26 +116,37 @@ module abq_tdc_lookup (
     stamp_time <= {coarse_high_step, coarse_low_step[SPLIT_W-1:0], offset[FINE_W-1:0]};
   end
 
-  // Stage 4: distance to the last accepted event
+  // Stage 4: distance to the last accepted event, in whole cycles
+  //
+  // A full 60-bit difference missed the clock. Only its gap bits are used
+  // as they are, and of the bits above only whether they are zero, so we
+  // subtract the low bits alone and compare the high bits of the new time
+  // with those of the last time and of the last time plus one, which is
+  // ready from the update. The borrow of the low bits picks the compare.
+  assign near_diff = {1'b0, stamp_time[NEAR_W-1:0]} - {1'b0, last_time[NEAR_W-1:0]};
+  assign far_same = stamp_time[TIME_W-1:NEAR_W] == last_time[TIME_W-1:NEAR_W];
+  assign far_next = stamp_time[TIME_W-1:NEAR_W] == last_far_next;
+
   always_ff @(posedge clk) begin
-    decide_bank  <= stamp_bank;
-    decide_code  <= stamp_code;
-    decide_time  <= stamp_time;
-    cycles_since <= COARSE_W'((stamp_time - last_time) >> FINE_W);
+    decide_bank <= stamp_bank;
+    decide_code <= stamp_code;
+    decide_time <= stamp_time;
+    cycles_near <= near_diff[NEAR_W-1:FINE_W];
+    cycles_far  <= near_diff[NEAR_W] ? !far_next : !far_same;
   end
 
   // Stage 5: dead-time mask and gap
   assign dead_cycles = (dead_time < DEAD_TIME_W'(DEAD_TIME_FLOOR)) ?
       DEAD_TIME_W'(DEAD_TIME_FLOOR) : dead_time;
-  assign far_enough = (|cycles_since[COARSE_W-1:DEAD_TIME_W])
-      || (cycles_since[DEAD_TIME_W-1:0] >= dead_cycles);
+  assign far_enough = cycles_far || (|cycles_near[GAP_W-1:DEAD_TIME_W])
+      || (cycles_near[DEAD_TIME_W-1:0] >= dead_cycles);
   assign accept = !have_last || far_enough;
 
   always_comb begin
-    if (!have_last || (|cycles_since[COARSE_W-1:GAP_W])) begin
+    if (!have_last || cycles_far) begin
       gap = GAP_MAX;
     end else begin
-      gap = cycles_since[GAP_W-1:0];
+      gap = cycles_near;
     end
   end
 
@@ -133,7 +155,8 @@ module abq_tdc_lookup (
   // and the two-cycle floor of the front end guarantees the spacing.
   always_ff @(posedge clk) begin
     if (decide_valid && accept) begin
-      last_time <= decide_time;
+      last_time     <= decide_time;
+      last_far_next <= decide_time[TIME_W-1:NEAR_W] + 1'b1;
     end
   end
 

@@ -157,7 +157,7 @@ build/test/ (FIGURE lines, or check.log for top-level tests).
 | sifting at the throughput load (8 x 40 Mcps Poisson, 20 ns dead time, AXI accepting 60%, B up to 1 us, 2 us stalls, 2 ms) | no event lost, duplicated or out of order, at most 0.3 words per sifted event | 600,577 events, none lost, duplicated or out of order, 0.2503 ring words per event | `top_sift_throughput` |
 | RUN = 0 in mid-word with an IDLE poll and a RING_BASE write at the earliest cycles | the last word in the old ring before IDLE, nothing in the new ring | the last word's B 176 cycles after RUN = 0, IDLE first read 1 eight cycles later in 730 back-to-back reads, the RING_BASE write refused 136 times and taken after the last B, nothing in the new ring | `top_sift_run_stop` |
 | sifting left disabled | the release stream word for word | the release stream word for word with a drop-all map written, SIFT counts 0; every release test passes unchanged | `top_sift_disabled`, `make test` |
-| synthesis at 384 MHz, slow corner, 15% (390.6 ps) held back on every path | every register path keeps 390 ps, every port meets its budget | 805,938 cells; by the synthesis estimate register paths run past the margin in the calibration (worst 181.9 ps, a lookup's cycle count, a unit this change did not touch) and the gate generator (139.9 ps, a walker's seen pitch to its gate time), and one port path, `rst_n` to `m_axi_awvalid`, by 87.5 ps (misses, see known issues); by the router's timing of the same netlist every register and port endpoint keeps the margin | `make synth` (about 3 minutes) |
+| synthesis at 384 MHz, slow corner, 15% (390.6 ps) held back on every path | every register path keeps 390 ps, every port meets its budget | 805,198 cells; by the synthesis estimate register paths run past the margin in the gate generator (worst 23.6 ps, a start's period to its slot product) and frame sync's correlator (19.8 ps), and one port path, `rst_n` to `m_axi_bready`, by 23.1 ps (misses, see known issues); by the router's timing of the same netlist every register and port endpoint keeps the margin (worst +200.2 ps) | `make synth` (about 3 minutes) |
 | gate-level test of the synthesized block, from X | passes, control outputs known after reset | `top_smoke` passes, no X on the control outputs | `make gls` (on the netlist of `make synth`) |
 | layout at 384 MHz, unit by unit, slow and fast corners | every net routed, no DRC, no negative setup or hold slack | all thirteen units meet: every net routed, no DRC, worst setup +20.6 ps (abq_gate_gen), worst hold +13.5 ps (abq_stats) | `make pnr` (table below) |
 | each routed unit equal to its RTL | every unit proved | twelve of thirteen proved; abq_gate_gen gave no answer in two attempts (miss, see known issues) | `make equiv` (table below) |
@@ -236,20 +236,26 @@ an inverted output, and setup slack fell in most units (abq_dma from
 
 ## Known issues
 
-- `make synth` misses the 15% margin by its synthesis estimate after
-  two attempts (listed as a miss): a calibration lookup's cycle count by
-  181.9 ps, in a unit that neither feature touched, a gate generator
-  walker path from the seen pitch to its gate time by 139.9 ps, and the
-  port path from `rst_n` to `m_axi_awvalid` by 87.5 ps. The router's
-  timing of the same netlist keeps the margin on every endpoint, and
-  every unit's own layout meets. The estimate grows with the block (the
-  gate generator's commit rule doubled that unit to 157,636 cells) and
-  moved by about 100 ps between runs of nearly the same RTL. The run
-  before the gate generator's last timing change gave -48.6 ps for the
-  gate generator and -38.1 ps for the calibration. The original 22.2 ps
-  miss from the start to a walker is gone. The fix left for the walker
-  path is to hand the walker the seen reading already placed by
-  candidate, so its operand muxes no longer wait on the pitch.
+- `make synth` misses the 15% margin by its synthesis estimate (listed
+  as a miss), by 23.6 ps from a gate generator start's period to its
+  slot product, 23.1 ps on the port path from `rst_n` to
+  `m_axi_bready`, 19.8 ps in frame sync's correlator from a tag sum to a
+  result score and 19.4 ps on a gate generator walker path from the seen
+  pitch to its gate time. The run just before, on the same RTL but for
+  the calibration lookup, gave 181.9 ps on a lookup's cycle count,
+  140.3 ps in the correlator, 139.9 ps on the walker path and 87.5 ps
+  from `rst_n` to `m_axi_awvalid` (+19.4 ps in the last run). The lookup
+  now subtracts only the low 28 bits of the two times and compares the
+  high bits, and it is no longer among the estimate's four worst
+  register paths. The router's timing of the same netlist keeps the
+  margin on every endpoint (worst +200.2 ps), and every unit's own layout
+  meets. The estimate grows with the block and moves by 100 ps or more
+  between runs of nearly the same RTL, as the two runs above show. The
+  fix left for the walker path is to hand the walker the seen reading
+  already placed by candidate, so its operand muxes no longer wait on the
+  pitch. The port paths from `rst_n` come from the outputs that the reset
+  gates in the same cycle (`m_axi_awvalid`, `m_axi_wvalid`,
+  `m_axi_bready`, `pslverr`, `pready`), behind the reset's fan-out tree.
 - A committed gate setting whose first gate would come closer than the
   minimum gap to the last gate of the period before, or is already
   past, is refused at every period boundary while the input is
