@@ -155,6 +155,23 @@ applied at their own slot 0 with a realignment record. Shadowed
 configuration is committed at the same point, so every record of a
 frame sees one configuration.
 
+The record interface also carries marks for the units between the slot
+map and the DMA. The register file pulses config_write (FRAME_CFG,
+GATE_CFG, AP_WINDOW, the SIFT settings) or decoy_write (the decoy
+settings) in the cycle a written value shows, and the frame stage keeps
+one bit that says a write is waiting. The commit that takes the waiting
+write sets rec.reconfig on its frame start. While RUN = 0 the commit runs
+every cycle, so the mark goes out alone in the cycle after the write
+reaches the slot map, with rec.run low and no record. We drop a lone mark
+that meets the rise of RUN in the output register rather than send it
+with the first records of the run, because that run starts with the new
+settings anyway. A second bit is set by the restart of the epochs as it
+passes the frame stage in stream order, and the next frame start placed
+takes it as rec.restart. A frame start placed while RUN = 0 is not sent,
+and its restart mark goes with it. The decoy settings are committed with
+FRAME_CFG exactly like the sifting settings and leave in rec.decoy_cfg,
+which changes inside a run only on a frame start marked reconfig.
+
 Acquisition and the loop
 ------------------------
 

@@ -744,6 +744,15 @@ values at the next frame start, so every record of the new frame uses
 them and every earlier record the old ones. While RUN = 0 the values
 are taken at once.
 
+The slot map also notes that a commit took a write. Every write to
+FRAME_CFG, GATE_CFG, AP_WINDOW or a shadowed SIFT register with at least
+one byte strobe set counts, also one that writes the value already held.
+The frame start whose commit takes such a write is marked as a change
+of settings, and so is the first frame start after an epoch restart
+(SERVO_CTRL.RESTART or an acquisition hand-off) as a new epoch series.
+The marks travel with the records to the units after the slot map and
+are not visible at the ports.
+
 Frame offsets
 ~~~~~~~~~~~~~
 

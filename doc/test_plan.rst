@@ -280,6 +280,18 @@ Features and tests
      - ``slot_run``, ``sift_run_stop``, ``sift_random*``, ``sift_disabled``,
        ``dma_idle_record``, ``csr_sift``
      - ``top_sift_run_stop``, ``top_dma_idle_watch`` (the checker)
+   * - Frame marks at the slot map: reconfig on the frame start whose
+       commit takes a write (FRAME_CFG, GATE_CFG, AP_WINDOW, a SIFT setting
+       or the decoy settings, alone, two in one frame, or of the value
+       already held), a lone reconfig with rec.run low for a write taken
+       while RUN = 0 or taken when RUN falls, none when RUN rises in the
+       next cycle, restart on the first frame start after an epoch restart
+       (none when that frame start falls in RUN = 0), and the decoy
+       settings committed with FRAME_CFG; the register file's write pulse
+       in the cycle the value shows, for every register and strobe
+     - ``slot_marks``, ``slot_restart``, ``slot_config``, ``slot_random*``,
+       ``csr_config_write``, ``csr_random``
+     - none
    * - Sifted stream with the ring full, and with a bus error whose error
        state lasts over 64 frames of 256 slots: drop markers, lost words
        counted, every surviving event placed in its frame by the frame rule

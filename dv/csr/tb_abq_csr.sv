@@ -55,6 +55,7 @@ module tb_abq_csr;
     PULSE_ERROR_CLEAR,
     PULSE_SNAPSHOT,
     PULSE_RESID,
+    PULSE_CONFIG_WRITE,
     PULSE_COUNT
   } pulse_e;
 
@@ -172,6 +173,7 @@ module tb_abq_csr;
     logic [31:0] count_high_model;
     logic [31:0] frame_high_model;
     int arms_expected;
+    int config_writes_expected;
 
     // Model of the seed mark
     logic seed_mark_model;
@@ -257,6 +259,7 @@ module tb_abq_csr;
           if (dma.error_clear) pulse_count[PULSE_ERROR_CLEAR]++;
           if (stats.snapshot) pulse_count[PULSE_SNAPSHOT]++;
           if (stats.resid_request) pulse_count[PULSE_RESID]++;
+          if (slot.config_write) pulse_count[PULSE_CONFIG_WRITE]++;
         end
       end
     endtask
@@ -885,6 +888,7 @@ module tb_abq_csr;
             regs[index].mask;
         if (regs[index].kind == KIND_ARM && |strobe[1:0]) arms_expected++;
         if (addr == 16'h914 && strobe != 4'h0) seed_mark_model = !seed_mark_model;
+        if (shapes_records(addr) && strobe != 4'h0) config_writes_expected++;
       end
       read_expect(addr, stored_image(index), regs[index].name);
       if (has_interface_image(addr)) begin
@@ -893,6 +897,11 @@ module tb_abq_csr;
       expect_equal({"seed mark after a write of ", regs[index].name}, 32'(slot.sift.seed_mark),
                    32'(seed_mark_model));
     endtask
+
+    // Registers whose writes the slot map marks at its commit
+    function logic shapes_records(logic [APB_ADDR_W-1:0] addr);
+      return addr inside {16'h400, 16'h404, 16'h408, [16'h900 : 16'h914]};
+    endfunction
 
     // Reset, with the bus idle unless told otherwise
     task apply_reset(int cycles);
@@ -1875,6 +1884,8 @@ module tb_abq_csr;
       logic slverr;
       $display("test random (%0d transfers)", transfers);
       apply_reset(2);
+      clear_pulse_counts();
+      config_writes_expected = 0;
       for (int n = 0; n < transfers; n++) begin
         index = $urandom_range(0, regs.size() - 1);
         if ($urandom_range(0, 7) == 0) randomize_status();
@@ -1908,6 +1919,37 @@ module tb_abq_csr;
       foreach (regs[i]) begin
         if (is_stored(regs[i].kind)) read_expect(regs[i].addr, stored_image(i), regs[i].name);
       end
+      expect_equal("config write pulses", 32'(pulse_count[PULSE_CONFIG_WRITE]),
+                   32'(config_writes_expected));
+    endtask
+
+    // Config write pulses: one per taken write with a strobe to FRAME_CFG,
+    // GATE_CFG, AP_WINDOW or a SIFT setting, in the cycle its value shows,
+    // the same value included, and none for other registers or refused
+    // writes. The decoy settings stay at their reset values.
+    task test_config_write();
+      $display("test config_write");
+      apply_reset(2);
+      clear_pulse_counts();
+      foreach (regs[i]) begin
+        if (!(regs[i].addr inside {16'h400, 16'h404, 16'h408, 16'h500, 16'h508, 16'h50C, 16'h580,
+                                   [16'h900 : 16'h914]}) || !is_stored(regs[i].kind)) begin
+          continue;
+        end
+        gate_write_timing(i, $urandom, 4'hF);
+        gate_write_timing(i, mirror[regs[i].addr], 4'hF);
+        gate_write_timing(i, $urandom, 4'($urandom));
+        gate_write_timing(i, $urandom, 4'h0);
+      end
+      clear_pulse_counts();
+      write_expect(16'h918, 32'h3, 4'hF, 1'b1);
+      write_expect(16'h940, 32'h0, 4'hF, 1'b1);
+      write_expect(16'h40C, 32'h0, 4'hF, 1'b1);
+      idle(2);
+      expect_equal("config write pulses of refused writes", 32'(pulse_count[PULSE_CONFIG_WRITE]),
+                   0);
+      expect_equal("decoy settings", 32'(slot.decoy), 32'(DECOY_CFG_RESET));
+      expect_equal("decoy write pulse", 32'(slot.decoy_write), 0);
     endtask
 
     // A write with its setup in cycle s shows on the gate interface from
@@ -1934,10 +1976,17 @@ module tb_abq_csr;
       expect_equal({regs[index].name, " PSLVERR"}, 32'(apb.pslverr), 0);
       expect_equal({regs[index].name, " at its interface in cycle s + 1"}, interface_image(addr),
                    old_value);
+      expect_equal({regs[index].name, " config write pulse in cycle s + 1"},
+                   32'(slot.config_write), 0);
       @(negedge bench.clk);
       bus_idle();
       expect_equal({regs[index].name, " at its interface in cycle s + 2"}, interface_image(addr),
                    new_value);
+      expect_equal({regs[index].name, " config write pulse in cycle s + 2"},
+                   32'(slot.config_write), 32'(shapes_records(addr) && strobe != 4'h0));
+      @(negedge bench.clk);
+      expect_equal({regs[index].name, " config write pulse in cycle s + 3"},
+                   32'(slot.config_write), 0);
       mirror[addr] = new_value;
       read_expect(addr, stored_image(index), regs[index].name);
     endtask
@@ -2220,6 +2269,7 @@ module tb_abq_csr;
       if (selected("skew_timing")) test_skew_timing();
       if (selected("gate")) test_gate();
       if (selected("sift")) test_sift();
+      if (selected("config_write")) test_config_write();
       if (selected("random")) test_random();
 
       idle(4);

@@ -85,6 +85,9 @@ module tb_abq_slot;
   longint unsigned period_reg;
   int unsigned dco_shift_reg;
   sift_cfg_t sift_reg;
+  decoy_cfg_t decoy_reg;
+  logic config_write_reg;
+  logic decoy_write_reg;
 
   always_comb begin
     slot_ctl.run = run_reg;
@@ -94,6 +97,9 @@ module tb_abq_slot;
     slot_ctl.gate_end = PHASE_W'(gate_end_reg);
     slot_ctl.ap_window = GAP_W'(ap_reg);
     slot_ctl.sift = sift_reg;
+    slot_ctl.config_write = config_write_reg;
+    slot_ctl.decoy = decoy_reg;
+    slot_ctl.decoy_write = decoy_write_reg;
     servo_ctl.period = PERIOD_W'(period_reg);
     servo_ctl.dco_shift = 5'(dco_shift_reg);
     servo_ctl.span_ppm = 8'd25;
@@ -262,6 +268,9 @@ module tb_abq_slot;
     logic [SLOT_W-1:0] mapped;
     logic covered;
     sift_cfg_t sift;
+    decoy_cfg_t decoy;
+    logic restart;
+    logic reconfig;
   } expect_t;
 
   typedef struct {
@@ -279,7 +288,20 @@ module tb_abq_slot;
   int unsigned gate_end_work;
   int unsigned ap_work;
   sift_cfg_t sift_work;
+  decoy_cfg_t decoy_work;
   logic seed_written_ref;
+
+  // Marks: a write not yet committed, an epoch restart not yet followed by
+  // a frame start, and the lone reconfig marks of writes taken while RUN = 0
+  logic config_written_ref;
+  logic restart_ref;
+  int unsigned lone_expected;
+  int unsigned lone_seen;
+  int unsigned lone_cycle;
+  int unsigned reconfigs_seen;
+  int unsigned restarts_seen;
+  int unsigned lone_dropped;
+  decoy_cfg_t lone_decoy[$];
   longint offset_ref;
   longint next_boundary;
   longint frame_begin;
@@ -306,6 +328,7 @@ module tb_abq_slot;
     gate_start_work = gate_start_reg;
     gate_end_work = gate_end_reg;
     ap_work = ap_reg;
+    decoy_work = decoy_reg;
 
     commit_sift();
   endfunction
@@ -354,6 +377,15 @@ module tb_abq_slot;
     return sift_cfg_t'(bits[$bits(sift_cfg_t)-1:0]);
   endfunction
 
+  // Decoy settings draw from a generator of their own too
+  int decoy_random_state = 7;
+
+  function automatic decoy_cfg_t random_decoy();
+    logic [31:0] bits;
+    bits = 32'($random(decoy_random_state));
+    return decoy_cfg_t'(bits[$bits(decoy_cfg_t)-1:0]);
+  endfunction
+
   function automatic void model_reset();
     len_work = 65536;
     marker_work = 1024;
@@ -361,6 +393,12 @@ module tb_abq_slot;
     gate_end_work = 0;
     ap_work = 0;
     sift_work = sift_reset_value();
+    decoy_work = DECOY_CFG_RESET;
+    config_written_ref = 1'b0;
+    restart_ref = 1'b0;
+    lone_expected = 0;
+    lone_seen = 0;
+    lone_decoy.delete();
     seed_written_ref = sift_reg.seed_mark;
     offset_ref = 0;
     next_boundary = 0;
@@ -389,6 +427,10 @@ module tb_abq_slot;
     at = boundary();
     realign = armed_ref;
     frame_ref++;
+    item.reconfig = config_written_ref;
+    item.restart = restart_ref;
+    config_written_ref = 1'b0;
+    restart_ref = 1'b0;
     commit_config();
     if (armed_ref) offset_ref = armed_offset_ref;
     armed_ref = 1'b0;
@@ -404,6 +446,7 @@ module tb_abq_slot;
       item.mapped = '0;
       item.covered = 1'b0;
       item.sift = sift_work;
+      item.decoy = decoy_work;
       expected.push_back(item);
     end
   endfunction
@@ -438,6 +481,9 @@ module tb_abq_slot;
       item.mapped = SLOT_W'(modulo(position - slot_zero, len_work));
       item.covered = covered;
       item.sift = sift_work;
+      item.decoy = decoy_work;
+      item.restart = 1'b0;
+      item.reconfig = 1'b0;
       expected.push_back(item);
     end
     if (covered && !flags.in_gate) begin
@@ -493,6 +539,7 @@ module tb_abq_slot;
   endfunction
 
   function automatic void model_restart();
+    restart_ref = 1'b1;
     if (armed_ref) offset_ref = armed_offset_ref;
     armed_ref = 1'b0;
     next_boundary = offset_ref;
@@ -504,10 +551,19 @@ module tb_abq_slot;
     e0_emitted = 1'b0;
   endfunction
 
-  // Configuration written while RUN = 0 is taken at once
+  // Configuration written while RUN = 0 is taken at once, and a write among
+  // it gives a lone reconfig mark unless RUN rises in the next cycle
   function automatic void model_config_written();
+    logic lone_written;
     if (run_ref) return;
+    lone_written = config_written_ref;
+    config_written_ref = 1'b0;
     commit_config();
+    if (lone_written) begin
+      lone_expected++;
+      lone_cycle = cycle;
+      lone_decoy.push_back(decoy_work);
+    end
     if (offset_ref >= len_work) offset_ref = 0;
     frame_begin = next_boundary - len_work;
     slot_zero   = next_boundary - offset_ref;
@@ -695,6 +751,21 @@ module tb_abq_slot;
           fail($sformatf("unexpected frame start %h %h", rec.word[0], rec.word[1]));
         end else begin
           item = expected.pop_front();
+          if (rec.reconfig) reconfigs_seen++;
+          if (rec.restart) restarts_seen++;
+          if (item.frame_start && (item.restart != rec.restart || item.reconfig != rec.reconfig
+              || item.decoy != rec.decoy_cfg)) begin
+            fail($sformatf(
+                 "frame start %h: restart %0b reconfig %0b decoy %h, expected %0b %0b %h",
+                 rec.word[0],
+                 rec.restart,
+                 rec.reconfig,
+                 rec.decoy_cfg,
+                 item.restart,
+                 item.reconfig,
+                 item.decoy
+                 ));
+          end
           if (item.frame_start && item.sift != rec.sift_cfg) begin
             fail($sformatf(
                  "frame start %h carries sifting settings %h, expected %h",
@@ -722,6 +793,14 @@ module tb_abq_slot;
               fail($sformatf("unexpected record %h on lane %0d", rec.word[lane], lane));
             end else begin
               item = expected.pop_front();
+              if (!item.frame_start && item.decoy != rec.decoy_cfg) begin
+                fail($sformatf(
+                     "record %h carries decoy settings %h, expected %h",
+                     rec.word[lane],
+                     rec.decoy_cfg,
+                     item.decoy
+                     ));
+              end
               if (!item.frame_start && (item.covered != rec.covered[lane]
                   || item.sift != rec.sift_cfg)) begin
                 fail($sformatf(
@@ -747,6 +826,24 @@ module tb_abq_slot;
                      ));
               end
             end
+          end
+        end
+      end
+
+      // Marks away from a frame start: a lone reconfig outside a run, with
+      // the settings it took
+      if (!rec.frame_start && rec.restart) fail("restart mark without a frame start");
+      if (!rec.frame_start && rec.reconfig) begin
+        lone_seen++;
+        if (rec.run || rec.valid != '0) fail("lone reconfig mark inside a run or with a record");
+        if (lone_seen > lone_expected || lone_decoy.size() == 0) begin
+          fail("lone reconfig mark with no write taken while RUN = 0");
+        end else begin
+          decoy_cfg_t want;
+          want = lone_decoy.pop_front();
+          if (rec.decoy_cfg != want) begin
+            fail($sformatf(
+                 "lone reconfig mark with decoy settings %h, expected %h", rec.decoy_cfg, want));
           end
         end
       end
@@ -938,6 +1035,28 @@ module tb_abq_slot;
     paused = 1'b0;
   endtask
 
+  // Write pulses for one cycle, with the values just written; a pulse set
+  // again at the next edge keeps it high
+  int unsigned pulse_generation = 0;
+
+  task automatic config_pulse(input logic config_write, input logic decoy_write);
+    int unsigned mine;
+    config_write_reg = config_write;
+    decoy_write_reg = decoy_write;
+    config_written_ref = 1'b1;
+    pulse_generation++;
+    mine = pulse_generation;
+    fork
+      begin
+        @(negedge clk);
+        if (pulse_generation == mine) begin
+          config_write_reg = 1'b0;
+          decoy_write_reg  = 1'b0;
+        end
+      end
+    join_none
+  endtask
+
   task automatic write_config(input int unsigned len_m1, input int unsigned marker,
                               input int unsigned gate_start, input int unsigned gate_end,
                               input int unsigned ap);
@@ -948,6 +1067,16 @@ module tb_abq_slot;
     gate_end_reg = gate_end;
     ap_reg = ap;
     write_sift(random_sift());
+    config_pulse(1'b1, 1'b0);
+    model_config_written();
+  endtask
+
+
+  // A write of the decoy settings, the same values or new ones
+  task automatic write_decoy(input decoy_cfg_t value);
+    @(negedge clk);
+    decoy_reg = value;
+    config_pulse(1'b0, 1'b1);
     model_config_written();
   endtask
 
@@ -960,6 +1089,7 @@ module tb_abq_slot;
       value.seed_mark = !value.seed_mark;
       value.seed = sift_random();
       write_sift(value);
+      config_pulse(1'b1, 1'b0);
     end
     model_config_written();
   endtask
@@ -968,6 +1098,11 @@ module tb_abq_slot;
     @(negedge clk);
     run_reg = value;
     run_ref = value;
+    if (value && lone_expected > lone_seen && cycle == lone_cycle + 1) begin
+      lone_expected--;
+      lone_dropped++;
+      void'(lone_decoy.pop_back());
+    end
     if (!value) begin
       model_config_written();
       if (armed_ref) model_apply_now(realign_boundary, armed_offset_ref);
@@ -1099,6 +1234,9 @@ module tb_abq_slot;
       fail($sformatf("offset in effect %0d, expected %0d", slot_ctl.offset_active, offset_ref));
     end
     if (slot_ctl.offset_pending != armed_ref) fail("offset pending flag wrong");
+    if (lone_seen != lone_expected) begin
+      fail($sformatf("%0d lone reconfig marks, expected %0d", lone_seen, lone_expected));
+    end
   endtask
 
   // ---------------------------------------------------------------------
@@ -1387,6 +1525,95 @@ module tb_abq_slot;
     finish_stream();
   endtask
 
+  // Frame marks: writes of each kind, alone, together, of the same values
+  // and while RUN = 0, and restarts while running and stopped
+  task automatic test_marks();
+    rate_pm = 400;
+    double_pm = 300;
+    throttle_pm = 50;
+    bring_up(3, 100, 0, 0, 30, 0, 30);
+    wait_cycles(frame_cycles(1.5));
+
+    pause();
+    write_decoy(random_decoy());
+    resume();
+    wait_cycles(frame_cycles(1.2));
+    pause();
+    write_decoy(decoy_reg);
+    resume();
+    wait_cycles(frame_cycles(1.2));
+    pause();
+    write_config(len_m1_reg, marker_reg, gate_start_reg, gate_end_reg, ap_reg);
+    resume();
+    wait_cycles(frame_cycles(1.2));
+
+    // Two writes in one frame give one mark, and frames without a write none
+    pause();
+    write_decoy(random_decoy());
+    wait_cycles(7);
+    write_config(len_m1_reg, marker_reg, 100, 900, ap_reg);
+    resume();
+    wait_cycles(frame_cycles(2.3));
+
+    // Restarts, one with a write in the same frame
+    pause();
+    restart_servo();
+    resume();
+    wait_cycles(frame_cycles(2.6));
+    pause();
+    restart_servo();
+    write_decoy(random_decoy());
+    resume();
+    wait_cycles(frame_cycles(2.6));
+
+    // While RUN = 0 every write gives a lone mark, except one that RUN
+    // meets in the next cycle
+    pause();
+    set_run(1'b0);
+    wait_cycles(10);
+    write_decoy(random_decoy());
+    wait_cycles(10);
+    write_config(len_m1_reg, marker_reg, 200, 1900, ap_reg);
+    wait_cycles(3);
+    write_decoy(decoy_reg);
+    wait_cycles(1);
+    write_decoy(random_decoy());
+    set_run(1'b1);
+    resume();
+    wait_cycles(frame_cycles(1.5));
+
+    // A write while running, taken when RUN falls
+    pause();
+    write_decoy(random_decoy());
+    wait_cycles(5);
+    set_run(1'b0);
+    wait_cycles(20);
+    set_run(1'b1);
+    resume();
+    wait_cycles(frame_cycles(1.5));
+
+    // A restart while RUN = 0, whose frame start is not sent
+    pause();
+    set_run(1'b0);
+    restart_servo();
+    resume();
+    wait_cycles(frame_cycles(1.6));
+    pause();
+    set_run(1'b1);
+    resume();
+    wait_cycles(frame_cycles(1.5));
+    finish_stream();
+    if (restarts_seen < 2 || reconfigs_seen < 5 || lone_seen < 5 || lone_dropped != 1) begin
+      fail($sformatf(
+           "%0d restart marks, %0d reconfig marks, %0d lone and %0d dropped",
+           restarts_seen,
+           reconfigs_seen,
+           lone_seen,
+           lone_dropped
+           ));
+    end
+  endtask
+
   // A restart late in a frame, where the uncovered records and the first
   // records of the new epochs would wrap below the last slot in frame; an
   // armed offset takes effect at the restart
@@ -1545,6 +1772,9 @@ module tb_abq_slot;
     gate_end_reg = 0;
     ap_reg = 0;
     sift_reg = sift_reset_value();
+    decoy_reg = DECOY_CFG_RESET;
+    config_write_reg = 1'b0;
+    decoy_write_reg = 1'b0;
     dco_shift_reg = DCO_SHIFT_DEFAULT;
     set_period(PERIOD_NOMINAL);
     paused = 1'b0;
@@ -1571,6 +1801,7 @@ module tb_abq_slot;
       "lazy": test_lazy();
       "run": test_run();
       "restart": test_restart();
+      "marks": test_marks();
       "restart_floor": test_restart_floor();
       "reset": test_reset();
       "random": test_random();
@@ -1580,13 +1811,15 @@ module tb_abq_slot;
     endcase
     if (test_name != "recip") check_end();
     if (run_falls_seen > run_falls_written || run_falls_seen + 1 < run_falls_written) begin
-      fail($sformatf("rec.run fell %0d times for %0d falls of RUN", run_falls_seen,
-                     run_falls_written));
+      fail($sformatf(
+           "rec.run fell %0d times for %0d falls of RUN", run_falls_seen, run_falls_written));
     end
     $display("FIGURE run falls %0d written %0d on the record path", run_falls_written,
              run_falls_seen);
     $display("%0d records, %0d frame starts, %0d realignments, %0d merge holds in %0d cycles",
              records_seen, frame_starts_seen, realigns_seen, holds_seen, cycle);
+    $display("marks: %0d restart and %0d reconfig on frame starts, %0d lone reconfig",
+             restarts_seen, reconfigs_seen, lone_seen);
     if (errors == 0) begin
       $display("TEST PASSED");
     end else begin

@@ -1,5 +1,5 @@
 // Checker of the slot map: merge hold, record order and pairing, the
-// frame counter, the skid queue and epoch coverage
+// frame counter, the skid queue, epoch coverage and the frame marks
 module abq_slot_map_chk (
     input logic clk,
     input logic rst_n,
@@ -12,6 +12,12 @@ module abq_slot_map_chk (
     input logic rec_frame_start,
     input logic [abq_pkg::LANES-1:0] rec_covered,
     input abq_pkg::sift_cfg_t rec_sift_cfg,
+    input logic rec_run,
+    input logic rec_restart,
+    input logic rec_reconfig,
+    input abq_pkg::decoy_cfg_t rec_decoy_cfg,
+    input abq_pkg::decoy_cfg_t ctl_decoy,
+    input logic ctl_decoy_write,
     input abq_slot_pkg::len_t out_len,
     input logic [abq_pkg::FRAME_W-1:0] frame_number,
     input logic queue_overflow,
@@ -81,6 +87,29 @@ module abq_slot_map_chk (
   assert property (@(posedge clk) disable iff (!rst_n)
       rec_valid[0] && !rec_frame_start && sift_cfg_known |-> rec_sift_cfg == sift_cfg_last)
   else $error("slot map: sifting settings changed inside a frame");
+
+  // Marks: restart only on a frame start, reconfig on a frame start or
+  // alone outside a run, where no record can meet it
+  assert property (@(posedge clk) disable iff (!rst_n) rec_restart |-> rec_frame_start)
+  else $error("slot map: restart mark without a frame start");
+
+  assert property (@(posedge clk) disable iff (!rst_n)
+      rec_reconfig |-> rec_frame_start || !rec_run && rec_valid == '0)
+  else $error("slot map: reconfig mark alone inside a run");
+
+  // Inside a run the decoy settings change only on a frame start marked
+  // reconfig, and the register file changes them only with a write pulse
+  assert property (@(posedge clk) disable iff (!rst_n) rec_run && $past(
+      rec_run
+  ) && rec_decoy_cfg != $past(
+      rec_decoy_cfg
+  ) |-> rec_frame_start && rec_reconfig)
+  else $error("slot map: decoy settings changed without a reconfig frame start");
+
+  assert property (@(posedge clk) disable iff (!rst_n) ctl_decoy != $past(
+      ctl_decoy
+  ) |-> ctl_decoy_write)
+  else $error("slot map: written decoy settings changed with no write pulse");
 
   // The frame counter moves by one at a time
   assert property (@(posedge clk) disable iff (!rst_n) frame_number == $past(
@@ -219,6 +248,12 @@ bind abq_slot_map abq_slot_map_chk u_slot_map_chk (
     .rec_frame_start(rec.frame_start),
     .rec_covered    (rec.covered),
     .rec_sift_cfg   (rec.sift_cfg),
+    .rec_run        (rec.run),
+    .rec_restart    (rec.restart),
+    .rec_reconfig   (rec.reconfig),
+    .rec_decoy_cfg  (rec.decoy_cfg),
+    .ctl_decoy      (ctl.decoy),
+    .ctl_decoy_write(ctl.decoy_write),
     .out_len        (u_out.len),
     .frame_number   (ctl.frame_number),
     .queue_overflow (queue_overflow),

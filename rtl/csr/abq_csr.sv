@@ -70,6 +70,7 @@ module abq_csr (
   logic [APB_DATA_W-1:0] sift_rdata;
   logic sift_hit;
   logic sift_error;
+  logic sift_write;
 
   logic table_hit;
   logic table_done;
@@ -274,6 +275,7 @@ module abq_csr (
       .hit         (slot_hit),
       .error       (slot_error),
       .run         (run),
+      .sift_write  (sift_write),
       .slot        (slot),
       .fsync       (fsync),
       .fs_hist_drop(fs_hist_drop)
@@ -328,18 +330,23 @@ module abq_csr (
   );
 
   abq_csr_sift u_sift (
-      .clk         (clk),
-      .rst_n       (rst_n),
-      .addr        (apb.paddr),
-      .write       (apb.pwrite),
-      .wdata       (apb.pwdata),
-      .wmask       (wmask),
-      .write_commit(write_commit),
-      .rdata       (sift_rdata),
-      .hit         (sift_hit),
-      .error       (sift_error),
-      .sift        (sift),
-      .settings    (slot.sift)
+      .clk           (clk),
+      .rst_n         (rst_n),
+      .addr          (apb.paddr),
+      .write         (apb.pwrite),
+      .wdata         (apb.pwdata),
+      .wmask         (wmask),
+      .write_commit  (write_commit),
+      .rdata         (sift_rdata),
+      .hit           (sift_hit),
+      .error         (sift_error),
+      .sift          (sift),
+      .settings      (slot.sift),
+      .settings_write(sift_write)
   );
+
+  // No decoy register bank yet: the slot map commits the reset settings
+  assign slot.decoy = DECOY_CFG_RESET;
+  assign slot.decoy_write = 1'b0;
 
 endmodule

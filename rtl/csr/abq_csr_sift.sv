@@ -20,7 +20,8 @@ module abq_csr_sift (
     output logic                           error,
 
     abq_sift_ctl_if.csr sift,
-    output abq_pkg::sift_cfg_t settings
+    output abq_pkg::sift_cfg_t settings,
+    output logic settings_write
 );
   import abq_pkg::*;
 
@@ -138,6 +139,16 @@ module abq_csr_sift (
       if (seed_write) begin
         seed_mark <= !seed_mark;
       end
+    end
+  end
+
+  // Write pulse of the settings, in step with the new value
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      settings_write <= 1'b0;
+    end else begin
+      settings_write <= write_commit && |wmask && addr inside {REG_SIFT_CTRL, REG_SIFT_MAP,
+          REG_SIFT_EARLY, REG_SIFT_LATE, REG_SIFT_ACCEPT, REG_SIFT_SEED};
     end
   end
 

@@ -20,6 +20,7 @@ module abq_csr_slot (
     output logic                           error,
 
     input logic run,
+    input logic sift_write,
     abq_slot_ctl_if.csr slot,
     abq_fsync_ctl_if.csr fsync,
 
@@ -242,6 +243,22 @@ module abq_csr_slot (
     end
   end
 
+  // Write pulse of the settings that shape the records, in step with the
+  // new value; a write of the same value counts too
+  logic config_write;
+  logic config_pulse;
+
+  assign config_write = write_commit && |wmask
+      && addr inside {REG_FRAME_CFG, REG_GATE_CFG, REG_AP_WINDOW};
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      config_pulse <= 1'b0;
+    end else begin
+      config_pulse <= config_write;
+    end
+  end
+
   // Frame number high half, latched by a FRAME_NUM_LO read
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -258,6 +275,7 @@ module abq_csr_slot (
   assign slot.gate_start = gate_start;
   assign slot.gate_end = gate_end;
   assign slot.ap_window = ap_window;
+  assign slot.config_write = config_pulse || sift_write;
   assign slot.offset_arm = offset_arm_pulse;
   assign slot.offset = offset;
 

@@ -1,4 +1,7 @@
-// Registers of the slot map: written values and status
+// Registers of the slot map: written values and status. config_write and
+// decoy_write pulse in the first cycle in which a taken write with a byte
+// strobe shows its value: config_write for FRAME_CFG, GATE_CFG, AP_WINDOW
+// and the SIFT settings, decoy_write for DECOY_CTRL and DECOY_CFG.
 interface abq_slot_ctl_if;
   import abq_pkg::*;
 
@@ -9,6 +12,9 @@ interface abq_slot_ctl_if;
   logic [PHASE_W-1:0] gate_end;
   logic [GAP_W-1:0] ap_window;
   sift_cfg_t sift;
+  logic config_write;
+  decoy_cfg_t decoy;
+  logic decoy_write;
   logic offset_arm;
   logic [SLOT_W-1:0] offset;
   logic [FRAME_W-1:0] frame_number;
@@ -23,6 +29,9 @@ interface abq_slot_ctl_if;
       output gate_end,
       output ap_window,
       output sift,
+      output config_write,
+      output decoy,
+      output decoy_write,
       output offset_arm,
       output offset,
       input frame_number,
@@ -37,6 +46,9 @@ interface abq_slot_ctl_if;
       input gate_end,
       input ap_window,
       input sift,
+      input config_write,
+      input decoy,
+      input decoy_write,
       input offset_arm,
       input offset,
       output frame_number,

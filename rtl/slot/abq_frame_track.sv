@@ -18,6 +18,7 @@ module abq_frame_track (
     // Shadowed configuration, RUN and offset requests
     input logic                                           run,
     input abq_slot_pkg::frame_cfg_t                       shadow,
+    input logic                                           config_write,
     input logic                                           arm_ctl,
     input logic                     [abq_pkg::SLOT_W-1:0] offset_ctl,
     input logic                                           arm_sync,
@@ -213,6 +214,24 @@ module abq_frame_track (
     end
   end
 
+  // Marks: a commit that takes a write, and the first frame start after a
+  // restart of the epochs
+  logic config_written;
+  logic config_pending;
+  logic restart_seen;
+
+  assign config_pending = config_written || config_write;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      config_written <= 1'b0;
+      restart_seen   <= 1'b0;
+    end else begin
+      config_written <= config_pending && !(fire || commit_idle);
+      restart_seen   <= rebase || restart_seen && !fire;
+    end
+  end
+
   // Slots in frame, never below the previous record's
   logic [SLOT_W-1:0] slot_current;
   logic [SLOT_W-1:0] slot_second;
@@ -264,7 +283,8 @@ module abq_frame_track (
           gate_start: '0,
           gate_end: '0,
           ap_window: '0,
-          sift: SIFT_CFG_RESET
+          sift: SIFT_CFG_RESET,
+          decoy: DECOY_CFG_RESET
       };
       len <= LEN_RESET;
       next_pos <= '0;
@@ -400,19 +420,27 @@ module abq_frame_track (
     end
   end
 
-  // Placed cycle. A frame start carries the sifting settings of the frame
-  // it opens, so that the sifting unit sees the new frame's mode with it.
+  // Placed cycle. A frame start carries the sifting and decoy settings of
+  // the frame it opens, so that the units after the slot map see the new
+  // frame's mode with it. The decoy settings also change with a lone
+  // reconfig mark while RUN = 0.
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       out.frame_start  <= 1'b0;
+      out.restart      <= 1'b0;
+      out.reconfig     <= 1'b0;
       out.rec[0].valid <= 1'b0;
       out.rec[1].valid <= 1'b0;
       out.cfg.sift     <= SIFT_CFG_RESET;
+      out.cfg.decoy    <= DECOY_CFG_RESET;
     end else begin
       out.frame_start  <= fire;
+      out.restart      <= fire && restart_seen;
+      out.reconfig     <= (fire || commit_idle) && config_pending;
       out.rec[0].valid <= emit_current;
       out.rec[1].valid <= emit_second;
       out.cfg.sift     <= fire ? sift_next : cfg.sift;
+      out.cfg.decoy    <= fire || commit_idle ? shadow.decoy : cfg.decoy;
     end
     out.realign <= armed;
     out.info <= fire_by_watermark ? in_entry.info : head.info;

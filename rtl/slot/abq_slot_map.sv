@@ -272,7 +272,8 @@ module abq_slot_map (
           gate_start: ctl.gate_start,
           gate_end: ctl.gate_end,
           ap_window: ctl.ap_window,
-          sift: ctl.sift
+          sift: ctl.sift,
+          decoy: ctl.decoy
       };
 
   abq_frame_track u_frame (
@@ -283,6 +284,7 @@ module abq_slot_map (
       .in_w_pos      (mark_pos),
       .run           (ctl.run),
       .shadow        (shadow),
+      .config_write  (ctl.config_write || ctl.decoy_write),
       .arm_ctl       (ctl.offset_arm),
       .offset_ctl    (ctl.offset),
       .arm_sync      (offset.arm),

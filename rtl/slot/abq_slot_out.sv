@@ -85,21 +85,30 @@ module abq_slot_out (
     end
   end
 
-  // Records, gated by RUN, and the sifting settings of their frame in every
-  // cycle
+  // Records and the restart mark, gated by RUN, and the settings of their
+  // frame in every cycle. A reconfig mark goes out with its frame start, or
+  // alone while RUN = 0, so a lone mark never meets a record. A lone mark
+  // that meets the rise of RUN is dropped, because the new run opens with
+  // the new settings anyway.
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       rec.valid <= '0;
       rec.frame_start <= 1'b0;
+      rec.restart <= 1'b0;
+      rec.reconfig <= 1'b0;
       rec.run <= 1'b0;
       rec.sift_cfg <= SIFT_CFG_RESET;
+      rec.decoy_cfg <= DECOY_CFG_RESET;
     end else begin
       rec.frame_start <= placed.frame_start && run;
+      rec.restart <= placed.restart && run;
+      rec.reconfig <= placed.reconfig && (placed.frame_start || !run);
       rec.run <= run;
       for (int lane = 0; lane < LANES; lane++) begin
         rec.valid[lane] <= (placed.frame_start || placed.rec[lane].valid) && run;
       end
-      rec.sift_cfg <= placed.cfg.sift;
+      rec.sift_cfg  <= placed.cfg.sift;
+      rec.decoy_cfg <= placed.cfg.decoy;
     end
     rec.word <= word;
     rec.mapped_slot <= slot_mapped;
@@ -107,9 +116,6 @@ module abq_slot_out (
   end
 
   assign rec.slot_class = '0;
-  assign rec.restart = 1'b0;
-  assign rec.reconfig = 1'b0;
-  assign rec.decoy_cfg = DECOY_CFG_RESET;
 
   // A whole-slot gate gives no residuals: light spread over the slot has a
   // phase mean with no restoring force, and the photon offset would walk.

@@ -79,6 +79,7 @@ package abq_slot_pkg;
     logic [PHASE_W-1:0] gate_end;
     logic [GAP_W-1:0] ap_window;
     sift_cfg_t sift;
+    decoy_cfg_t decoy;
   } frame_cfg_t;
 
   // A detection placed in its frame
@@ -92,10 +93,13 @@ package abq_slot_pkg;
     pos_t slot_raw;
   } placed_t;
 
-  // One output cycle of the frame stage: detections or a frame start
+  // One output cycle of the frame stage: detections or a frame start, and
+  // the marks of the commit and of an epoch restart
   typedef struct packed {
     placed_t [LANES-1:0] rec;
     logic frame_start;
+    logic restart;
+    logic reconfig;
     logic realign;
     servo_info_t info;
     logic [FRAME_W-1:0] frame;
