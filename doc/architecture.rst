@@ -736,6 +736,21 @@ output register, and after that BUSY and the DMA's own IDLE take over.
 The register file's sift_hold, which kept the DMA's RUN up a cycle past
 BUSY, is gone: the DMA acts on the rec.run it receives.
 
+The decoy tap leaves the packing stage through a register, so it shows a
+group three cycles after the record, frame start or end of run that
+closed it reached the unit. Each lane carries at most one closed group,
+lane 0 first, with its outcome, the class of its first record (every
+member shares the slot, so also its class) and the basis of its event.
+The basis is taken here because a squashed group of mixed bases gets its
+basis from the generator in this stage. A dropped multi-click makes no
+token, so the group stage marks it on its lane for the tap. Frame starts
+and ends of run reach the tap in the cycle of the groups they close.
+Those that pass straight through, in a frame that is not sifted, take a
+two-stage delay line beside the stages, so they come just as late and
+the tap keeps stream order across the two paths. Each record's class also
+rides through the stages and the output queue, so out.slot_class is right
+for raw records and frame starts, and is 0 for sifted words.
+
 At most one squashed event reaches the packer in a cycle, because a
 group that lane 0 opens has one member when lane 1 closes it. The
 generator still takes one or two steps by the number of squashed
@@ -756,8 +771,10 @@ nothing and takes one cycle, that the unit is busy while it holds
 anything, that records travel only inside a run at both ends, that the
 run state falls at the output only with the queue empty or in the gap
 after a run, that packing
-neither loses nor duplicates an event and that the queue gives its words
-back in order.
+neither loses nor duplicates an event, that the queue gives its words
+back in order, and that the tap fills lane 0 first, shows every frame
+start and end of run three cycles after the input and carries exactly
+the groups counted, by outcome and by basis.
 
 DMA
 ---

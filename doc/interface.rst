@@ -2156,6 +2156,13 @@ generator below. Where the members share one basis the event keeps that
 basis, and where they do not the basis is random too. The event's slot
 is the slot in frame of the group's first record.
 
+Every closed group also goes to the decoy counters, in stream order among
+the frame starts and ends of run, with its outcome (event, squashed
+multi-click or dropped multi-click), the decoy class of its first record
+and a basis. The basis is that of the event, random for a squashed group
+of mixed bases, and that of the first record for a dropped multi-click.
+The groups that a frame start or the end of a run closes come before it.
+
 The random bits come from a 32-bit xorshift generator with state x. A
 squashed group steps it once, in stream order, by
 

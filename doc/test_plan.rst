@@ -292,6 +292,14 @@ Features and tests
      - ``slot_marks``, ``slot_restart``, ``slot_config``, ``slot_random*``,
        ``csr_config_write``, ``csr_random``
      - none
+   * - Decoy tap of the sifting unit: every closed group in stream order
+       with its class, basis and outcome (event, squashed, dropped), the
+       frame starts and ends of run among them, sifted and passed
+       straight through, three cycles after the input, against the unit
+       bench's model; out.slot_class of raw, frame-start and passed
+       records
+     - ``sift_*``
+     - none
    * - Sifted stream with the ring full, and with a bus error whose error
        state lasts over 64 frames of 256 slots: drop markers, lost words
        counted, every surviving event placed in its frame by the frame rule
@@ -416,6 +424,12 @@ as hit when any test of the set hits it.
    * - ``path_cg`` (abq_sift)
      - records passed straight through and held back in the pipeline
      - ``sift_disabled``, ``sift_kinds``, ``top_sift_commit``
+   * - ``tap_cg`` (abq_sift)
+     - a group of each outcome (event, squashed, dropped) on each tap
+       lane, a group closed by a frame start and by the end of a run,
+       and a frame start and an end of run passed straight through
+     - ``sift_multi_drop``, ``sift_multi_squash``, ``sift_frames``,
+       ``sift_run_stop``
 
 Frame starts always leave as a pair, first word on lane 0 and second
 word on lane 1, so the other two lane and kind pairs have no bin.
@@ -457,8 +471,9 @@ The proofs run with ``make formal``. Each file gives its size and depth.
        precompute, settings, count and hits free; k-induction of depth 6
    * - formal/sift.sby
      - the sifting unit's grouping and packing lose and duplicate no
-       event and keep their order, and its output queue never holds more
-       than four words
+       event and keep their order, every closed group reaches the decoy
+       tap exactly once, a cycle after it closes, and its output queue
+       never holds more than four words
      - group stage, packer and queue at full size with the input stage
        free; order by k-induction of depth 8 over the first 65,533 kept
        records after reset, the queue unbounded (PDR)

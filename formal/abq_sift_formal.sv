@@ -1,7 +1,8 @@
 // Harness of the sifting unit's group stage, packer and output queue. The
 // classified stage is free every cycle; each kept record carries a fresh
 // identity in its slot field, so the events leaving in words must show
-// strictly rising identities, and counts tie groups and words together.
+// strictly rising identities, and counts tie groups, the decoy tap and words
+// together.
 module abq_sift_formal #(
     parameter int unsigned ID_W = 16,
     parameter bit PROVE_QUEUE = 1'b1,
@@ -26,6 +27,10 @@ module abq_sift_formal #(
   logic [SIFT_COUNT_W:0] word_events;
   logic [LANES-1:0] pop_valid;
   record_t [LANES-1:0] pop_word;
+  logic [LANES-1:0][DECOY_CLASS_W-1:0] pop_slot_class;
+  tap_group_t [LANES-1:0] tap_groups;
+  logic tap_frame_start;
+  logic tap_run_end;
   logic pop_frame_start;
   logic [FILL_W-1:0] fill;
   logic [QUEUE_PORTS-1:0] write_valid;
@@ -48,15 +53,20 @@ module abq_sift_formal #(
   );
 
   abq_sift_pack u_pack (
-      .clk          (clk),
-      .rst_n        (rst_n),
-      .grouped      (grouped),
-      .push_valid   (push_valid),
-      .push_entry   (push_entry),
-      .push_run_end (push_run_end),
-      .closed_counts(closed_counts),
-      .word_open    (word_open),
-      .word_events  (word_events)
+      .clk               (clk),
+      .rst_n             (rst_n),
+      .grouped           (grouped),
+      .passed_frame_start(1'b0),
+      .passed_run_end    (1'b0),
+      .push_valid        (push_valid),
+      .push_entry        (push_entry),
+      .push_run_end      (push_run_end),
+      .closed_counts     (closed_counts),
+      .word_open         (word_open),
+      .word_events       (word_events),
+      .tap_groups        (tap_groups),
+      .tap_frame_start   (tap_frame_start),
+      .tap_run_end       (tap_run_end)
   );
 
   abq_sift_queue u_queue (
@@ -67,6 +77,7 @@ module abq_sift_formal #(
       .push_run_end   (push_run_end),
       .pop_valid      (pop_valid),
       .pop_word       (pop_word),
+      .pop_slot_class (pop_slot_class),
       .pop_frame_start(pop_frame_start),
       .fill           (fill),
       .write_valid    (write_valid),
@@ -160,6 +171,24 @@ module abq_sift_formal #(
     end else begin
       opened <= opened + TALLY_W'(opened_now);
       closed <= closed + TALLY_W'(closed_now);
+    end
+  end
+
+  // Groups on the decoy tap, one cycle after they close, against those
+  // closed: every closed group reaches the tap exactly once
+  logic [TALLY_W-1:0] tapped = '0;
+  logic [1:0] tapped_now;
+  logic [1:0] closed_before = '0;
+
+  assign tapped_now = 2'(tap_groups[0].valid) + 2'(tap_groups[1].valid);
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      tapped <= '0;
+      closed_before <= '0;
+    end else begin
+      tapped <= tapped + TALLY_W'(tapped_now);
+      closed_before <= closed_now;
     end
   end
 
@@ -285,6 +314,9 @@ module abq_sift_formal #(
         assert (opened - closed - TALLY_W'(closed_now) == TALLY_W'(group_open));
         assert (order_ok);
         assert (chain_ok);
+        assert (tapped_now == closed_before);
+        assert (tapped + TALLY_W'(tapped_now) == closed);
+        assert (!tap_groups[1].valid || tap_groups[0].valid);
       end
     end
   end

@@ -4,9 +4,11 @@
 # the one before, as the record path sends it.
 # order: no event is lost or duplicated in grouping (groups opened less groups
 # closed is the open group) or in packing (events handed on less those in
-# pushed words is the open word), and events leave in words in the order of
-# their groups. Kept records carry fresh 16-bit identities in their slot
-# field, so the result covers the first 65,533 kept records after reset.
+# pushed words is the open word), events leave in words in the order of
+# their groups, and every closed group reaches the decoy tap exactly once,
+# the cycle after it closes. Kept records carry fresh 16-bit identities in
+# their slot field, so the result covers the first 65,533 kept records
+# after reset.
 # k-induction of depth 8, with lemmas that place the open word, the tokens
 # and the open group between the last event out and the next identity.
 # queue: the output queue never holds more than four words after a cycle's

@@ -86,6 +86,7 @@ module abq_top (
   abq_acq_handoff_if acq_handoff ();
   abq_gate_ctl_if gate_ctl ();
   abq_sift_ctl_if sift_ctl ();
+  abq_decoy_tap_if decoy_tap ();
 
   // APB
   assign apb.psel = psel;
@@ -209,14 +210,16 @@ module abq_top (
       .resid (resid)
   );
 
-  // Sifting; statistics and frame sync read the records before it
+  // Sifting; statistics and frame sync read the records before it. No unit
+  // reads the decoy tap yet, and its lint waiver says so.
   abq_sift u_sift (
       .clk     (clk),
       .rst_n   (rst_n),
       .in      (rec),
       .out     (rec_dma),
       .ctl     (sift_ctl),
-      .snapshot(stats_ctl)
+      .snapshot(stats_ctl),
+      .tap     (decoy_tap)
   );
 
   abq_dma #(

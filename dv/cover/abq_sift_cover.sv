@@ -1,5 +1,5 @@
 // Cover points of the sifting unit: words into and out of the queue, its
-// fill, the tokens of a cycle and the ways a word closes
+// fill, the tokens of a cycle, the ways a word closes and the decoy tap
 module abq_sift_cover
   import abq_pkg::*;
   import abq_sift_pkg::*;
@@ -14,7 +14,11 @@ module abq_sift_cover
     input logic [QUEUE_PORTS-1:0] push_valid,
     input logic [FILL_W-1:0] fill,
     input logic [LANES-1:0] out_valid,
-    input logic out_frame_start
+    input logic out_frame_start,
+    input tap_group_t [LANES-1:0] tap_groups,
+    input logic tap_frame_start,
+    input logic tap_run_end,
+    input logic passed
 );
 
   // Words pushed, the fill before them and the words sent
@@ -48,7 +52,44 @@ module abq_sift_cover
     cp_path: coverpoint straight {bins held_back = {1'b0}; bins straight = {1'b1};}
   endgroup
 
+  // Decoy tap: each outcome on either lane, two groups in a cycle, groups
+  // closed by a frame start and by the end of a run, and frame starts and
+  // ends of run that passed straight through
+  covergroup tap_cg with function sample (
+      int first, int second, logic frame_start, logic run_end, logic passed_straight
+  );
+    cp_first: coverpoint first {
+      bins event_group = {TAP_CODE_EVENT};
+      bins squashed = {TAP_CODE_SQUASHED};
+      bins dropped = {TAP_CODE_DROPPED};
+    }
+    cp_second: coverpoint second {
+      bins event_group = {TAP_CODE_EVENT};
+      bins squashed = {TAP_CODE_SQUASHED};
+      bins dropped = {TAP_CODE_DROPPED};
+    }
+    cp_close: coverpoint {
+      frame_start, run_end
+    } iff (first >= 0) {
+      bins by_frame_start = {2'b10}; bins by_run_end = {2'b01};
+    }
+    cp_passed: coverpoint {
+      frame_start, run_end
+    } iff (passed_straight) {
+      bins frame_start = {2'b10}; bins run_end = {2'b01};
+    }
+  endgroup
+
   queue_cg  queue = new();
+  tap_cg    tap = new();
+
+  // A passed frame start or end of run reaches the tap a cycle after it
+  // reaches the packer
+  logic passed_last;
+
+  always_ff @(posedge clk) begin
+    passed_last <= rst_n && passed;
+  end
   tokens_cg tokens = new();
   path_cg   path = new();
 
@@ -68,6 +109,11 @@ module abq_sift_cover
                       grouped.tokens[1].kind == TOKEN_EVENT && grouped.tokens[1].event_data.multi);
       end
       if (!enable && |out_valid) path.sample(bypass);
+      if (tap_groups[0].valid || tap_frame_start || tap_run_end) begin
+        tap.sample(tap_groups[0].valid ? int'(tap_groups[0].kind) : -1,
+                   tap_groups[1].valid ? int'(tap_groups[1].kind) : -1, tap_frame_start,
+                   tap_run_end, passed_last);
+      end
     end
   end
 
@@ -82,5 +128,9 @@ bind abq_sift abq_sift_cover u_sift_cover (
     .push_valid     (push_valid),
     .fill           (fill),
     .out_valid      (out.valid),
-    .out_frame_start(out.frame_start)
+    .out_frame_start(out.frame_start),
+    .tap_groups     (tap_groups),
+    .tap_frame_start(tap.frame_start),
+    .tap_run_end    (tap.run_end),
+    .passed         (passed_frame_start[1] || passed_run_end[1])
 );

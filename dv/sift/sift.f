@@ -2,6 +2,7 @@
 ../../rtl/if/abq_record_if.sv
 ../../rtl/if/abq_sift_ctl_if.sv
 ../../rtl/if/abq_stats_ctl_if.sv
+../../rtl/if/abq_decoy_tap_if.sv
 ../../rtl/sift/abq_sift_pkg.sv
 ../../rtl/sift/abq_sift_classify.sv
 ../../rtl/sift/abq_sift_group.sv

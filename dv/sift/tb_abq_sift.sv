@@ -1,5 +1,6 @@
-// Sifting unit testbench: a slot-map-like record stream in, every output word
-// and every count checked against a reference model of the specification
+// Sifting unit testbench: a slot-map-like record stream in, every output word,
+// every count and the decoy tap checked against a reference model of the
+// specification
 module tb_abq_sift #(
     parameter int unsigned COUNT_W = 32
 );
@@ -18,6 +19,7 @@ module tb_abq_sift #(
   abq_record_if out_rec ();
   abq_sift_ctl_if ctl ();
   abq_stats_ctl_if snapshot ();
+  abq_decoy_tap_if tap ();
 
   abq_sift #(
       .COUNT_W(COUNT_W)
@@ -27,7 +29,8 @@ module tb_abq_sift #(
       .in      (in_rec),
       .out     (out_rec),
       .ctl     (ctl),
-      .snapshot(snapshot)
+      .snapshot(snapshot),
+      .tap     (tap)
   );
 
   always #1.302 clk = !clk;
@@ -38,6 +41,7 @@ module tb_abq_sift #(
 
   typedef struct {
     record_t word;
+    int slot_class;
     bit frame_first;
     bit timed;
     longint arrival;
@@ -60,6 +64,29 @@ module tb_abq_sift #(
   bit g_multi;
   bit g_mixed;
   bit g_squash;
+  int g_class;
+
+  // Decoy tap: closed groups with their class, basis and outcome, frame
+  // starts and ends of run, in stream order, each due three cycles after
+  // the input cycle that closed or carried it
+  typedef enum {
+    TAP_ITEM_EVENT,
+    TAP_ITEM_SQUASHED,
+    TAP_ITEM_DROPPED,
+    TAP_ITEM_FRAME_START,
+    TAP_ITEM_RUN_END
+  } tap_item_e;
+
+  typedef struct {
+    tap_item_e item;
+    int slot_class;
+    int basis;
+    longint due;
+  } tap_expect_t;
+
+  tap_expect_t tap_expected[$];
+  longint tap_groups_seen;
+  longint tap_marks_seen;
 
   // Open word
   bit w_open;
@@ -118,8 +145,18 @@ module tb_abq_sift #(
     total_count[index] += amount;
   endfunction
 
+  function automatic void push_tap(tap_item_e item, int slot_class, int basis, longint cycle);
+    tap_expect_t entry;
+    entry.item = item;
+    entry.slot_class = slot_class;
+    entry.basis = basis;
+    entry.due = cycle + 3;
+    tap_expected.push_back(entry);
+  endfunction
+
   function automatic void model_reset();
     expected.delete();
+    tap_expected.delete();
     g_open = 0;
     w_open = 0;
     generator = 32'd1;
@@ -209,9 +246,11 @@ module tb_abq_sift #(
     return word;
   endfunction
 
-  function automatic void push_word(record_t word, bit frame_first, bit timed, longint arrival);
+  function automatic void push_word(record_t word, int slot_class, bit frame_first, bit timed,
+                                    longint arrival);
     expect_t entry;
     entry.word = word;
+    entry.slot_class = slot_class;
     entry.frame_first = frame_first;
     entry.timed = timed;
     entry.arrival = arrival;
@@ -225,7 +264,7 @@ module tb_abq_sift #(
 
   function automatic void close_word(longint cycle);
     if (w_open) begin
-      push_word(sifted_word(), 0, 0, cycle);
+      push_word(sifted_word(), 0, 0, 0, cycle);
       add_count(cycle + 2, SIFT_CNT_WORDS, 1);
       w_open = 0;
     end
@@ -257,6 +296,7 @@ module tb_abq_sift #(
     g_open = 0;
     if (g_multi && !g_squash) begin
       add_count(cycle + 2, SIFT_CNT_MULTI_DROP, 1);
+      push_tap(TAP_ITEM_DROPPED, g_class, g_basis, cycle);
       return;
     end
     basis = g_basis;
@@ -268,6 +308,7 @@ module tb_abq_sift #(
       if (g_mixed) basis = generator[1];
     end
     add_count(cycle + 2, SIFT_CNT_EVENTS0 + 2 * basis + bit_value, 1);
+    push_tap(g_multi ? TAP_ITEM_SQUASHED : TAP_ITEM_EVENT, g_class, basis, cycle);
     add_event(g_slot, g_check, (int'(g_multi) << 2) | (basis << 1) | bit_value, cycle);
   endfunction
 
@@ -278,14 +319,17 @@ module tb_abq_sift #(
   // One cycle of input, in stream order
   function automatic void model_cycle(longint cycle, bit run_now, logic [1:0] valid,
                                       record_t word[2], int mapped[2], bit covered[2],
-                                      bit frame_start, sift_cfg_t cfg);
+                                    int slot_class[2],
+                                    bit frame_start,
+                                    sift_cfg_t cfg);
     bit any_record;
     any_record = 0;
     if (frame_start && valid == 2'b11) begin
       close_group(cycle);
       close_word(cycle);
-      push_word(word[0], 1, !bypass_now, cycle);
-      push_word(word[1], 0, !bypass_now, cycle);
+      push_tap(TAP_ITEM_FRAME_START, 0, 0, cycle);
+      push_word(word[0], slot_class[0], 1, !bypass_now, cycle);
+      push_word(word[1], slot_class[1], 0, !bypass_now, cycle);
       any_record = 1;
     end else begin
       for (int lane = 0; lane < 2; lane++) begin
@@ -301,7 +345,7 @@ module tb_abq_sift #(
             || (cfg.drop.in_marker && word[lane][58]) || (cfg.drop.out_of_gate && !word[lane][59]);
         if (!cfg.enable || setting.kind == SIFT_RAW) begin
           close_word(cycle);
-          push_word(word[lane], 0, !bypass_now, cycle);
+          push_word(word[lane], slot_class[lane], 0, !bypass_now, cycle);
           any_record = 1;
         end else if (setting.kind == SIFT_DROP) begin
           add_count(cycle, SIFT_CNT_MODE_DROP, 1);
@@ -345,6 +389,7 @@ module tb_abq_sift #(
               g_multi = 0;
               g_mixed = 0;
               g_squash = cfg.squash;
+              g_class = slot_class[lane];
             end
           end
         end
@@ -556,6 +601,7 @@ module tb_abq_sift #(
 
   logic [1:0] drive_valid;
   record_t drive_word[2];
+  int drive_class[2];
   int drive_mapped[2];
   bit drive_covered[2];
   bit drive_frame_start;
@@ -662,7 +708,10 @@ module tb_abq_sift #(
     end
     in_rec.sift_cfg = cfg_now;
     in_rec.run = run_before;
-    for (int lane = 0; lane < 2; lane++) in_rec.slot_class[lane] = 2'($urandom);
+    for (int lane = 0; lane < 2; lane++) begin
+      drive_class[lane] = $urandom_range(0, DECOY_CLASSES - 1);
+      in_rec.slot_class[lane] = DECOY_CLASS_W'(drive_class[lane]);
+    end
     in_rec.restart = 1'b0;
     in_rec.reconfig = 1'b0;
     in_rec.decoy_cfg = DECOY_CFG_RESET;
@@ -708,9 +757,10 @@ module tb_abq_sift #(
         run_fall_id = input_falls;
       end
       model_cycle(cycle_number, run_before, drive_valid, drive_word, drive_mapped, drive_covered,
-                  drive_frame_start, cfg_now);
+            drive_class, drive_frame_start, cfg_now);
       if (run_seen_model && !run_before) begin
         if (!bypass_expected) model_end(cycle_number);
+        push_tap(TAP_ITEM_RUN_END, 0, 0, cycle_number);
         input_falls++;
       end
       model_pop(cycle_number);
@@ -726,6 +776,7 @@ module tb_abq_sift #(
   always @(negedge clk) begin
     if (!in_reset && rst_n) begin
       check_output();
+      check_tap();
       check_status();
       for (int k = 0; k < SIFT_COUNTERS; k++) begin
         if (longint'(ctl.counts[k]) != copy_count[k]) begin
@@ -789,6 +840,15 @@ module tb_abq_sift #(
       if (out_rec.word[lane] !== entry.word) begin
         fail($sformatf("lane %0d word %h, model %h", lane, out_rec.word[lane], entry.word));
       end
+      if (out_rec.slot_class[lane] !== DECOY_CLASS_W'(entry.slot_class)) begin
+        fail($sformatf(
+             "lane %0d word %h left with class %0d, model %0d",
+             lane,
+             entry.word,
+             out_rec.slot_class[lane],
+             entry.slot_class
+             ));
+      end
       if (entry.frame_first && !(lane == 0 && out_rec.frame_start)) begin
         fail("frame start not on lane 0 of a frame-start cycle");
       end
@@ -809,6 +869,68 @@ module tb_abq_sift #(
       end
     end
     if (expected.size() > queue_high) queue_high = expected.size();
+  endtask
+
+  // The tap in its cycle: the groups on lanes 0 and 1, then a frame start or
+  // the end of a run, each the next the model expects and due now
+  function automatic void tap_next(tap_item_e item, int slot_class, int basis);
+    tap_expect_t entry;
+    if (tap_expected.size() == 0 || tap_expected[0].due > cycle_number) begin
+      fail($sformatf(
+           "tap item %s (class %0d basis %0d) the model does not expect now",
+           item.name(),
+           slot_class,
+           basis
+           ));
+      return;
+    end
+    entry = tap_expected.pop_front();
+    if (entry.due != cycle_number || entry.item != item || entry.slot_class != slot_class
+        || (item <= TAP_ITEM_DROPPED && entry.basis != basis)) begin
+      fail($sformatf(
+           "tap item %s class %0d basis %0d, model %s class %0d basis %0d due at %0d",
+           item.name(),
+           slot_class,
+           basis,
+           entry.item.name(),
+           entry.slot_class,
+           entry.basis,
+           entry.due
+           ));
+    end
+  endfunction
+
+  task automatic check_tap();
+    if (tap.valid[1] && !tap.valid[0]) fail("tap lane 1 valid without lane 0");
+    if (tap.frame_start && tap.run_end) fail("tap frame start and end of run in one cycle");
+    for (int lane = 0; lane < 2; lane++) begin
+      tap_item_e item;
+      if (!tap.valid[lane]) continue;
+      case (tap.kind[lane].name())
+        "TAP_EVENT": item = TAP_ITEM_EVENT;
+        "TAP_SQUASHED": item = TAP_ITEM_SQUASHED;
+        "TAP_DROPPED": item = TAP_ITEM_DROPPED;
+        default: begin
+          fail($sformatf("tap lane %0d kind %0d is no kind", lane, tap.kind[lane]));
+          item = TAP_ITEM_DROPPED;
+        end
+      endcase
+      tap_groups_seen++;
+      tap_next(item, int'(tap.slot_class[lane]), int'(tap.basis[lane]));
+    end
+    if (tap.frame_start) begin
+      tap_marks_seen++;
+      tap_next(TAP_ITEM_FRAME_START, 0, 0);
+    end
+    if (tap.run_end) begin
+      tap_marks_seen++;
+      tap_next(TAP_ITEM_RUN_END, 0, 0);
+    end
+    if (tap_expected.size() > 0 && tap_expected[0].due < cycle_number) begin
+      fail($sformatf(
+           "tap item %s due at %0d never came", tap_expected[0].item.name(), tap_expected[0].due));
+      void'(tap_expected.pop_front());
+    end
   endtask
 
   task automatic check_status();
@@ -911,6 +1033,7 @@ module tb_abq_sift #(
     run_now = 0;
     wait_cycles(40);
     if (expected.size() != 0) fail($sformatf("%0d words never left", expected.size()));
+    if (tap_expected.size() != 0) fail($sformatf("%0d tap items never came", tap_expected.size()));
     if (ctl.busy) fail("busy after the drain");
     if (output_falls != input_falls) begin
       fail($sformatf("the run state fell %0d times at the output for %0d ends of run", output_falls,
@@ -1123,6 +1246,8 @@ module tb_abq_sift #(
              events_out, raw_out, frames_out, bypass_cycles);
     $display("FIGURE latency %0d to %0d cycles, end of run %0d cycles, model backlog %0d",
              latency_low, latency_high, end_of_run_worst, queue_high);
+    $display("FIGURE tap groups %0d, frame starts and ends of run %0d", tap_groups_seen,
+             tap_marks_seen);
     $display("FIGURE counts events %0d %0d %0d %0d squashed %0d multi_drop %0d flag %0d",
              total_count[0], total_count[1], total_count[2], total_count[3], total_count[4],
              total_count[5], total_count[6]);

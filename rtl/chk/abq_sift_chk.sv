@@ -1,6 +1,6 @@
 // Assertions on the sifting unit: the output queue, the output lanes, the
-// pass-through, busy, the run state, and that packing and the queue lose,
-// duplicate and reorder nothing
+// pass-through, busy, the run state, the decoy tap, and that packing and the
+// queue lose, duplicate and reorder nothing
 module abq_sift_chk #(
     parameter  int unsigned COUNT_W = abq_pkg::SIFT_COUNTER_W,
     parameter  int unsigned DEPTH   = abq_sift_pkg::QUEUE_DEPTH,
@@ -31,6 +31,11 @@ module abq_sift_chk #(
     input abq_pkg::record_t [abq_pkg::LANES-1:0] out_word,
     input logic out_frame_start,
     input logic out_run,
+    input logic in_run_end,
+    input abq_sift_pkg::tap_group_t [abq_pkg::LANES-1:0] tap_groups,
+    input logic tap_frame_start,
+    input logic tap_run_end,
+    input abq_sift_pkg::increments_t closed_counts,
     input logic [abq_pkg::SIFT_COUNTERS-1:0][abq_pkg::SIFT_COUNTER_W-1:0] running_count
 );
   import abq_pkg::*;
@@ -118,6 +123,74 @@ module abq_sift_chk #(
   gap_holds_back :
   assert property (@(posedge clk) disable iff (!rst_n) run_gap |-> pop_valid == '0)
   else $error("sift: a word left in the gap after a run");
+
+  // Decoy tap: groups fill lane 0 first, each frame start and end of run
+  // reaches it three cycles after the input, and its groups are the ones
+  // counted, by outcome and by the basis of their events
+  logic [2:0] tap_due_frame_start;
+  logic [2:0] tap_due_run_end;
+  logic [2:0] tap_due_known;
+  int unsigned tap_events;
+  int unsigned tap_squashed;
+  int unsigned tap_dropped;
+  int unsigned tap_basis_one;
+  int unsigned counted_events;
+  int unsigned counted_basis_one;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      tap_due_known <= '0;
+    end else begin
+      tap_due_known <= {tap_due_known[1:0], 1'b1};
+    end
+    tap_due_frame_start <= {tap_due_frame_start[1:0], in_frame_start};
+    tap_due_run_end <= {tap_due_run_end[1:0], in_run_end};
+  end
+
+  always_comb begin
+    tap_events = 0;
+    tap_squashed = 0;
+    tap_dropped = 0;
+    tap_basis_one = 0;
+    for (int lane = 0; lane < LANES; lane++) begin
+      if (tap_groups[lane].valid) begin
+        tap_events += int'(tap_groups[lane].kind != TAP_CODE_DROPPED);
+        tap_squashed += int'(tap_groups[lane].kind == TAP_CODE_SQUASHED);
+        tap_dropped += int'(tap_groups[lane].kind == TAP_CODE_DROPPED);
+        tap_basis_one += int'(tap_groups[lane].kind != TAP_CODE_DROPPED && tap_groups[lane].basis);
+      end
+    end
+    counted_events = 0;
+    for (int index = SIFT_CNT_EVENTS0; index < SIFT_CNT_EVENTS0 + 4; index++) begin
+      counted_events += int'(closed_counts[index]);
+    end
+    counted_basis_one = int'(closed_counts[SIFT_CNT_EVENTS0+2])
+        + int'(closed_counts[SIFT_CNT_EVENTS0+3]);
+  end
+
+  tap_lane_order :
+  assert property (@(posedge clk) disable iff (!rst_n) tap_groups[1].valid |-> tap_groups[0].valid)
+  else $error("sift: tap lane 1 valid without lane 0");
+
+  tap_kind_known :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      (!tap_groups[0].valid || tap_groups[0].kind != 2'd3)
+      && (!tap_groups[1].valid || tap_groups[1].kind != 2'd3))
+  else $error("sift: tap group of no kind");
+
+  tap_marks_in_step :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      tap_due_known[2] |-> tap_frame_start == tap_due_frame_start[2]
+      && tap_run_end == tap_due_run_end[2])
+  else $error("sift: a frame start or end of run reached the tap other than three cycles on");
+
+  tap_groups_counted :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      tap_events == counted_events
+      && tap_squashed == int'(closed_counts[SIFT_CNT_SQUASHED])
+      && tap_dropped == int'(closed_counts[SIFT_CNT_MULTI_DROP])
+      && tap_basis_one == counted_basis_one)
+  else $error("sift: the tap's groups are not the groups counted");
 
   // Events: those handed to the packer, less those in pushed words, are the
   // open word's
@@ -238,5 +311,10 @@ bind abq_sift abq_sift_chk #(
     .out_word       (out.word),
     .out_frame_start(out.frame_start),
     .out_run        (out.run),
+    .in_run_end     (run_end),
+    .tap_groups     (tap_groups),
+    .tap_frame_start(tap.frame_start),
+    .tap_run_end    (tap.run_end),
+    .closed_counts  (closed_counts),
     .running_count  (running_count)
 );

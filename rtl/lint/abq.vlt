@@ -35,3 +35,7 @@ lint_off -rule UNUSEDSIGNAL -file "*rtl/gate/abq_gate_gen.sv" -match "*'kept'*"
 // word only for its bound checker
 lint_off -rule UNUSEDSIGNAL -file "*rtl/sift/abq_sift.sv" -match "*'running_count'*"
 lint_off -rule UNUSEDSIGNAL -file "*rtl/sift/abq_sift.sv" -match "*'word_events'*"
+
+// The sifting unit's decoy tap is instantiated at the top, but no unit reads
+// it until the decoy counters sit on the record path
+lint_off -rule UNUSEDSIGNAL -file "*rtl/if/abq_decoy_tap_if.sv"

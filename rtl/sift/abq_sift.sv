@@ -5,7 +5,8 @@
 // straight to the output register while nothing is held, and through the
 // pipeline as raw records while something is. The run state leaves with the
 // records: it follows the input while nothing is held, and otherwise falls
-// only once the last word of the run has left.
+// only once the last word of the run has left. The decoy tap gets every
+// closed group, frame start and end of run three cycles after the input.
 module abq_sift #(
     parameter int unsigned COUNT_W = abq_pkg::SIFT_COUNTER_W
 ) (
@@ -14,7 +15,8 @@ module abq_sift #(
     abq_record_if.sink in,
     abq_record_if.slot out,
     abq_sift_ctl_if.sift ctl,
-    abq_stats_ctl_if.sift snapshot
+    abq_stats_ctl_if.sift snapshot,
+    abq_decoy_tap_if.sift tap
 );
   import abq_pkg::*;
   import abq_sift_pkg::*;
@@ -34,6 +36,7 @@ module abq_sift #(
   logic [SIFT_COUNT_W:0] word_events;
   logic [LANES-1:0] pop_valid;
   record_t [LANES-1:0] pop_word;
+  logic [LANES-1:0][DECOY_CLASS_W-1:0] pop_slot_class;
   logic pop_frame_start;
   logic [FILL_W-1:0] fill;
   logic [QUEUE_PORTS-1:0] write_valid;
@@ -90,6 +93,7 @@ module abq_sift #(
       .word         (in.word),
       .mapped_slot  (in.mapped_slot),
       .covered      (in.covered),
+      .slot_class   (in.slot_class),
       .frame_start  (in.frame_start),
       .cfg          (in.sift_cfg),
       .classified   (classified),
@@ -104,17 +108,51 @@ module abq_sift #(
       .group_open(group_open)
   );
 
+  // Frame starts and ends of run that pass straight through reach the tap
+  // as late as those that go through the stages, so the tap keeps stream
+  // order
+  logic [1:0] passed_frame_start;
+  logic [1:0] passed_run_end;
+  tap_group_t [LANES-1:0] tap_groups;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      passed_frame_start <= '0;
+      passed_run_end <= '0;
+    end else begin
+      passed_frame_start <= {passed_frame_start[0], bypass && in.frame_start};
+      passed_run_end <= {passed_run_end[0], bypass && run_end};
+    end
+  end
+
   abq_sift_pack u_pack (
-      .clk          (clk),
-      .rst_n        (rst_n),
-      .grouped      (grouped),
-      .push_valid   (push_valid),
-      .push_entry   (push_entry),
-      .push_run_end (push_run_end),
-      .closed_counts(closed_counts),
-      .word_open    (word_open),
-      .word_events  (word_events)
+      .clk               (clk),
+      .rst_n             (rst_n),
+      .grouped           (grouped),
+      .passed_frame_start(passed_frame_start[1]),
+      .passed_run_end    (passed_run_end[1]),
+      .push_valid        (push_valid),
+      .push_entry        (push_entry),
+      .push_run_end      (push_run_end),
+      .closed_counts     (closed_counts),
+      .word_open         (word_open),
+      .word_events       (word_events),
+      .tap_groups        (tap_groups),
+      .tap_frame_start   (tap.frame_start),
+      .tap_run_end       (tap.run_end)
   );
+
+  // Decoy tap
+  typedef tap.tap_kind_e tap_kind_t;
+
+  always_comb begin
+    for (int lane = 0; lane < LANES; lane++) begin
+      tap.valid[lane] = tap_groups[lane].valid;
+      tap.kind[lane] = tap_kind_t'(tap_groups[lane].kind);
+      tap.slot_class[lane] = tap_groups[lane].slot_class;
+      tap.basis[lane] = tap_groups[lane].basis;
+    end
+  end
 
   abq_sift_queue u_queue (
       .clk            (clk),
@@ -124,6 +162,7 @@ module abq_sift #(
       .push_run_end   (push_run_end),
       .pop_valid      (pop_valid),
       .pop_word       (pop_word),
+      .pop_slot_class (pop_slot_class),
       .pop_frame_start(pop_frame_start),
       .fill           (fill),
       .write_valid    (write_valid),
@@ -204,7 +243,7 @@ module abq_sift #(
       out.word <= pop_word;
       out.mapped_slot <= '0;
       out.covered <= '0;
-      out.slot_class <= '0;
+      out.slot_class <= pop_slot_class;
     end else begin
       out.word <= in.word;
       out.mapped_slot <= in.mapped_slot;

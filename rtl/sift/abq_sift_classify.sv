@@ -13,6 +13,7 @@ module abq_sift_classify (
     input abq_pkg::record_t [abq_pkg::LANES-1:0] word,
     input logic [abq_pkg::LANES-1:0][abq_pkg::SLOT_W-1:0] mapped_slot,
     input logic [abq_pkg::LANES-1:0] covered,
+    input logic [abq_pkg::LANES-1:0][abq_pkg::DECOY_CLASS_W-1:0] slot_class,
     input logic frame_start,
     input abq_pkg::sift_cfg_t cfg,
     output abq_sift_pkg::classified_t classified,
@@ -53,6 +54,7 @@ module abq_sift_classify (
       next.lanes[lane].mapped_slot = mapped_slot[lane];
       next.lanes[lane].slot = word[lane][REC_SLOT_LSB+:SLOT_W];
       next.lanes[lane].check = word[lane][REC_FRAME_LSB+:SIFT_CHECK_W];
+      next.lanes[lane].slot_class = slot_class[lane];
       next.lanes[lane].basis = setting.basis;
       next.lanes[lane].bit_value = setting.fixed_bit;
       next.lanes[lane].record_class = CLASS_NONE;
@@ -119,6 +121,7 @@ module abq_sift_classify (
       classified.lanes[lane].mapped_slot <= next.lanes[lane].mapped_slot;
       classified.lanes[lane].slot <= next.lanes[lane].slot;
       classified.lanes[lane].check <= next.lanes[lane].check;
+      classified.lanes[lane].slot_class <= next.lanes[lane].slot_class;
       classified.lanes[lane].word <= next.lanes[lane].word;
     end
   end

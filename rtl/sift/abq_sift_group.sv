@@ -2,7 +2,7 @@
 // group across both lanes and over cycles; the next kept record of another
 // slot, a frame start or the end of a run closes it. Each lane hands on at
 // most one token, the event of the group its record closed or its raw record,
-// and a dropped multi-click makes no token.
+// and a dropped multi-click makes no token, only a mark for the decoy tap.
 module abq_sift_group (
     input logic clk,
     input logic rst_n,
@@ -60,6 +60,7 @@ module abq_sift_group (
         current.squash = classified.squash;
         current.event_data.slot = classified.lanes[lane].slot;
         current.event_data.check = classified.lanes[lane].check;
+        current.event_data.slot_class = classified.lanes[lane].slot_class;
         current.event_data.multi = 1'b0;
         current.event_data.mixed = 1'b0;
         current.event_data.basis = classified.lanes[lane].basis;
@@ -88,15 +89,17 @@ module abq_sift_group (
       event_data = finish_close ? group.event_data : closing[lane];
       squash = finish_close ? group.squash : closing_squash[lane];
       next.tokens[lane].word = classified.lanes[lane].word;
+      next.tokens[lane].slot_class = classified.lanes[lane].slot_class;
+      next.tokens[lane].event_data = event_data;
       if (!finish_close && classified.lanes[lane].record_class == CLASS_RAW) begin
         next.tokens[lane].kind = TOKEN_RAW;
       end
       if (close_lane) begin
         if (event_data.multi && !squash) begin
+          next.tokens[lane].dropped = 1'b1;
           next.closed[SIFT_CNT_MULTI_DROP] += INCREMENT_W'(1);
         end else begin
           next.tokens[lane].kind = TOKEN_EVENT;
-          next.tokens[lane].event_data = event_data;
           if (event_data.multi) begin
             next.closed[SIFT_CNT_SQUASHED] += INCREMENT_W'(1);
           end
@@ -119,6 +122,7 @@ module abq_sift_group (
       grouped.closed <= '0;
       for (int lane = 0; lane < LANES; lane++) begin
         grouped.tokens[lane].kind <= TOKEN_NONE;
+        grouped.tokens[lane].dropped <= 1'b0;
       end
     end else begin
       group.open <= group_next.open;
@@ -129,6 +133,7 @@ module abq_sift_group (
       grouped.closed <= next.closed;
       for (int lane = 0; lane < LANES; lane++) begin
         grouped.tokens[lane].kind <= next.tokens[lane].kind;
+        grouped.tokens[lane].dropped <= next.tokens[lane].dropped;
       end
     end
     group.mapped_slot <= group_next.mapped_slot;
@@ -137,6 +142,7 @@ module abq_sift_group (
     grouped.seed <= next.seed;
     for (int lane = 0; lane < LANES; lane++) begin
       grouped.tokens[lane].event_data <= next.tokens[lane].event_data;
+      grouped.tokens[lane].slot_class <= next.tokens[lane].slot_class;
       grouped.tokens[lane].word <= next.tokens[lane].word;
     end
   end

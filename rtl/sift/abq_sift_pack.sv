@@ -3,17 +3,23 @@
 // of a delta of 256 or more, and a raw record, a frame start or the end of a
 // run closes the word ahead of itself. Squashed events take their bits from
 // the xorshift generator, stepped once per squashed event in order. Up to four
-// words a cycle go to the output queue in order.
+// words a cycle go to the output queue in order, and the closed groups go to
+// the decoy tap with the frame starts and ends of run among them.
 module abq_sift_pack (
     input logic clk,
     input logic rst_n,
     input abq_sift_pkg::grouped_t grouped,
+    input logic passed_frame_start,
+    input logic passed_run_end,
     output logic [abq_sift_pkg::QUEUE_PORTS-1:0] push_valid,
     output abq_sift_pkg::queue_entry_t [abq_sift_pkg::QUEUE_PORTS-1:0] push_entry,
     output logic push_run_end,
     output abq_sift_pkg::increments_t closed_counts,
     output logic word_open,
-    output logic [abq_pkg::SIFT_COUNT_W:0] word_events
+    output logic [abq_pkg::SIFT_COUNT_W:0] word_events,
+    output abq_sift_pkg::tap_group_t [abq_pkg::LANES-1:0] tap_groups,
+    output logic tap_frame_start,
+    output logic tap_run_end
 );
   import abq_pkg::*;
   import abq_sift_pkg::*;
@@ -119,6 +125,7 @@ module abq_sift_pack (
         candidate_sifted[2*lane] = 1'b1;
         candidate[2*lane].word = sifted_word(state_next.fields);
         candidate_valid[2*lane+1] = 1'b1;
+        candidate[2*lane+1].slot_class = grouped.tokens[lane].slot_class;
         candidate[2*lane+1].word = grouped.tokens[lane].word;
         state_next.open = 1'b0;
       end
@@ -133,8 +140,10 @@ module abq_sift_pack (
 
     candidate_valid[2*LANES+1] = grouped.frame_start;
     candidate[2*LANES+1].frame_first = 1'b1;
+    candidate[2*LANES+1].slot_class = grouped.tokens[0].slot_class;
     candidate[2*LANES+1].word = grouped.tokens[0].word;
     candidate_valid[2*LANES+2] = grouped.frame_start;
+    candidate[2*LANES+2].slot_class = grouped.tokens[1].slot_class;
     candidate[2*LANES+2].word = grouped.tokens[1].word;
 
     for (int index = 0; index < CANDIDATES; index++) begin
@@ -163,6 +172,54 @@ module abq_sift_pack (
         end
         position = position + 1'b1;
       end
+    end
+  end
+
+  // Decoy tap: the groups closed in the cycle, lane 0 first, each with the
+  // basis its event takes, and the frame start or end of run that closed
+  // them or passed straight through
+  tap_group_t [LANES-1:0] closed_group;
+  tap_group_t [LANES-1:0] tap_next;
+
+  always_comb begin
+    for (int lane = 0; lane < LANES; lane++) begin
+      closed_group[lane].valid = grouped.tokens[lane].kind == TOKEN_EVENT
+          || grouped.tokens[lane].dropped;
+      closed_group[lane].slot_class = grouped.tokens[lane].event_data.slot_class;
+      if (grouped.tokens[lane].dropped) begin
+        closed_group[lane].kind  = TAP_CODE_DROPPED;
+        closed_group[lane].basis = grouped.tokens[lane].event_data.basis;
+      end else begin
+        closed_group[lane].kind = grouped.tokens[lane].event_data.multi ?
+            TAP_CODE_SQUASHED : TAP_CODE_EVENT;
+        closed_group[lane].basis = event_bits[lane][1];
+      end
+    end
+    tap_next = closed_group;
+    if (!closed_group[0].valid) begin
+      tap_next[0] = closed_group[1];
+      tap_next[1].valid = 1'b0;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      tap_frame_start <= 1'b0;
+      tap_run_end <= 1'b0;
+      for (int lane = 0; lane < LANES; lane++) begin
+        tap_groups[lane].valid <= 1'b0;
+      end
+    end else begin
+      tap_frame_start <= grouped.frame_start || passed_frame_start;
+      tap_run_end <= grouped.run_end || passed_run_end;
+      for (int lane = 0; lane < LANES; lane++) begin
+        tap_groups[lane].valid <= tap_next[lane].valid;
+      end
+    end
+    for (int lane = 0; lane < LANES; lane++) begin
+      tap_groups[lane].kind <= tap_next[lane].kind;
+      tap_groups[lane].slot_class <= tap_next[lane].slot_class;
+      tap_groups[lane].basis <= tap_next[lane].basis;
     end
   end
 

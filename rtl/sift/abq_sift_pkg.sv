@@ -22,6 +22,7 @@ package abq_sift_pkg;
     logic [SLOT_W-1:0] mapped_slot;
     logic [SLOT_W-1:0] slot;
     logic [SIFT_CHECK_W-1:0] check;
+    logic [DECOY_CLASS_W-1:0] slot_class;
     record_t word;
   } lane_record_t;
 
@@ -37,10 +38,11 @@ package abq_sift_pkg;
     logic [SIFT_SEED_W-1:0] seed;
   } classified_t;
 
-  // A closed group
+  // A closed group, with the class of its first record
   typedef struct packed {
     logic [SLOT_W-1:0] slot;
     logic [SIFT_CHECK_W-1:0] check;
+    logic [DECOY_CLASS_W-1:0] slot_class;
     logic multi;
     logic mixed;
     logic basis;
@@ -53,10 +55,13 @@ package abq_sift_pkg;
     TOKEN_RAW
   } token_kind_e;
 
-  // One lane of the group stage; a frame start's words ride in the two lanes
+  // One lane of the group stage; a frame start's words ride in the two lanes.
+  // A dropped multi-click makes no token but leaves its group in event_data.
   typedef struct packed {
     token_kind_e kind;
+    logic dropped;
     sift_event_t event_data;
+    logic [DECOY_CLASS_W-1:0] slot_class;
     record_t word;
   } token_t;
 
@@ -89,8 +94,21 @@ package abq_sift_pkg;
   typedef struct packed {
     logic frame_first;
     logic run_last;
+    logic [DECOY_CLASS_W-1:0] slot_class;
     record_t word;
   } queue_entry_t;
+
+  // A closed group for the decoy tap, coded as the tap's kinds
+  localparam logic [1:0] TAP_CODE_EVENT = 2'd0;
+  localparam logic [1:0] TAP_CODE_SQUASHED = 2'd1;
+  localparam logic [1:0] TAP_CODE_DROPPED = 2'd2;
+
+  typedef struct packed {
+    logic valid;
+    logic [1:0] kind;
+    logic [DECOY_CLASS_W-1:0] slot_class;
+    logic basis;
+  } tap_group_t;
 
   function automatic logic [SIFT_SEED_W-1:0] xorshift(input logic [SIFT_SEED_W-1:0] x);
     logic [SIFT_SEED_W-1:0] y;

@@ -16,6 +16,7 @@ module abq_sift_queue #(
     input logic push_run_end,
     output logic [abq_pkg::LANES-1:0] pop_valid,
     output abq_pkg::record_t [abq_pkg::LANES-1:0] pop_word,
+    output logic [abq_pkg::LANES-1:0][abq_pkg::DECOY_CLASS_W-1:0] pop_slot_class,
     output logic pop_frame_start,
     output logic [FILL_W-1:0] fill,
     output logic [abq_sift_pkg::QUEUE_PORTS-1:0] write_valid,
@@ -71,6 +72,7 @@ module abq_sift_queue #(
     end
     pop_valid = {pop_count == 2'd2, pop_count != 2'd0};
     pop_word  = {second.word, first.word};
+    pop_slot_class = {second.slot_class, first.slot_class};
   end
 
   // End of a run: on the last word it writes, else on the newest word left,
@@ -125,6 +127,7 @@ module abq_sift_queue #(
         if (offset == INDEX_W'(port) && write_valid[port]) begin
           entries[entry].frame_first <= write_entry[port].frame_first;
           entries[entry].run_last <= write_last[port];
+          entries[entry].slot_class <= write_entry[port].slot_class;
           entries[entry].word <= write_entry[port].word;
         end
       end
