@@ -34,6 +34,15 @@ module tb_abq_fsync;
       .marker_len   (marker_len)
   );
 
+  // Record fields the unit does not read: every record lies inside a run
+  assign rec.covered = '1;
+  assign rec.slot_class = '0;
+  assign rec.restart = 1'b0;
+  assign rec.reconfig = 1'b0;
+  assign rec.run = 1'b1;
+  assign rec.sift_cfg = SIFT_CFG_RESET;
+  assign rec.decoy_cfg = DECOY_CFG_RESET;
+
   // Random numbers of our own, so both simulators see the same stimulus
   longint unsigned rng_state;
 

@@ -43,6 +43,15 @@ module tb_abq_stats #(
       .ctl            (ctl)
   );
 
+  // Record fields the unit does not read: every record lies inside a run
+  assign rec.covered = '1;
+  assign rec.slot_class = '0;
+  assign rec.restart = 1'b0;
+  assign rec.reconfig = 1'b0;
+  assign rec.run = 1'b1;
+  assign rec.sift_cfg = SIFT_CFG_RESET;
+  assign rec.decoy_cfg = DECOY_CFG_RESET;
+
   initial begin
     repeat (WATCHDOG_CYCLES) @(posedge clk);
     $fatal(1, "watchdog: test ran past %0d cycles", WATCHDOG_CYCLES);
