@@ -744,6 +744,15 @@ values at the next frame start, so every record of the new frame uses
 them and every earlier record the old ones. While RUN = 0 the values
 are taken at once.
 
+The slot map also notes that a commit took a write. Every write to
+FRAME_CFG, GATE_CFG, AP_WINDOW or a shadowed SIFT register with at least
+one byte strobe set counts, also one that writes the value already held.
+The frame start whose commit takes such a write is marked as a change
+of settings, and so is the first frame start after an epoch restart
+(SERVO_CTRL.RESTART or an acquisition hand-off) as a new epoch series.
+The marks travel with the records to the units after the slot map and
+are not visible at the ports.
+
 Frame offsets
 ~~~~~~~~~~~~~
 
@@ -2190,6 +2199,13 @@ counted in SIFT_SQUASHED. A squashed event takes its bit from the
 generator below. Where the members share one basis the event keeps that
 basis, and where they do not the basis is random too. The event's slot
 is the slot in frame of the group's first record.
+
+Every closed group also goes to the decoy counters, in stream order among
+the frame starts and ends of run, with its outcome (event, squashed
+multi-click or dropped multi-click), the decoy class of its first record
+and a basis. The basis is that of the event, random for a squashed group
+of mixed bases, and that of the first record for a dropped multi-click.
+The groups that a frame start or the end of a run closes come before it.
 
 The random bits come from a 32-bit xorshift generator with state x. A
 squashed group steps it once, in stream order, by
