@@ -269,6 +269,18 @@ Features and tests
        refused until then, and nothing reaches the new ring
      - ``sift_run_stop``
      - ``top_sift_run_stop``
+   * - RUN = 0 written at every setup cycle from 30 before to 40 after the port cycle of a
+       run's last record, in 71 runs each with sifting off (three raw records), with sifting
+       on and the last record kept at an empty unit (after two raw records), and with
+       sifting on and a group open, with DMA_STAT read back to back before and after it.
+       The write walks over the cycles in which the run's records leave the slot map, enter
+       the sifting unit and reach the DMA, so each record is at each of these points when
+       RUN falls in some run, and one offset must decide which records belong to the run.
+       IDLE must stay clear from the first record to the last word's B, never read 1 before
+       an AW or B of the run and never clear again, and each run gives one pointer
+       writeback and flushes each ring block once
+     - ``sift_run_stop``
+     - ``top_run_idle_sweep``
    * - Sifted stream with the ring full, and with a bus error whose error
        state lasts over 64 frames of 256 slots: drop markers, lost words
        counted, every surviving event placed in its frame by the frame rule
@@ -281,6 +293,34 @@ Features and tests
        its registers written
      - ``sift_reset_mid``, ``sift_disabled``, ``csr_sift``
      - ``top_sift_reset``, ``top_sift_disabled``
+   * - Three runs that start in mid-frame, one of them inside a single frame with no frame
+       start, decoded as the host does: RING_WR read before each RUN = 1 marks the run, its
+       first words wait for its first frame start, and FRAME_NUM_LO read after RUN = 0 gives
+       the frame of words that no frame start follows
+     - none
+     - ``top_sift_mid_frame``
+   * - A write of each SIFT register and of GATE_CFG (the FRAME_CFG class, seen in the raw
+       records' in-gate flag) at every setup cycle from 40 before to 44 after the port cycle
+       of a frame's first record, 602 writes in all, each followed by a frame without one.
+       One whole number of cycles must decide, for every register and frame, whether the
+       frame or the one after it takes the value
+     - none
+     - ``top_sift_commit_cycle``
+   * - Snapshots at every setup cycle from 30 before to 60 after the first pulse of a
+       pattern that holds a squashed group, the record that closes it, a raw record that
+       closes the word with a group open, a drop-mode and an inconclusive record and the
+       record that closes the group. The SIFT counts and STATS_COUNT of all 91 snapshots
+       must each fit one offset, with group and word counts taken two cycles after the
+       record that closes them
+     - none
+     - ``top_sift_snapshot_open``
+
+The specification places a commit, a snapshot's take and the fall of RUN in a cycle
+inside the block, and it does not say how many cycles these lie from a port cycle. The
+sweep cases (dv/model/sift_sweep.py) therefore place pulses at known port cycles and move
+the write over a range of setup cycles around them. The model predicts the stream, or
+the counts, for every whole number of cycles between the two, and the check prints the
+values that match the block and fails unless one value explains every write of the case.
 
 The gate tests check the gate ports cycle by cycle against the gate model
 in dv/model/gates.py. The testbench logs every cycle with a gate, every

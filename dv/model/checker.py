@@ -245,6 +245,7 @@ def invariants(words, run_gaps=0):
     problems = []
     jumps = run_gaps
     frame = None
+    record_frame = None
     last_slot = None
     marker_since = False
     index = 0
@@ -288,13 +289,18 @@ def invariants(words, run_gaps=0):
         elif code <= 7:
             slot = (word >> 28) & 0xFFFF
             low = word & 0xFFFFFFF
-            if frame is not None and not marker_since and low != frame & 0xFFFFFFF:
+            # A run that starts in mid-frame has no frame start yet, so its records carry
+            # the frame themselves
+            current = frame & 0xFFFFFFF if frame is not None else record_frame
+            if current is not None and not marker_since and low != current:
                 if jumps > 0:
                     jumps -= 1
                     frame = None
                     last_slot = None
                 else:
-                    problems.append((index, "record of frame %d inside frame %d" % (low, frame)))
+                    problems.append((index, "record of frame %d inside frame %d" % (low,
+                                                                                   current)))
+            record_frame = low
             if last_slot is not None and slot < last_slot and not marker_since:
                 problems.append((index, "slot %d after %d in one frame" % (slot, last_slot)))
             last_slot = slot
@@ -442,7 +448,7 @@ def check(out_dir):
 
     if "sift_counts" in meta:
         from sifting import check_events
-        failures += check_events(expected_words, seen, meta, comparison.markers)
+        failures += check_events(expected_words, seen, meta, comparison.markers, regs)
 
     print("summary: expected %d records and %d frame starts (%d optional); seen %d records, "
           "%d frame starts, %d drop markers accounting for %d lost records, %d frame starts "

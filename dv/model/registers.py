@@ -118,6 +118,8 @@ INDEXED = {
     "TEMPLATE": ("TEMPLATE0", 4),
     "MARKER": ("MARKER0", 32),
     "SIFT_COUNT": ("SIFT_COUNT0", sifting.NUM_COUNTS),
+    "STATS_COUNT": ("STATS_COUNT0", 8),
+    "STATS_GATED": ("STATS_GATED0", 8),
 }
 
 

@@ -361,9 +361,11 @@ def sift_items(items, settings, run_ends=(), seed=1, latency=300):
         ends.setdefault(position, window)
     last_required = max([i for i, item in enumerate(items) if not item["optional"]],
                         default=-1)
+    result.run_starts = []
     for position, item in enumerate(items):
         if position in ends:
             sifter.close_all(ends[position])
+            result.run_starts.append(sum(len(i["words"]) for i in result.items))
         if item["kind"] == "frame":
             window = sifter.window(item, latency)
             optional = item["optional"] and position > last_required and not any(
@@ -389,10 +391,14 @@ class DecodeError(Exception):
     pass
 
 
-def decode_ring(words, end_frame=None):
-    """Events and raw records of a ring stream, with the frame rule: a word takes the frame of
-    the frame start before it; after a drop marker, and at the start, words wait for the next
-    frame start and take its number less one; at the end they take end_frame if given.
+def decode_ring(words, end_frame=None, runs=()):
+    """Events and raw records of a ring stream, with the host's frame rule: a word takes the
+    frame of the frame start before it in its run; after a drop marker, and at the start of
+    every run, words wait for the next frame start and take its number less one; at the end
+    of a run the words still held take the frame start before them or, where there is none,
+    the run's end frame (FRAME_NUM_LO read after it).
+    runs: (first word index, end frame) of every run in ring order; without it the whole
+    stream is one run ending at end_frame. A run may start anywhere in a frame.
     Returns (events, records, problems): events as (frame, slot, basis, bit, multi), records
     as the raw detection words, problems as (word index, text), check-bit mismatches
     included."""
@@ -401,7 +407,11 @@ def decode_ring(words, end_frame=None):
     problems = []
     held = []
     frame = None
+    last_start = None
     index = 0
+    bounds = sorted((int(first), last) for first, last in runs) or [(0, end_frame)]
+    starts = {first: number for number, (first, _) in enumerate(bounds)}
+    run_end = bounds[0][1]
 
     def place(pending, number):
         for position, check, decoded in pending:
@@ -413,7 +423,16 @@ def decode_ring(words, end_frame=None):
             for slot, multi, basis, bit in decoded:
                 events.append((number, slot, basis, bit, multi))
 
+    def finish_run():
+        place(held, last_start if last_start is not None else run_end)
+
     while index < len(words):
+        if index in starts and index:
+            finish_run()
+            held = []
+            frame = None
+            last_start = None
+            run_end = bounds[starts[index]][1]
         word = words[index]
         code = word >> 60
         if code == CODE_FRAME:
@@ -425,6 +444,7 @@ def decode_ring(words, end_frame=None):
             place(held, number - 1)
             held = []
             frame = number
+            last_start = number
             index += 2
             continue
         if code == CODE_DROP:
@@ -440,7 +460,7 @@ def decode_ring(words, end_frame=None):
         else:
             problems.append((index, "unknown record code %d" % code))
         index += 1
-    place(held, end_frame)
+    finish_run()
     return events, records, problems
 
 
@@ -491,6 +511,14 @@ def apply(expected, script):
     detections = sum(1 for item in items if item["kind"] == "det")
     result = sift_items(items, settings, run_ends, latency=datapath.LATENCY_MAX)
     expected.meta["sift_detections"] = str(detections)
+    # Runs of the model's stream, each with the frame of its last item as its end frame
+    starts = [0] + list(result.run_starts)
+    ends = [position for position, _ in run_ends]
+    for number, first in enumerate(starts):
+        limit = ends[number] if number < len(ends) else len(items)
+        last = [item["frame"] for item in items[:limit] if item["kind"] in ("det", "frame")]
+        expected.meta.setdefault("sift_run_model", []).append(
+            "%d %s" % (first, last[-1] if last else "-"))
     expected.items = result.items
     expected.sift = result
     expected.meta["sift_counts"] = " ".join(str(c) for c in result.counts)
@@ -541,12 +569,48 @@ def count_reads(result, script, segment):
 
 
 # The check of a run
-def check_events(expected_words, seen, meta, markers):
+def model_runs(meta):
+    runs = []
+    for text in meta.get("sift_run_model", []):
+        first, frame = text.split()
+        runs.append((int(first), None if frame == "-" else int(frame)))
+    return runs
+
+
+def seen_runs(meta, regs, entries):
+    """Runs of the seen stream from the host's own reads: RING_WR before each RUN = 1 gives
+    the run's first entry, and FRAME_NUM_LO after its RUN = 0 its end frame."""
+    runs = []
+    failures = []
+    previous = 0
+    for text in meta.get("sift_run", []):
+        start_label, end_label = text.split()
+        if start_label not in regs or end_label not in regs:
+            failures.append("run reads %s and %s were not both logged" % (start_label,
+                                                                         end_label))
+            continue
+        first = regs[start_label] // 8
+        while first < previous:
+            first += entries
+        previous = first
+        number = regs[end_label]
+        runs.append((first, number))
+    return runs, failures
+
+
+def check_events(expected_words, seen, meta, markers, regs=None):
     """Decode both streams, compare their events and print the sifting figures; returns
     failure lines."""
     failures = []
-    wanted, _, problems = decode_ring(expected_words)
-    got, records, seen_problems = decode_ring(seen)
+    wanted, _, problems = decode_ring(expected_words, runs=model_runs(meta))
+    runs = ()
+    if meta.get("sift_run"):
+        entries = int(meta["ring_entries"][0]) if "ring_entries" in meta else 1 << 40
+        runs, run_failures = seen_runs(meta, regs or {}, entries)
+        failures += run_failures
+        print("sifting runs seen by the host: %s" % " ".join(
+            "%d@%d" % (number, first) for first, number in runs))
+    got, records, seen_problems = decode_ring(seen, runs=runs)
     for index, problem in seen_problems[:10]:
         failures.append("sifted stream: seen word %d: %s" % (index, problem))
     if problems:
@@ -668,6 +732,19 @@ def selftest():
         seen, records, problems = decode_ring(words)
         assert not problems, problems
         assert seen == expected_events, (trial, seen[:3], expected_events[:3])
+    # A second run that starts in mid-frame holds its first words for its first frame
+    # start, and a third with no frame start takes its end frame
+    first_run = list(_frame_words(40)) + [encode_word(40, [(7, 0, 1, 0)])]
+    second_run = [encode_word(45, [(9, 0, 0, 1)])] + list(_frame_words(46)) + \
+        [encode_word(46, [(3, 0, 1, 1)])]
+    third_run = [encode_word(50, [(11, 1, 1, 1)])]
+    words = first_run + second_run + third_run
+    runs = [(0, 40), (len(first_run), 46), (len(first_run) + len(second_run), 50)]
+    seen, records, problems = decode_ring(words, runs=runs)
+    assert not problems, problems
+    assert seen == [(40, 7, 1, 0, 0), (45, 9, 0, 1, 0), (46, 3, 1, 1, 0), (50, 11, 1, 1, 1)], seen
+    seen, records, problems = decode_ring(words)
+    assert problems, "one run over all three should misplace the later runs' words"
     print("sifting self-check passed")
     return True
 

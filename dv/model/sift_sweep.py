@@ -1,0 +1,741 @@
+"""Sifting cases that sweep a write over the cycles around pulses at known port cycles."""
+
+import os
+
+import abq_model
+import checker
+import datapath
+import runs
+import sifting
+from dma_errors import Bus
+from sift_cases import pulse_hits
+from stimulus import SLOTS_PER_PILOT, TICKS_PER_CYCLE, pilot_grid
+
+# The specification names a cycle inside the block for each outcome (the commit, the take of
+# a snapshot, RUN falling at the slot map) but not its distance K from a port cycle, so the
+# model predicts every K in this range and the check keeps the ones that match
+K_RANGE = range(-60, 70)
+
+# Settings of the commit sweep: the first value is the one in use before the sweep
+COMMIT_VALUES = {
+    "GATE_CFG": ({"GATE_START": 400, "GATE_END": 3700}, {"GATE_START": 3000, "GATE_END": 3700}),
+    "SIFT_CTRL": ({"ENABLE": 1, "MULTI": 1, "DROP": 0}, {"ENABLE": 1, "MULTI": 0, "DROP": 8}),
+    "SIFT_MAP": ("0x00732AA3", "0x00732A73"),
+    "SIFT_EARLY": ({"START": 0, "END": 2048}, {"START": 0, "END": 512}),
+    "SIFT_LATE": ({"START": 2048, "END": 4096}, {"START": 3500, "END": 4096}),
+    "SIFT_ACCEPT": ({"START": 0, "END": 4096}, {"START": 0, "END": 1000}),
+    "SIFT_SEED": ("0x12345678", "0x9E3779B9"),
+}
+
+# Pulses of every frame of the commit sweep: slot after the frame start, phase, inputs. The
+# first is the frame's first record, so it places the frame start, and each later one shows
+# one setting: the windows, the map, DROP and squashing with the generator.
+COMMIT_PATTERN = [
+    (0, 0.5, [7]),
+    (30, 0.25, [0]),
+    (60, 0.75, [0]),
+    (90, 0.5, [2]),
+    (120, 0.25, [1]),
+    (150, 0.05, [3]),
+    (180, 0.25, [4, 5]),
+    (220, 0.25, [4, 5]),
+    (260, 0.75, [4, 5]),
+    (300, 0.75, [4, 5]),
+]
+# Cycles by which a record has surely reached the DMA from its port cycle
+FIRST_OWED = 60
+# A register is put back to its first value this many cycles into the rest frame
+RESTORE_AT = 70
+
+
+def slot_cycles(pilot):
+    _, period = pilot_grid(pilot)
+    return period / SLOTS_PER_PILOT / TICKS_PER_CYCLE
+
+
+def port_of(case, delays, slot, phase, input_id):
+    """Port cycle of a pulse placed on the pilot's undisturbed grid."""
+    entry = pulse_hits({"pilot": case["pilot"], "sift_pulses": [[slot, [input_id], phase]]},
+                       delays)[0]
+    return int(entry[0])
+
+
+def in_gate(phase, start, end):
+    if start == end:
+        return True
+    if start < end:
+        return start <= phase < end
+    return phase >= start or phase < end
+
+
+def with_gate(item, gate):
+    word = item["words"][0]
+    flag = int(in_gate((word >> 44) & 0xFFF, gate & 0xFFF, (gate >> 16) & 0xFFF))
+    copy = dict(item)
+    copy["words"] = [(word & ~(1 << 59)) | flag << 59]
+    return copy
+
+
+# Commit sweep
+def plan_commit(case, delays):
+    spec = case["sweep"]
+    length = 256 * (int(spec["len_pilots_m1"]) + 1)
+    first_offset, last_offset = (int(v) for v in spec["offsets"])
+    registers = spec.get("registers", list(COMMIT_VALUES))
+    frame = int(spec["first_frame"])
+    pulses = []
+    points = []
+    restores = []
+    # Frames of the pattern: one before the sweep, then a swept and a rest frame per point
+    frames = [frame - 1]
+    for name in registers:
+        count = 0
+        for offset in range(first_offset, last_offset + 1):
+            points.append({"register": name, "offset": offset, "frame": frame,
+                           "value": COMMIT_VALUES[name][1 - count % 2]})
+            frames += [frame, frame + 1]
+            count += 1
+            frame += 2
+        if count % 2:
+            restores.append({"register": name, "frame": frame - 1,
+                             "value": COMMIT_VALUES[name][0]})
+    frames.append(frame)
+    deciding = {}
+    for number in frames:
+        for slot, phase, inputs in COMMIT_PATTERN:
+            pulses.append([number * length + slot, inputs, phase])
+        deciding[number] = port_of(case, delays, number * length, COMMIT_PATTERN[0][1],
+                                   COMMIT_PATTERN[0][2][0])
+    writes = []
+    for point in points:
+        cycle = deciding[point["frame"]] + point["offset"]
+        writes.append({"cycle": cycle, "name": point["register"], "value": point["value"],
+                       "point": point})
+    for restore in restores:
+        writes.append({"cycle": deciding[restore["frame"]] + RESTORE_AT,
+                       "name": restore["register"], "value": restore["value"], "point": None})
+    writes.sort(key=lambda w: w["cycle"])
+    for before, after in zip(writes, writes[1:]):
+        if after["cycle"] - before["cycle"] < 4:
+            raise datapath.CaseError("writes at cycles %d and %d are too close" %
+                                     (before["cycle"], after["cycle"]))
+    steps = []
+    for write in writes:
+        steps.append(["wait_cycle", write["cycle"]])
+        steps.append(["wr", write["name"], write["value"]])
+    return {"pulses": pulses, "steps": steps, "writes": writes, "deciding": deciding,
+            "hidden": set(registers), "length": length,
+            "last_cycle": deciding[frames[-1]] + 400}
+
+
+def commit_variants(expected, script, plan):
+    """The sifted stream under every K: a write with setup cycle s is taken by the first
+    frame whose first record has port cycle p with s - p <= K."""
+    segment = expected.segment
+    run = segment.timeline("RUN", lambda w: w & 1)
+    rise = [lo for lo, hi, old, new in run.changes() if new == 1][0]
+    initial = {}
+    for name in list(sifting.REGISTERS) + ["GATE_CFG"]:
+        initial[name] = segment.timeline(name).value(rise)
+    frames = sorted({item["frame"] for item in expected.items})
+    # The frame of each first pulse, from its record
+    first_input = COMMIT_PATTERN[0][2][0]
+    by_cycle = {item["cycle"]: item["frame"] for item in expected.items
+                if item["kind"] == "det" and item["words"][0] >> 60 == first_input}
+    deciding = {}
+    for number, cycle in plan["deciding"].items():
+        if cycle not in by_cycle:
+            raise datapath.CaseError("no record of the first pulse at cycle %d" % cycle)
+        deciding[by_cycle[cycle]] = cycle
+    writes = [w for w in plan["writes"]]
+    encoded = {}
+    for write in writes:
+        event = next(e for e in script.events if e.kind == "write" and
+                     e.name == write["name"] and e.lo - 1 == write["cycle"])
+        encoded[id(write)] = event.value
+    variants = []
+    for k in K_RANGE:
+        configs = {}
+        seeds = seeds_before(script, rise)
+        values = dict(initial)
+        pending = list(writes)
+        gates = {}
+        for number in frames:
+            limit = deciding.get(number)
+            while pending and limit is not None and pending[0]["cycle"] - limit <= k:
+                write = pending.pop(0)
+                values[write["name"]] = encoded[id(write)]
+                if write["name"] == "SIFT_SEED":
+                    seeds += 1
+            if limit is None and min(deciding) < number < max(deciding):
+                raise datapath.CaseError("frame %d has no first pulse to place it" % number)
+            configs[number] = sifting.SiftConfig.from_registers(
+                {name: values[name] for name in sifting.REGISTERS}, seeds)
+            gates[number] = values["GATE_CFG"]
+        items = [with_gate(item, gates[item["frame"]]) if item["kind"] == "det" else item
+                 for item in expected.items]
+        result = sifting.sift_items(items, lambda item: configs[item["frame"]],
+                                    run_ends(expected, items), latency=0)
+        add_variant(variants, k, result)
+    return variants
+
+
+# Snapshot sweep
+def plan_snapshot(case, delays):
+    """Points of one pattern each: a squashed group, the record that closes it and opens the
+    next group, a raw record that closes the word, a drop-mode and an inconclusive record
+    inside the open group, and the record that closes it. The snapshot is written at a
+    swept offset from the pattern's first pulse."""
+    spec = case["sweep"]
+    first_offset, last_offset = (int(v) for v in spec["offsets"])
+    spacing = int(spec.get("spacing_slots", 1024))
+    length = 256 * (int(spec["len_pilots_m1"]) + 1)
+    pattern = [(0, 0.25, [0, 1]), (40, 0.25, [2]), (80, 0.5, [6]), (120, 0.5, [5]),
+               (160, 0.05, [3]), (200, 0.75, [4])]
+    slot = int(spec["first_slot"])
+    pulses = []
+    steps = []
+    points = []
+    margin = 1200
+    for offset in range(first_offset, last_offset + 1):
+        while (slot % length) < margin or (slot % length) > length - margin:
+            slot += spacing
+        for place, phase, inputs in pattern:
+            pulses.append([slot + place, inputs, phase])
+        reference = port_of(case, delays, slot, pattern[0][1], pattern[0][2][0])
+        cycle = reference + offset
+        label = "snap%d" % len(points)
+        points.append({"cycle": cycle, "offset": offset, "reference": reference,
+                       "label": label})
+        steps.append(["wait_cycle", cycle])
+        steps.append(["wr", "STATS_CTRL", 1])
+        steps.append(["wait", 4])
+        for number in range(sifting.NUM_COUNTS):
+            steps.append(["rd_log", "SIFT_COUNT%d" % number, "%s_sift%d" % (label, number)])
+        for input_id in range(8):
+            steps.append(["rd_log", "STATS_COUNT%d" % input_id, "%s_stats%d" % (label,
+                                                                              input_id)])
+        slot += spacing
+    return {"pulses": pulses, "steps": steps, "points": points, "hidden": set(),
+            "length": length, "last_cycle": points[-1]["cycle"] + 400}
+
+
+# RUN = 0 sweep
+def plan_run_stop(case, delays):
+    """Runs of a few records each. The run's last record has a known port cycle p, and RUN
+    is written 0 with its setup phase in p + offset, for every offset of the range and for
+    each of the case's scenarios, while DMA_STAT is read back to back before and after."""
+    spec = case["sweep"]
+    first_offset, last_offset = (int(v) for v in spec["offsets"])
+    length = 256 * (int(spec["len_pilots_m1"]) + 1)
+    per_slot = slot_cycles(case["pilot"])
+    spacing = int(spec.get("spacing_slots", 5120))
+    slot = int(spec["first_slot"])
+    scenarios = spec["scenarios"]
+    pulses = []
+    steps = []
+    points = []
+    for scenario in scenarios:
+        pattern = [tuple(entry) for entry in scenario["pattern"]]
+        for offset in range(first_offset, last_offset + 1):
+            # Keep every frame start out of the run and away from RUN's edges
+            while True:
+                start_slot = slot
+                stop_slot = slot + pattern[-1][0] + int(800 / per_slot)
+                boundary = -(-(start_slot - int(500 / per_slot)) // length) * length
+                if boundary > stop_slot:
+                    break
+                slot = boundary + int(600 / per_slot)
+            for place, phase, inputs in pattern:
+                pulses.append([slot + place, inputs, phase])
+            last = pattern[-1]
+            reference = port_of(case, delays, slot + last[0], last[1], last[2][0])
+            first = port_of(case, delays, slot + pattern[0][0], pattern[0][1],
+                            pattern[0][2][0])
+            label = "stop%d" % len(points)
+            stop = reference + offset
+            points.append({"label": label, "offset": offset, "reference": reference,
+                           "stop": stop, "scenario": scenario["name"], "first": first})
+            steps.append(["wait_cycle", first - 250])
+            steps.append(["wr", "SIFT_CTRL", scenario["sift_ctrl"]])
+            steps.append(["wait_cycle", first - 200])
+            steps.append(["mark", "open_" + label])
+            steps.append(["wr", "RUN", 1])
+            steps.append(["wait_cycle", stop - 40])
+            steps.append(["watch", "DMA_STAT", 36, "pre_" + label])
+            steps.append(["wait_cycle", stop])
+            steps.append(["mark", "quiet_" + label])
+            steps.append(["wr", "RUN", 0])
+            steps.append(["watch", "DMA_STAT", int(spec.get("watch_cycles", 400)),
+                          "post_" + label])
+            steps.append(["poll_until", "DMA_STAT", "0x1", "0x1", stop + int(spec.get(
+                "idle_by", 500)), "idle_" + label])
+            slot += spacing
+    return {"pulses": pulses, "steps": steps, "points": points, "hidden": {"RUN", "SIFT_CTRL"},
+            "length": length, "last_cycle": points[-1]["stop"] + 600}
+
+
+def run_stop_variants(expected, script, plan):
+    """Under every K a record with port cycle q belongs to the run that RUN = 0 at setup
+    cycle s ends when q - s < K, and a frame start outside every run is not sent."""
+    segment = expected.segment
+    writes = sorted((e.lo - 1, e.value) for e in script.events if e.kind == "write" and
+                    e.name == "RUN")
+    ctrl = sorted((e.lo - 1, e.value) for e in script.events if e.kind == "write" and
+                  e.name == "SIFT_CTRL")
+    rises = [cycle for cycle, value in writes if value & 1]
+    falls = [cycle for cycle, value in writes if not value & 1]
+    if len(rises) != len(falls):
+        raise datapath.CaseError("every run must end with RUN = 0")
+    variants = []
+    for k in K_RANGE:
+        items = []
+        ends = []
+        settings = {}
+        for number, (rise, fall) in enumerate(zip(rises, falls)):
+            value = [v for c, v in ctrl if c < rise][-1]
+            config = sifting.SiftConfig.from_registers({"SIFT_CTRL": value,
+                                                        **fixed_sift(segment, rise)},
+                                                       seeds_before(script, rise))
+            inside = []
+            for item in expected.items:
+                if item["kind"] == "det":
+                    if item["cycle"] > rise + 50 and item["cycle"] - fall < k:
+                        inside.append(item)
+                elif item["cycle"] > rise + datapath.LATENCY_MAX and item["cycle"] < fall - \
+                        datapath.LATENCY_MAX:
+                    inside.append(item)
+            for item in inside:
+                settings[id(item)] = config
+            items += inside
+            ends.append((len(items), (fall, fall)))
+        result = sifting.sift_items(items, lambda item: settings[id(item)], ends, latency=0)
+        add_variant(variants, k, result)
+    return variants
+
+
+def seeds_before(script, cycle):
+    """SIFT_SEED writes taken by a cycle, so the generator is loaded with the last one."""
+    return sum(1 for e in script.events if e.kind == "write" and e.name == "SIFT_SEED" and
+               not e.error and e.hi < cycle)
+
+
+def fixed_sift(segment, cycle):
+    return {name: segment.timeline(name).value(cycle)
+            for name in sifting.REGISTERS if name != "SIFT_CTRL"}
+
+
+# Shared steps
+def run_ends(expected, items):
+    segment = expected.segment
+    run = segment.timeline("RUN", lambda w: w & 1)
+    ends = []
+    for lo, hi, old, new in run.changes():
+        if new == 0:
+            position = sum(1 for item in items if item["cycle"] < lo)
+            ends.append((position, (lo, hi)))
+    return ends
+
+
+def add_variant(variants, k, result):
+    words = [w for item in result.items for w in item["words"]]
+    optional = [position for position, item in enumerate(result.items) if item["optional"]]
+    for variant in variants:
+        if variant["words"] == words and variant["optional"] == optional:
+            variant["k"].append(k)
+            return
+    variants.append({"k": [k], "words": words, "optional": optional, "result": result})
+
+
+def write_variant(out_dir, number, variant):
+    path = os.path.join(out_dir, "variant_%d.txt" % number)
+    with open(path, "w") as handle:
+        optional = set(variant["optional"])
+        position = 0
+        for index, item in enumerate(variant["result"].items):
+            for word in item["words"]:
+                handle.write("%016x%s\n" % (word, " optional" if index in optional and
+                                            word == item["words"][0] else ""))
+                position += 1
+
+
+def read_variant(out_dir, number):
+    words = []
+    optional = set()
+    with open(os.path.join(out_dir, "variant_%d.txt" % number)) as handle:
+        for line in handle:
+            parts = line.split()
+            if not parts:
+                continue
+            if len(parts) > 1:
+                optional.add(len(words))
+            words.append(int(parts[0], 16))
+    items = []
+    index = 0
+    while index < len(words):
+        if words[index] >> 60 == checker.CODE_FRAME:
+            items.append({"words": words[index:index + 2], "frame": True,
+                          "optional": index in optional, "index": index})
+            index += 2
+        else:
+            items.append({"words": [words[index]], "frame": False, "optional": False,
+                          "index": index})
+            index += 1
+    return items
+
+
+def count_log(result, close_delay):
+    """Each count of the model's log as (index, amount, cycle at which it is taken into an
+    interval, less K): records at their port cycle, closes two cycles after the closer."""
+    entries = []
+    closing = {sifting.SQUASHED, sifting.MULTI_DROP, sifting.WORDS} | set(range(4))
+    for low, high, index, amount in result.log:
+        entries.append((index, amount, low + (close_delay if index in closing else 0)))
+    return entries
+
+
+PLANNERS = {"commit": plan_commit, "snapshot": plan_snapshot, "run_stop": plan_run_stop}
+
+
+def generate(case, case_path, out_dir):
+    spec = case["sweep"]
+    kind = spec["kind"]
+    delays = runs.delays_of(case)
+    plan = PLANNERS[kind](case, delays)
+    case = dict(case)
+    case["sift_pulses"] = plan["pulses"]
+    case["extra_hits"] = pulse_hits(case, delays)
+    del case["sift_pulses"]
+    script = []
+    for step in case["script"]:
+        if step[0] == "sweep":
+            script += plan["steps"]
+        elif step[0] == "wait_cycle" and int(step[1]) == 0:
+            # Past the last pulse of the sweep
+            script.append(["wait_cycle", plan["last_cycle"]])
+        else:
+            script.append(step)
+    # An end step at 0 ends the case shortly after the last step, with the pilot
+    if any(step[0] == "end" and int(step[1]) == 0 for step in script):
+        probe = [step for step in script if step[0] != "end"] + [["end", 1 << 40]]
+        compiled = runs.timed_script(dict(case, script=probe), delays)
+        last = max(compiled.hi, plan["last_cycle"]) + 500
+        script = [["end", last] if step[0] == "end" else step for step in script]
+        case["pilot"] = dict(case["pilot"], stop_cycle=last - 200)
+    case["script"] = script
+    found = {}
+
+    original_build = abq_model.build
+    original_apply = sifting.apply
+
+    def build(build_case, build_delays, hits, build_script):
+        # The record model sees the swept registers at their values when the run starts
+        events = build_script.events
+        rise = next(e.lo for e in events if e.kind == "write" and e.name == "RUN" and
+                    e.value & 1)
+        build_script.events = [e for e in events if not (
+            e.kind == "write" and e.name in plan["hidden"] and e.lo > rise + 2)]
+        try:
+            return original_build(build_case, build_delays, hits, build_script)
+        finally:
+            build_script.events = events
+
+    def apply(expected, build_script):
+        if kind == "commit":
+            variants = commit_variants(expected, build_script, plan)
+        elif kind == "run_stop":
+            variants = run_stop_variants(expected, build_script, plan)
+        else:
+            items = expected.items
+            config = fixed_config(expected, build_script)
+            result = sifting.sift_items(items, lambda item: config,
+                                        run_ends(expected, items), latency=0)
+            variants = []
+            add_variant(variants, K_RANGE[0], result)
+            variants[0]["k"] = list(K_RANGE)
+        found["records"] = [(item["words"][0] >> 60, item["cycle"]) for item in expected.items
+                            if item["kind"] == "det"]
+        expected.items = variants[0]["result"].items
+        expected.sift = variants[0]["result"]
+        expected.meta["sift_counts"] = " ".join(str(c) for c in
+                                                variants[0]["result"].counts)
+        found["variants"] = variants
+        return variants[0]["result"]
+
+    def count_reads(result, build_script, segment):
+        return []
+
+    saved_reads = sifting.count_reads
+    abq_model.build = build
+    sifting.apply = apply
+    sifting.count_reads = count_reads
+    try:
+        runs.run_core(case, case_path, out_dir)
+    finally:
+        abq_model.build = original_build
+        sifting.apply = original_apply
+        sifting.count_reads = saved_reads
+
+    variants = found["variants"]
+    pairs = [("extension", "sift_sweep"), ("sweep_kind", kind), ("variants", len(variants))]
+    if "wb_address" in spec:
+        pairs.append(("wb_address", spec["wb_address"]))
+    for number, variant in enumerate(variants):
+        write_variant(out_dir, number, variant)
+        pairs.append(("variant_k", "%d %s" % (number, " ".join(str(k) for k in variant["k"]))))
+    plan_out = {"kind": kind, "points": [], "writes": []}
+    if kind == "commit":
+        plan_out["writes"] = [{"cycle": w["cycle"], "name": w["name"],
+                               "offset": w["point"]["offset"] if w["point"] else None}
+                              for w in plan["writes"]]
+    else:
+        plan_out["points"] = plan["points"]
+    if kind == "snapshot":
+        close_delay = int(spec.get("close_delay", 2))
+        plan_out["close_delay"] = close_delay
+        result = variants[0]["result"]
+        plan_out["log"] = count_log(result, close_delay)
+        plan_out["records"] = found["records"]
+    runs.write_json(out_dir, "sweep_plan.json", plan_out)
+    if kind == "run_stop":
+        # The record model saw one run, so count the stops here
+        falls = sum(1 for step in case["script"] if step[:2] == ["wr", "RUN"] and
+                    not int(step[2]) & 1)
+        path = os.path.join(out_dir, "expected_meta.txt")
+        with open(path) as handle:
+            lines = [line for line in handle if not line.startswith("run_gaps ")]
+        with open(path, "w") as handle:
+            handle.writelines(lines)
+        pairs.append(("run_gaps", falls))
+    runs.append_meta(out_dir, pairs)
+    print("  %d variants over K = %d..%d" % (len(variants), K_RANGE[0], K_RANGE[-1]))
+    return 0
+
+
+def fixed_config(expected, script):
+    segment = expected.segment
+    run = segment.timeline("RUN", lambda w: w & 1)
+    rise = [lo for lo, hi, old, new in run.changes() if new == 1][0]
+    return sifting.SiftConfig.from_registers(
+        {name: segment.timeline(name).value(rise) for name in sifting.REGISTERS},
+        seeds_before(script, rise))
+
+
+# The check
+def check(out_dir):
+    meta = checker.read_meta(os.path.join(out_dir, "expected_meta.txt"))
+    plan = runs.read_json(out_dir, "sweep_plan.json")
+    kind = plan["kind"]
+    seen = runs.seen_words(out_dir)
+    failures = []
+    matching = []
+    for text in meta.get("variant_k", []):
+        number, *ks = text.split()
+        items = read_variant(out_dir, int(number))
+        comparison = checker.Comparison(items, seen)
+        if comparison.mismatch is None and not comparison.markers:
+            matching += [int(k) for k in ks]
+    print("ring stream: %d words, %d variants, the stream matches for K in %s" % (
+        len(seen), len(meta.get("variant_k", [])), spans(matching) or "none"))
+    if not matching:
+        failures.append("no K makes the model's stream equal to the ring")
+    elif kind == "commit" and len(set(matching)) != 1:
+        failures.append("the sweep does not place the commit to one cycle (K in %s)" %
+                        spans(matching))
+    for index, problem in checker.invariants(seen, int(meta.get("run_gaps", ["0"])[0]))[:10]:
+        failures.append("invariant: seen word %d: %s" % (index, problem))
+    events = runs.logged_events(out_dir)
+    regs = runs.logged_registers(out_dir)
+    if kind == "commit":
+        failures += check_write_cycles(out_dir, plan)
+    elif kind == "snapshot":
+        matching, more = check_snapshots(plan, regs, matching)
+        failures += more
+    elif kind == "run_stop":
+        more = check_stops(plan, events, meta, matching)
+        failures += more
+    for failure in failures:
+        print("FAIL: " + failure)
+    ok = not failures
+    print("SWEEP CHECK %s" % ("PASSED" if ok else "FAILED"))
+    return ok
+
+
+def spans(values):
+    values = sorted(set(values))
+    parts = []
+    for value in values:
+        if parts and parts[-1][1] == value - 1:
+            parts[-1][1] = value
+        else:
+            parts.append([value, value])
+    return ", ".join("%d" % a if a == b else "%d..%d" % (a, b) for a, b in parts)
+
+
+def check_write_cycles(out_dir, plan):
+    """Every swept write has its setup phase in the planned cycle."""
+    failures = []
+    path = os.path.join(out_dir, "gates.txt")
+    if not os.path.exists(path):
+        return ["gates.txt is missing; the case needs +gate_log for the write cycles"]
+    logged = []
+    with open(path) as handle:
+        for line in handle:
+            parts = line.split()
+            if parts and parts[0] == "write":
+                logged.append(int(parts[1]))
+    logged = set(logged)
+    late = [w for w in plan["writes"] if w["cycle"] not in logged]
+    if late:
+        failures.append("%d swept writes missed their planned setup cycle (first at %d)" %
+                        (len(late), late[0]["cycle"]))
+    print("%d swept writes, %d at their planned setup cycle" % (
+        len(plan["writes"]), len(plan["writes"]) - len(late)))
+    return failures
+
+
+def check_snapshots(plan, regs, matching):
+    """Counts of every snapshot under each K: the sift counts and STATS_COUNT each must fit
+    one K over all snapshots."""
+    failures = []
+    values = {}
+    for label, value in regs:
+        values[label] = value
+    points = plan["points"]
+    log = plan["log"]
+    records = plan["records"]
+    fits_sift = []
+    fits_stats = []
+    for k in K_RANGE:
+        sift_ok = True
+        stats_ok = True
+        previous = None
+        for point in points:
+            take = point["cycle"] + k
+            low = previous
+            counts = [0] * sifting.NUM_COUNTS
+            for index, amount, cycle in log:
+                if (low is None or cycle >= low) and cycle < take:
+                    counts[index] += amount
+            stats = [0] * 8
+            for input_id, cycle in records:
+                if (low is None or cycle >= low) and cycle < take:
+                    stats[input_id] += 1
+            for number in range(sifting.NUM_COUNTS):
+                label = "%s_sift%d" % (point["label"], number)
+                if values.get(label) != counts[number]:
+                    sift_ok = False
+            for input_id in range(8):
+                label = "%s_stats%d" % (point["label"], input_id)
+                if values.get(label) != stats[input_id]:
+                    stats_ok = False
+            previous = take
+        if sift_ok:
+            fits_sift.append(k)
+        if stats_ok:
+            fits_stats.append(k)
+    print("snapshots: %d, the SIFT counts fit K in %s, STATS_COUNT fits K in %s" % (
+        len(points), spans(fits_sift) or "none", spans(fits_stats) or "none"))
+    if fits_sift:
+        # Snapshots that fall inside a pattern, with a group or a word open
+        k = fits_sift[0]
+        inside = 0
+        for point in points:
+            take = point["cycle"] + k
+            near = [c for _, _, c in log if 0 <= c - point["reference"] <= 80]
+            near += [c for _, c in records if 0 <= c - point["reference"] <= 80]
+            if near and min(near) < take <= max(near):
+                inside += 1
+        print("snapshots taken inside a pattern, with a group or a word open: %d" % inside)
+    if not fits_sift:
+        failures.append("no K fits the SIFT counts of every snapshot")
+        report_snapshot(points, log, records, values, fits_stats)
+    if not fits_stats:
+        failures.append("no K fits STATS_COUNT of every snapshot")
+    return matching, failures
+
+
+def report_snapshot(points, log, records, values, fits_stats):
+    """For the K that STATS_COUNT fits, the first snapshot whose sift counts differ."""
+    if not fits_stats:
+        return
+    k = fits_stats[0]
+    previous = None
+    for point in points:
+        take = point["cycle"] + k
+        counts = [0] * sifting.NUM_COUNTS
+        for index, amount, cycle in log:
+            if (previous is None or cycle >= previous) and cycle < take:
+                counts[index] += amount
+        seen = [values.get("%s_sift%d" % (point["label"], n)) for n in range(sifting.NUM_COUNTS)]
+        if seen != counts:
+            print("  at K = %d snapshot %s (offset %d): SIFT counts %s, the model has %s" % (
+                k, point["label"], point["offset"], seen, counts))
+            return
+        previous = take
+
+
+def check_stops(plan, events, meta, matching):
+    """IDLE never reads 1 while a word of the run can still be written, every word of the run
+    is written before IDLE, and each RUN = 0 gives one report and one flush."""
+    failures = []
+    bus = Bus(events)
+    wb = int(meta["wb_address"][0], 0) if "wb_address" in meta else None
+    marks = dict(bus.marks)
+    rows = []
+    for point in plan["points"]:
+        label = point["label"]
+        stop = marks.get("quiet_" + label)
+        start = marks.get("open_" + label)
+        if stop is None or start is None:
+            failures.append("%s: marks missing" % label)
+            continue
+        if stop != point["stop"]:
+            failures.append("%s: RUN = 0 written at cycle %d, planned for %d" %
+                            (label, stop, point["stop"]))
+        nxt = [c for name, c in bus.marks if name.startswith("open_") and c > stop]
+        end = nxt[0] if nxt else None
+        post = [w for w in bus.watches if w["label"] == "post_" + label]
+        pre = [w for w in bus.watches if w["label"] == "pre_" + label]
+        idle = [w["cycle"] for w in post if w["value"] & 1]
+        if not idle:
+            failures.append("%s: DMA_STAT.IDLE never read 1 in %d reads after RUN = 0" %
+                            (label, len(post)))
+            continue
+        first_idle = idle[0]
+        again = [w["cycle"] for w in post if w["cycle"] > first_idle and not w["value"] & 1]
+        if again:
+            failures.append("%s: IDLE read 0 again at cycle %d after 1 at %d" %
+                            (label, again[0], first_idle))
+        # Once the run's first record is surely in the DMA, IDLE stays clear until RUN = 0
+        owed = [w["cycle"] for w in pre if w["value"] & 1 and w["cycle"] >= point["first"] +
+                FIRST_OWED]
+        if owed:
+            failures.append("%s: IDLE read 1 at cycle %d, before RUN = 0 and with the run's "
+                            "first record owed" % (label, owed[0]))
+        data = [i for i, aw in enumerate(bus.aws) if aw["valid"] >= start and
+                (end is None or aw["valid"] < end) and aw["address"] != wb]
+        backs = [i for i, aw in enumerate(bus.aws) if aw["valid"] >= stop and
+                 (end is None or aw["valid"] < end) and aw["address"] == wb]
+        last_b = max([bus.bs[i]["cycle"] for i in data + backs if i < len(bus.bs)],
+                     default=None)
+        late = [bus.aws[i]["valid"] for i in data + backs if bus.aws[i]["valid"] >= first_idle]
+        if late:
+            failures.append("%s: an AW rose at cycle %d, after IDLE read 1 at %d" %
+                            (label, late[0], first_idle))
+        if last_b is not None and last_b >= first_idle:
+            failures.append("%s: a B of the run at cycle %d, IDLE read 1 at %d" %
+                            (label, last_b, first_idle))
+        if wb is not None and len(backs) != 1:
+            failures.append("%s: %d pointer writebacks after RUN = 0, one report expected" %
+                            (label, len(backs)))
+        flushed = [bus.aws[i]["address"] >> 8 for i in data if bus.aws[i]["valid"] >= stop]
+        if len(flushed) != len(set(flushed)):
+            failures.append("%s: a block was flushed twice after RUN = 0" % label)
+        rows.append("%s %s offset %d: RUN = 0 at %d, %d data bursts, last B %s, IDLE first 1 "
+                    "at %d (%d after RUN = 0)" % (label, point["scenario"], point["offset"],
+                                                  stop, len(data), last_b, first_idle,
+                                                  first_idle - stop))
+    for row in rows:
+        print(row)
+    return failures
