@@ -254,6 +254,17 @@ Features and tests
        and windows, some with START >= END
      - none
      - ``top_sift_random``
+   * - Sifting in closed loop from cold: code-density calibration of the data inputs
+       (HITS_LOG2 12), acquisition (SPAN_PPM 3, DWELL_US 25) and lock at BW_HZ 20,000, then
+       RUN = 1 with pulses every 64 slots on the transmitter's grid. A 3 us pilot dropout
+       (holdover) and a 15.6 us one (past HOLDOVER_PILOTS = 64, so coasting, pull-in and a
+       new lock) each run once with DROP.unlocked set and once with it clear. Raw records
+       must land in their grid slots, and the sifted events must be those of the pulses,
+       with every group flagged by the servo state of the frame starts around it dropped
+       or kept as DROP says and the groups at a state change free either way. The snapshot
+       after the run must give the counts of the stream
+     - none
+     - ``top_sift_closed_loop``
    * - Sifting from random initial state, and random streams against
        the unit bench's model
      - ``sift_random*``
