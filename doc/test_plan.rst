@@ -292,14 +292,16 @@ Features and tests
        ``dma_idle_record``, ``csr_sift``
      - ``top_sift_run_stop``, ``top_dma_idle_watch`` (the checker)
    * - RUN = 0 written at every setup cycle from 30 before to 40 after the port cycle of a
-       run's last record, in 71 runs each with sifting off (three raw records), with sifting
-       on and the last record kept at an empty unit (after two raw records), and with
-       sifting on and a group open, with DMA_STAT read back to back before and after it.
-       The write walks over the cycles in which the run's records leave the slot map, enter
-       the sifting unit and reach the DMA, so each record is at each of these points when
-       RUN falls in some run, and one offset must decide which records belong to the run.
-       IDLE must stay clear from the first record to the last word's B, never read 1 before
-       an AW or B of the run and never clear again, and each run gives one pointer
+       run's last record, in runs with sifting off (three raw records), with sifting on and
+       the last record kept at an empty unit (after two raw records), and with sifting on
+       and a group open, 284 runs in all, with DMA_STAT read back to back before and after
+       the write. The write walks over the cycles in which the run's records leave the slot
+       map, enter the sifting unit and reach the DMA, so each record is at each of these
+       points when RUN falls in some run, and one offset must decide which records belong
+       to the run. Reads take two cycles, so the runs with the kept record at an empty unit
+       are made twice, with the reads after the write starting in its second and third
+       cycle. IDLE must stay clear from the first record to the last word's B, never read 1
+       before an AW or B of the run and never clear again, and each run gives one pointer
        writeback and flushes each ring block once
      - ``sift_run_stop``
      - ``top_run_idle_sweep``

@@ -235,42 +235,50 @@ def plan_run_stop(case, delays):
     pulses = []
     steps = []
     points = []
+    sweeps = []
     for scenario in scenarios:
+        for parity in scenario.get("parities", [0]):
+            for offset in range(first_offset, last_offset + 1):
+                sweeps.append((scenario, parity, offset))
+    for scenario, parity, offset in sweeps:
         pattern = [tuple(entry) for entry in scenario["pattern"]]
-        for offset in range(first_offset, last_offset + 1):
-            # Keep every frame start out of the run and away from RUN's edges
-            while True:
-                start_slot = slot
-                stop_slot = slot + pattern[-1][0] + int(800 / per_slot)
-                boundary = -(-(start_slot - int(500 / per_slot)) // length) * length
-                if boundary > stop_slot:
-                    break
-                slot = boundary + int(600 / per_slot)
-            for place, phase, inputs in pattern:
-                pulses.append([slot + place, inputs, phase])
-            last = pattern[-1]
-            reference = port_of(case, delays, slot + last[0], last[1], last[2][0])
-            first = port_of(case, delays, slot + pattern[0][0], pattern[0][1],
-                            pattern[0][2][0])
-            label = "stop%d" % len(points)
-            stop = reference + offset
-            points.append({"label": label, "offset": offset, "reference": reference,
-                           "stop": stop, "scenario": scenario["name"], "first": first})
-            steps.append(["wait_cycle", first - 250])
-            steps.append(["wr", "SIFT_CTRL", scenario["sift_ctrl"]])
-            steps.append(["wait_cycle", first - 200])
-            steps.append(["mark", "open_" + label])
-            steps.append(["wr", "RUN", 1])
-            steps.append(["wait_cycle", stop - 40])
-            steps.append(["watch", "DMA_STAT", 36, "pre_" + label])
-            steps.append(["wait_cycle", stop])
-            steps.append(["mark", "quiet_" + label])
-            steps.append(["wr", "RUN", 0])
-            steps.append(["watch", "DMA_STAT", int(spec.get("watch_cycles", 400)),
-                          "post_" + label])
-            steps.append(["poll_until", "DMA_STAT", "0x1", "0x1", stop + int(spec.get(
-                "idle_by", 500)), "idle_" + label])
-            slot += spacing
+        # Keep every frame start out of the run and away from RUN's edges
+        while True:
+            start_slot = slot
+            stop_slot = slot + pattern[-1][0] + int(800 / per_slot)
+            boundary = -(-(start_slot - int(500 / per_slot)) // length) * length
+            if boundary > stop_slot:
+                break
+            slot = boundary + int(600 / per_slot)
+        for place, phase, inputs in pattern:
+            pulses.append([slot + place, inputs, phase])
+        last = pattern[-1]
+        reference = port_of(case, delays, slot + last[0], last[1], last[2][0])
+        first = port_of(case, delays, slot + pattern[0][0], pattern[0][1],
+                        pattern[0][2][0])
+        label = "stop%d" % len(points)
+        stop = reference + offset
+        points.append({"label": label, "offset": offset, "reference": reference,
+                       "stop": stop, "scenario": scenario["name"], "first": first,
+                       "parity": parity})
+        steps.append(["wait_cycle", first - 250])
+        steps.append(["wr", "SIFT_CTRL", scenario["sift_ctrl"]])
+        steps.append(["wait_cycle", first - 200])
+        steps.append(["mark", "open_" + label])
+        steps.append(["wr", "RUN", 1])
+        steps.append(["wait_cycle", stop - 40])
+        steps.append(["watch", "DMA_STAT", 36, "pre_" + label])
+        steps.append(["wait_cycle", stop])
+        steps.append(["mark", "quiet_" + label])
+        steps.append(["wr", "RUN", 0])
+        # Reads take two cycles, so the odd runs start a cycle later to see the others
+        if parity:
+            steps.append(["wait", 1])
+        steps.append(["watch", "DMA_STAT", int(spec.get("watch_cycles", 400)),
+                      "post_" + label])
+        steps.append(["poll_until", "DMA_STAT", "0x1", "0x1", stop + int(spec.get(
+            "idle_by", 500)), "idle_" + label])
+        slot += spacing
     return {"pulses": pulses, "steps": steps, "points": points, "hidden": {"RUN", "SIFT_CTRL"},
             "length": length, "last_cycle": points[-1]["stop"] + 600}
 
@@ -732,10 +740,14 @@ def check_stops(plan, events, meta, matching):
         flushed = [bus.aws[i]["address"] >> 8 for i in data if bus.aws[i]["valid"] >= stop]
         if len(flushed) != len(set(flushed)):
             failures.append("%s: a block was flushed twice after RUN = 0" % label)
-        rows.append("%s %s offset %d: RUN = 0 at %d, %d data bursts, last B %s, IDLE first 1 "
-                    "at %d (%d after RUN = 0)" % (label, point["scenario"], point["offset"],
-                                                  stop, len(data), last_b, first_idle,
-                                                  first_idle - stop))
+        if post and (post[0]["cycle"] - stop) % 2 != (point["parity"] + 2) % 2:
+            failures.append("%s: the first read after RUN = 0 is at cycle %d, off its parity" %
+                            (label, post[0]["cycle"]))
+        rows.append("%s %s offset %d: RUN = 0 at %d, reads from %d, %d data bursts, last B "
+                    "%s, IDLE first 1 at %d (%d after RUN = 0)" % (
+                        label, point["scenario"], point["offset"], stop,
+                        post[0]["cycle"] - stop if post else -1, len(data), last_b,
+                        first_idle, first_idle - stop))
     for row in rows:
         print(row)
     return failures
