@@ -552,8 +552,9 @@ LEN = 65,536 with marker slots dropped), and found both to hold.
        a register-file hold of the DMA's RUN past BUSY, which let RUN
        fall, rise and fall again, and let IDLE read 1 with a record at
        the sifting unit's input or the DMA's port.
-     - top-level ``top_sift_run_stop``; sift, slot and DMA unit tests;
-       the checkers abq_sift_chk and abq_record_path_chk
+     - top-level ``top_sift_run_stop``, ``top_run_idle_sweep``; sift,
+       slot and DMA unit tests; the checkers abq_sift_chk and
+       abq_record_path_chk
    * - SF4
      - DROP.unlocked cleared to keep holdover records, then
        SERVO_CTRL.RESTART at RUN = 1: for a pilot period about 33
@@ -579,7 +580,8 @@ LEN = 65,536 with marker slots dropped), and found both to hold.
        at the start of a run, the host holds words until the next frame
        start, whose number less one is theirs. The check bits only
        confirm.
-     - top-level ``top_sift_ring_full``, ``top_sift_bus_error``
+     - top-level ``top_sift_ring_full``, ``top_sift_bus_error``,
+       ``top_sift_mid_frame``
 
 Two smaller points were left to the specification. Sift counts change
 when a group closes, so a snapshot can split them from the STATS_COUNT
