@@ -323,9 +323,10 @@ Features and tests
        the frame of words that no frame start follows
      - none
      - ``top_sift_mid_frame``
-   * - A write of each SIFT register and of GATE_CFG (the FRAME_CFG class, seen in the raw
-       records' in-gate flag) at every setup cycle from 40 before to 44 after the port cycle
-       of a frame's first record, 602 writes in all, each followed by a frame without one.
+   * - A write of each SIFT register (SIFT_CTRL once for MULTI and DROP and once for
+       ENABLE) and of GATE_CFG (the FRAME_CFG class, seen in the raw records' in-gate flag)
+       at every setup cycle from 40 before to 44 after the port cycle of a frame's first
+       record, 688 writes in all, each followed by a frame without one.
        One whole number of cycles must decide, for every register and frame, whether the
        frame or the one after it takes the value
      - none

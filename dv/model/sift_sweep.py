@@ -20,12 +20,17 @@ K_RANGE = range(-60, 70)
 COMMIT_VALUES = {
     "GATE_CFG": ({"GATE_START": 400, "GATE_END": 3700}, {"GATE_START": 3000, "GATE_END": 3700}),
     "SIFT_CTRL": ({"ENABLE": 1, "MULTI": 1, "DROP": 0}, {"ENABLE": 1, "MULTI": 0, "DROP": 8}),
+    "SIFT_CTRL_ENABLE": ({"ENABLE": 1, "MULTI": 1, "DROP": 0},
+                         {"ENABLE": 0, "MULTI": 1, "DROP": 0}),
     "SIFT_MAP": ("0x00732AA3", "0x00732A73"),
     "SIFT_EARLY": ({"START": 0, "END": 2048}, {"START": 0, "END": 512}),
     "SIFT_LATE": ({"START": 2048, "END": 4096}, {"START": 3500, "END": 4096}),
     "SIFT_ACCEPT": ({"START": 0, "END": 4096}, {"START": 0, "END": 1000}),
     "SIFT_SEED": ("0x12345678", "0x9E3779B9"),
 }
+
+# Sweeps that write the same register with other values
+REGISTER_OF = {"SIFT_CTRL_ENABLE": "SIFT_CTRL"}
 
 # Pulses of every frame of the commit sweep: slot after the frame start, phase, inputs. The
 # first is the frame's first record, so it places the frame start, and each later one shows
@@ -91,13 +96,13 @@ def plan_commit(case, delays):
     for name in registers:
         count = 0
         for offset in range(first_offset, last_offset + 1):
-            points.append({"register": name, "offset": offset, "frame": frame,
-                           "value": COMMIT_VALUES[name][1 - count % 2]})
+            points.append({"register": REGISTER_OF.get(name, name), "offset": offset,
+                           "frame": frame, "value": COMMIT_VALUES[name][1 - count % 2]})
             frames += [frame, frame + 1]
             count += 1
             frame += 2
         if count % 2:
-            restores.append({"register": name, "frame": frame - 1,
+            restores.append({"register": REGISTER_OF.get(name, name), "frame": frame - 1,
                              "value": COMMIT_VALUES[name][0]})
     frames.append(frame)
     deciding = {}
@@ -124,7 +129,7 @@ def plan_commit(case, delays):
         steps.append(["wait_cycle", write["cycle"]])
         steps.append(["wr", write["name"], write["value"]])
     return {"pulses": pulses, "steps": steps, "writes": writes, "deciding": deciding,
-            "hidden": set(registers), "length": length,
+            "hidden": {REGISTER_OF.get(name, name) for name in registers}, "length": length,
             "last_cycle": deciding[frames[-1]] + 400}
 
 
@@ -154,6 +159,7 @@ def commit_variants(expected, script, plan):
                      e.name == write["name"] and e.lo - 1 == write["cycle"])
         encoded[id(write)] = event.value
     variants = []
+    by_frames = FrameSifter(expected.items, 1)
     for k in K_RANGE:
         configs = {}
         seeds = seeds_before(script, rise)
@@ -172,12 +178,49 @@ def commit_variants(expected, script, plan):
             configs[number] = sifting.SiftConfig.from_registers(
                 {name: values[name] for name in sifting.REGISTERS}, seeds)
             gates[number] = values["GATE_CFG"]
-        items = [with_gate(item, gates[item["frame"]]) if item["kind"] == "det" else item
-                 for item in expected.items]
-        result = sifting.sift_items(items, lambda item: configs[item["frame"]],
-                                    run_ends(expected, items), latency=0)
-        add_variant(variants, k, result)
+        add_variant(variants, k, by_frames.run(configs, gates))
     return variants
+
+
+class FrameSifter:
+    """The sifted stream built frame by frame. A frame start closes every group and word,
+    so only the generator state crosses it, and a frame's output is kept for reuse under
+    the same settings and generator state."""
+
+    def __init__(self, items, seed):
+        self.segments = []
+        for item in items:
+            if item["kind"] == "frame" or not self.segments:
+                self.segments.append([])
+            self.segments[-1].append(item)
+        self.seed = seed
+        self.cache = {}
+
+    def run(self, configs, gates):
+        state = (self.seed, 0)
+        output = []
+        for number, segment in enumerate(self.segments):
+            frame = segment[0]["frame"]
+            config = configs[frame]
+            key = (number, tuple(sorted(config.registers().items())), config.seed_writes,
+                   gates[frame], state)
+            if key not in self.cache:
+                result = sifting.SiftResult()
+                sifter = sifting._Sifter(result, state[0])
+                sifter.seed_writes = state[1]
+                for item in segment:
+                    if item["kind"] == "frame":
+                        sifter.switch(config)
+                        result.items.append(item)
+                    else:
+                        sifter.record(with_gate(item, gates[frame]), config, 0)
+                sifter.close_all((0, 0))
+                self.cache[key] = (result.items, (sifter.x, sifter.seed_writes))
+            items, state = self.cache[key]
+            output += items
+        result = sifting.SiftResult()
+        result.items = output
+        return result
 
 
 # Snapshot sweep
@@ -295,27 +338,31 @@ def run_stop_variants(expected, script, plan):
     falls = [cycle for cycle, value in writes if not value & 1]
     if len(rises) != len(falls):
         raise datapath.CaseError("every run must end with RUN = 0")
+    runs_of = []
+    for number, (rise, fall) in enumerate(zip(rises, falls)):
+        value = [v for c, v in ctrl if c < rise][-1]
+        config = sifting.SiftConfig.from_registers({"SIFT_CTRL": value,
+                                                    **fixed_sift(segment, rise)},
+                                                   seeds_before(script, rise))
+        upper = rises[number + 1] if number + 1 < len(rises) else None
+        candidates = []
+        for item in expected.items:
+            if item["kind"] == "det":
+                if item["cycle"] > rise + 50 and (upper is None or item["cycle"] < upper):
+                    candidates.append(item)
+            elif rise + datapath.LATENCY_MAX < item["cycle"] < fall - datapath.LATENCY_MAX:
+                candidates.append(item)
+        runs_of.append((fall, config, candidates))
     variants = []
     for k in K_RANGE:
         items = []
         ends = []
         settings = {}
-        for number, (rise, fall) in enumerate(zip(rises, falls)):
-            value = [v for c, v in ctrl if c < rise][-1]
-            config = sifting.SiftConfig.from_registers({"SIFT_CTRL": value,
-                                                        **fixed_sift(segment, rise)},
-                                                       seeds_before(script, rise))
-            inside = []
-            for item in expected.items:
-                if item["kind"] == "det":
-                    if item["cycle"] > rise + 50 and item["cycle"] - fall < k:
-                        inside.append(item)
-                elif item["cycle"] > rise + datapath.LATENCY_MAX and item["cycle"] < fall - \
-                        datapath.LATENCY_MAX:
-                    inside.append(item)
-            for item in inside:
-                settings[id(item)] = config
-            items += inside
+        for fall, config, candidates in runs_of:
+            for item in candidates:
+                if item["kind"] != "det" or item["cycle"] - fall < k:
+                    settings[id(item)] = config
+                    items.append(item)
             ends.append((len(items), (fall, fall)))
         result = sifting.sift_items(items, lambda item: settings[id(item)], ends, latency=0)
         add_variant(variants, k, result)

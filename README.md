@@ -154,7 +154,7 @@ build/test/ (FIGURE lines, or check.log for top-level tests).
 | sifted stream against the reference model: every mode and bit source, multi-clicks dropped and squashed, slot edges, restarts, slips, commits, deltas, RUN stops, ring full, bus errors, the ring wrap, reset, random initial state | word for word, counts equal | every word, drop marker and SIFT count equal in the 18 top-level sifting tests and the 20 unit tests, in both simulators; a bus error lasting 191 frames of 256 slots and ring-full losses of 97 to 119 frames leave every surviving event in its right frame | `top_sift_*`, `sift_*` |
 | sifting at the throughput load (8 x 40 Mcps Poisson, 20 ns dead time, AXI accepting 60%, B up to 1 us, 2 us stalls, 2 ms) | no event lost, duplicated or out of order, at most 0.3 words per sifted event | 600,577 events, none lost, duplicated or out of order, 0.2503 ring words per event | `top_sift_throughput` |
 | sifting in closed loop from cold: calibration of the data inputs, acquisition, lock at BW_HZ 20,000, then holdovers and lock losses with DROP.unlocked set and clear | raw records in their grid slots, sifted events where the model places them, flagged groups dropped or kept as DROP says, counts equal | lock 127.8 us after START, LOCK_LOSS 2; of 9,308 groups 6,776 kept as required, 2,106 dropped while flagged and 426 at a change of state (327 of them kept); every count equal | `top_sift_closed_loop` |
-| a write of each SIFT register and GATE_CFG, a snapshot, and RUN = 0 at every cycle around pulses at known port cycles | one offset explains every write of a test | commits: 602 writes fit one offset, a write taken by a frame when its setup cycle is at most 22 after the port cycle of the frame's first record; snapshots: 91, the SIFT counts and STATS_COUNT fit one offset, 32 taken with a group or a word open; RUN = 0: 284 runs fit one offset (a record is in the run when RUN = 0 has its setup 24 or more cycles after its port cycle), IDLE first read 1 20 to 83 cycles after RUN = 0 and never before a B of the run, one writeback per run | `top_sift_commit_cycle`, `top_sift_snapshot_open`, `top_run_idle_sweep` |
+| a write of each SIFT register and GATE_CFG, a snapshot, and RUN = 0 at every cycle around pulses at known port cycles | one offset explains every write of a test | commits: 688 writes fit one offset, a write taken by a frame when its setup cycle is at most 22 after the port cycle of the frame's first record; snapshots: 91, the SIFT counts and STATS_COUNT fit one offset, 32 taken with a group or a word open; RUN = 0: 284 runs fit one offset (a record is in the run when RUN = 0 has its setup 24 or more cycles after its port cycle), IDLE first read 1 20 to 83 cycles after RUN = 0 and never before a B of the run, one writeback per run | `top_sift_commit_cycle`, `top_sift_snapshot_open`, `top_run_idle_sweep` |
 | RUN = 0 in mid-word with an IDLE poll and a RING_BASE write at the earliest cycles | the last word in the old ring before IDLE, nothing in the new ring | the last word's B 242 cycles after RUN = 0, IDLE first read 1 four cycles later in 730 back-to-back reads, the RING_BASE write refused 136 times and taken after the last B, nothing in the new ring | `top_sift_run_stop` |
 | sifting left disabled | the release stream word for word | the release stream word for word with a drop-all map written, SIFT counts 0; every release test passes unchanged | `top_sift_disabled`, `make test` |
 | synthesis at 384 MHz, slow corner, 15% (390.6 ps) held back on every path | every register path keeps 390 ps, every port meets its budget | 805,938 cells; by the synthesis estimate register paths run past the margin in the calibration (worst 181.9 ps, a lookup's cycle count, a unit this change did not touch) and the gate generator (139.9 ps, a walker's seen pitch to its gate time), and one port path, `rst_n` to `m_axi_awvalid`, by 87.5 ps (misses, see known issues); by the router's timing of the same netlist every register and port endpoint keeps the margin | `make synth` (about 3 minutes) |
