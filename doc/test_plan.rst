@@ -305,6 +305,14 @@ Features and tests
        writeback and flushes each ring block once
      - ``sift_run_stop``
      - ``top_run_idle_sweep``
+   * - RUN = 0 at every setup cycle from 10 to 40 after the port cycle of a run's last
+       kept record, at an empty sifting unit and with a group open, and RUN = 1 again 2, 6
+       or 10 cycles later, before the sifting unit has drained, with a short second run
+       and its own RUN = 0. One offset must decide which run every record belongs to, the
+       first run's words must not mix with the second's, and each RUN = 0 must give one
+       pointer writeback, the first before the second RUN = 0
+     - ``sift_run_stop``
+     - ``top_run_restart_sweep``
    * - Sifted stream with the ring full, and with a bus error whose error
        state lasts over 64 frames of 256 slots: drop markers, lost words
        counted, every surviving event placed in its frame by the frame rule

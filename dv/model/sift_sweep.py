@@ -1,5 +1,6 @@
 """Sifting cases that sweep a write over the cycles around pulses at known port cycles."""
 
+import bisect
 import os
 
 import abq_model
@@ -282,7 +283,11 @@ def plan_run_stop(case, delays):
     for scenario in scenarios:
         for parity in scenario.get("parities", [0]):
             for offset in range(first_offset, last_offset + 1):
-                sweeps.append((scenario, parity, offset))
+                for gap in scenario.get("gaps", [None]):
+                    chosen = scenario
+                    if gap is not None:
+                        chosen = dict(scenario, restart=dict(scenario["restart"], gap=gap))
+                    sweeps.append((chosen, parity, offset))
     for scenario, parity, offset in sweeps:
         pattern = [tuple(entry) for entry in scenario["pattern"]]
         # Keep every frame start out of the run and away from RUN's edges
@@ -314,55 +319,71 @@ def plan_run_stop(case, delays):
         steps.append(["wait_cycle", stop])
         steps.append(["mark", "quiet_" + label])
         steps.append(["wr", "RUN", 0])
+        restart = scenario.get("restart")
+        if restart is not None:
+            # RUN = 1 again while the first run drains, a short second run, its RUN = 0
+            steps.append(["wait", int(restart["gap"])])
+            steps.append(["wr", "RUN", 1])
+            second = stop + int(restart["pulse_after"])
+            slot_of = slot + last[0] + int(round((second - reference) / per_slot))
+            for place, phase, inputs in restart["pattern"]:
+                pulses.append([slot_of + place, inputs, phase])
+            points[-1]["stop2"] = stop + int(restart["stop_after"])
+            points[-1]["gap"] = int(restart["gap"])
+            steps.append(["wait_cycle", points[-1]["stop2"]])
+            steps.append(["mark", "again_" + label])
+            steps.append(["wr", "RUN", 0])
         # Reads take two cycles, so the odd runs start a cycle later to see the others
         if parity:
             steps.append(["wait", 1])
         steps.append(["watch", "DMA_STAT", int(spec.get("watch_cycles", 400)),
                       "post_" + label])
-        steps.append(["poll_until", "DMA_STAT", "0x1", "0x1", stop + int(spec.get(
-            "idle_by", 500)), "idle_" + label])
+        steps.append(["poll_until", "DMA_STAT", "0x1", "0x1", points[-1].get("stop2", stop) +
+                      int(spec.get("idle_by", 500)), "idle_" + label])
         slot += spacing
     return {"pulses": pulses, "steps": steps, "points": points, "hidden": {"RUN", "SIFT_CTRL"},
             "length": length, "last_cycle": points[-1]["stop"] + 600}
 
 
 def run_stop_variants(expected, script, plan):
-    """Under every K a record with port cycle q belongs to the run that RUN = 0 at setup
-    cycle s ends when q - s < K, and a frame start outside every run is not sent."""
+    """Under every K a record with port cycle q sees the RUN write of the latest setup cycle
+    w with q - w >= K, and it is sent in that write's run when the write set RUN. So RUN = 0
+    written in s ends a run with the records of q - s < K, and a frame start outside every
+    run is not sent."""
     segment = expected.segment
-    writes = sorted((e.lo - 1, e.value) for e in script.events if e.kind == "write" and
+    writes = sorted((e.lo - 1, e.value & 1) for e in script.events if e.kind == "write" and
                     e.name == "RUN")
     ctrl = sorted((e.lo - 1, e.value) for e in script.events if e.kind == "write" and
                   e.name == "SIFT_CTRL")
-    rises = [cycle for cycle, value in writes if value & 1]
-    falls = [cycle for cycle, value in writes if not value & 1]
-    if len(rises) != len(falls):
+    rises = [cycle for cycle, value in writes if value]
+    falls = [cycle for cycle, value in writes if not value]
+    if len(rises) != len(falls) or any(r > f for r, f in zip(rises, falls)):
         raise datapath.CaseError("every run must end with RUN = 0")
-    runs_of = []
-    for number, (rise, fall) in enumerate(zip(rises, falls)):
+    configs = []
+    for rise in rises:
         value = [v for c, v in ctrl if c < rise][-1]
-        config = sifting.SiftConfig.from_registers({"SIFT_CTRL": value,
-                                                    **fixed_sift(segment, rise)},
-                                                   seeds_before(script, rise))
-        upper = rises[number + 1] if number + 1 < len(rises) else None
-        candidates = []
-        for item in expected.items:
-            if item["kind"] == "det":
-                if item["cycle"] > rise + 50 and (upper is None or item["cycle"] < upper):
-                    candidates.append(item)
-            elif rise + datapath.LATENCY_MAX < item["cycle"] < fall - datapath.LATENCY_MAX:
-                candidates.append(item)
-        runs_of.append((fall, config, candidates))
+        configs.append(sifting.SiftConfig.from_registers(
+            {"SIFT_CTRL": value, **fixed_sift(segment, rise)}, seeds_before(script, rise)))
+    cycles = [cycle for cycle, _ in writes]
     variants = []
     for k in K_RANGE:
+        members = [[] for _ in rises]
+        for item in expected.items:
+            if item["kind"] == "det":
+                index = bisect.bisect_right(cycles, item["cycle"] - k) - 1
+                if index >= 0 and writes[index][1]:
+                    members[rises.index(writes[index][0])].append(item)
+            else:
+                for number, (rise, fall) in enumerate(zip(rises, falls)):
+                    if rise + datapath.LATENCY_MAX < item["cycle"] < fall - datapath.LATENCY_MAX:
+                        members[number].append(item)
         items = []
         ends = []
         settings = {}
-        for fall, config, candidates in runs_of:
-            for item in candidates:
-                if item["kind"] != "det" or item["cycle"] - fall < k:
-                    settings[id(item)] = config
-                    items.append(item)
+        for number, fall in enumerate(falls):
+            for item in members[number]:
+                settings[id(item)] = configs[number]
+            items += members[number]
             ends.append((len(items), (fall, fall)))
         result = sifting.sift_items(items, lambda item: settings[id(item)], ends, latency=0)
         add_variant(variants, k, result)
@@ -750,6 +771,8 @@ def check_stops(plan, events, meta, matching):
                             (label, stop, point["stop"]))
         nxt = [c for name, c in bus.marks if name.startswith("open_") and c > stop]
         end = nxt[0] if nxt else None
+        second_stop = marks.get("again_" + label)
+        stops = [stop] if second_stop is None else [stop, second_stop]
         post = [w for w in bus.watches if w["label"] == "post_" + label]
         pre = [w for w in bus.watches if w["label"] == "pre_" + label]
         idle = [w["cycle"] for w in post if w["value"] & 1]
@@ -772,6 +795,12 @@ def check_stops(plan, events, meta, matching):
                 (end is None or aw["valid"] < end) and aw["address"] != wb]
         backs = [i for i, aw in enumerate(bus.aws) if aw["valid"] >= stop and
                  (end is None or aw["valid"] < end) and aw["address"] == wb]
+        if second_stop is not None:
+            # The first run's report comes before the second RUN = 0
+            early = [i for i in backs if bus.aws[i]["valid"] < second_stop]
+            if len(early) != 1:
+                failures.append("%s: %d pointer writebacks between the two RUN = 0 writes, one "
+                                "report expected" % (label, len(early)))
         last_b = max([bus.bs[i]["cycle"] for i in data + backs if i < len(bus.bs)],
                      default=None)
         late = [bus.aws[i]["valid"] for i in data + backs if bus.aws[i]["valid"] >= first_idle]
@@ -781,20 +810,21 @@ def check_stops(plan, events, meta, matching):
         if last_b is not None and last_b >= first_idle:
             failures.append("%s: a B of the run at cycle %d, IDLE read 1 at %d" %
                             (label, last_b, first_idle))
-        if wb is not None and len(backs) != 1:
-            failures.append("%s: %d pointer writebacks after RUN = 0, one report expected" %
-                            (label, len(backs)))
-        flushed = [bus.aws[i]["address"] >> 8 for i in data if bus.aws[i]["valid"] >= stop]
+        if wb is not None and len(backs) != len(stops):
+            failures.append("%s: %d pointer writebacks after %d RUN = 0 writes, one report "
+                            "each expected" % (label, len(backs), len(stops)))
+        # After the last RUN = 0 no word arrives, so a block written twice was flushed twice
+        flushed = [bus.aws[i]["address"] >> 8 for i in data if bus.aws[i]["valid"] >= stops[-1]]
         if len(flushed) != len(set(flushed)):
             failures.append("%s: a block was flushed twice after RUN = 0" % label)
-        if post and (post[0]["cycle"] - stop) % 2 != (point["parity"] + 2) % 2:
+        if post and (post[0]["cycle"] - stops[-1]) % 2 != (point["parity"] + 2) % 2:
             failures.append("%s: the first read after RUN = 0 is at cycle %d, off its parity" %
                             (label, post[0]["cycle"]))
         rows.append("%s %s offset %d: RUN = 0 at %d, reads from %d, %d data bursts, last B "
                     "%s, IDLE first 1 at %d (%d after RUN = 0)" % (
-                        label, point["scenario"], point["offset"], stop,
-                        post[0]["cycle"] - stop if post else -1, len(data), last_b,
-                        first_idle, first_idle - stop))
+                        label, point["scenario"], point["offset"], stops[-1],
+                        post[0]["cycle"] - stops[-1] if post else -1, len(data), last_b,
+                        first_idle, first_idle - stops[-1]))
     for row in rows:
         print(row)
     return failures
