@@ -330,6 +330,10 @@ def plan_run_stop(case, delays):
                 pulses.append([slot_of + place, inputs, phase])
             points[-1]["stop2"] = stop + int(restart["stop_after"])
             points[-1]["gap"] = int(restart["gap"])
+            if "ring_wr_after" in restart:
+                # RING_WR as the first run's report would leave it
+                steps.append(["wait_cycle", stop + int(restart["ring_wr_after"])])
+                steps.append(["rd_log", "RING_WR", "ring_wr_" + label])
             steps.append(["wait_cycle", points[-1]["stop2"]])
             steps.append(["mark", "again_" + label])
             steps.append(["wr", "RUN", 0])
@@ -556,6 +560,7 @@ def generate(case, case_path, out_dir):
     pairs = [("extension", "sift_sweep"), ("sweep_kind", kind), ("variants", len(variants))]
     if "wb_address" in spec:
         pairs.append(("wb_address", spec["wb_address"]))
+    pairs.append(("ring_base", case["ring"]["base"]))
     for number, variant in enumerate(variants):
         write_variant(out_dir, number, variant)
         pairs.append(("variant_k", "%d %s" % (number, " ".join(str(k) for k in variant["k"]))))
@@ -628,7 +633,7 @@ def check(out_dir):
         matching, more = check_snapshots(plan, regs, matching)
         failures += more
     elif kind == "run_stop":
-        more = check_stops(plan, events, meta, matching)
+        more = check_stops(plan, events, meta, matching, regs)
         failures += more
     for failure in failures:
         print("FAIL: " + failure)
@@ -751,11 +756,13 @@ def report_snapshot(points, log, records, values, fits_stats):
         previous = take
 
 
-def check_stops(plan, events, meta, matching):
+def check_stops(plan, events, meta, matching, regs):
     """IDLE never reads 1 while a word of the run can still be written, every word of the run
     is written before IDLE, and each RUN = 0 gives one report and one flush."""
     failures = []
     bus = Bus(events)
+    ring_wr = dict(regs)
+    base = int(meta["ring_base"][0], 0)
     wb = int(meta["wb_address"][0], 0) if "wb_address" in meta else None
     marks = dict(bus.marks)
     rows = []
@@ -820,6 +827,13 @@ def check_stops(plan, events, meta, matching):
         if post and (post[0]["cycle"] - stops[-1]) % 2 != (point["parity"] + 2) % 2:
             failures.append("%s: the first read after RUN = 0 is at cycle %d, off its parity" %
                             (label, post[0]["cycle"]))
+        if "ring_wr_" + label in ring_wr:
+            rows.append("%s: RING_WR 0x%x between the two RUN = 0 writes, data bursts of the "
+                        "first run up to 0x%x" % (
+                            label, ring_wr["ring_wr_" + label],
+                            max([bus.aws[i]["address"] + 16 * bus.aws[i]["beats"] - base
+                                 for i in data if bus.aws[i]["valid"] < stops[-1]],
+                                default=0)))
         rows.append("%s %s offset %d: RUN = 0 at %d, reads from %d, %d data bursts, last B "
                     "%s, IDLE first 1 at %d (%d after RUN = 0)" % (
                         label, point["scenario"], point["offset"], stops[-1],
