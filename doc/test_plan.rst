@@ -262,6 +262,17 @@ Features and tests
        and windows, some with START >= END
      - none
      - ``top_sift_random``
+   * - Sifting in closed loop from cold: code-density calibration of the data inputs
+       (HITS_LOG2 12), acquisition (SPAN_PPM 3, DWELL_US 25) and lock at BW_HZ 20,000, then
+       RUN = 1 with pulses every 64 slots on the transmitter's grid. A 3 us pilot dropout
+       (holdover) and a 15.6 us one (past HOLDOVER_PILOTS = 64, so coasting, pull-in and a
+       new lock) each run once with DROP.unlocked set and once with it clear. Raw records
+       must land in their grid slots, and the sifted events must be those of the pulses,
+       with every group flagged by the servo state of the frame starts around it dropped
+       or kept as DROP says and the groups at a state change free either way. The snapshot
+       after the run must give the counts of the stream
+     - none
+     - ``top_sift_closed_loop``
    * - Sifting from random initial state, and random streams against
        the unit bench's model
      - ``sift_random*``
@@ -308,6 +319,28 @@ Features and tests
        records
      - ``sift_*``
      - none
+   * - RUN = 0 written at every setup cycle from 30 before to 40 after the port cycle of a
+       run's last record, in runs with sifting off (three raw records), with sifting on and
+       the last record kept at an empty unit (after two raw records), and with sifting on
+       and a group open, 284 runs in all, with DMA_STAT read back to back before and after
+       the write. The write walks over the cycles in which the run's records leave the slot
+       map, enter the sifting unit and reach the DMA, so each record is at each of these
+       points when RUN falls in some run, and one offset must decide which records belong
+       to the run. Reads take two cycles, so the runs with the kept record at an empty unit
+       are made twice, with the reads after the write starting in its second and third
+       cycle. IDLE must stay clear from the first record to the last word's B, never read 1
+       before an AW or B of the run and never clear again, and each run gives one pointer
+       writeback and flushes each ring block once
+     - ``sift_run_stop``
+     - ``top_run_idle_sweep``
+   * - RUN = 0 at every setup cycle from 10 to 40 after the port cycle of a run's last
+       kept record, at an empty sifting unit and with a group open, and RUN = 1 again 2, 6
+       or 10 cycles later, before the sifting unit has drained, with a short second run
+       and its own RUN = 0. One offset must decide which run every record belongs to, the
+       first run's words must not mix with the second's, and each RUN = 0 must give one
+       pointer writeback, the first before the second RUN = 0
+     - ``sift_run_stop``
+     - ``top_run_restart_sweep``
    * - Sifted stream with the ring full, and with a bus error whose error
        state lasts over 64 frames of 256 slots: drop markers, lost words
        counted, every surviving event placed in its frame by the frame rule
@@ -320,6 +353,35 @@ Features and tests
        its registers written
      - ``sift_reset_mid``, ``sift_disabled``, ``csr_sift``
      - ``top_sift_reset``, ``top_sift_disabled``
+   * - Three runs that start in mid-frame, one of them inside a single frame with no frame
+       start, decoded as the host does: RING_WR read before each RUN = 1 marks the run, its
+       first words wait for its first frame start, and FRAME_NUM_LO read after RUN = 0 gives
+       the frame of words that no frame start follows
+     - none
+     - ``top_sift_mid_frame``
+   * - A write of each SIFT register (SIFT_CTRL once for MULTI and DROP and once for
+       ENABLE) and of GATE_CFG (the FRAME_CFG class, seen in the raw records' in-gate flag)
+       at every setup cycle from 40 before to 44 after the port cycle of a frame's first
+       record, 688 writes in all, each followed by a frame without one.
+       One whole number of cycles must decide, for every register and frame, whether the
+       frame or the one after it takes the value
+     - none
+     - ``top_sift_commit_cycle``
+   * - Snapshots at every setup cycle from 30 before to 60 after the first pulse of a
+       pattern that holds a squashed group, the record that closes it, a raw record that
+       closes the word with a group open, a drop-mode and an inconclusive record and the
+       record that closes the group. The SIFT counts and STATS_COUNT of all 91 snapshots
+       must each fit one offset, with group and word counts taken two cycles after the
+       record that closes them
+     - none
+     - ``top_sift_snapshot_open``
+
+The specification places a commit, a snapshot's take and the fall of RUN in a cycle
+inside the block, and it does not say how many cycles these lie from a port cycle. The
+sweep cases (dv/model/sift_sweep.py) therefore place pulses at known port cycles and move
+the write over a range of setup cycles around them. The model predicts the stream, or
+the counts, for every whole number of cycles between the two, and the check prints the
+values that match the block and fails unless one value explains every write of the case.
 
 The gate tests check the gate ports cycle by cycle against the gate model
 in dv/model/gates.py. The testbench logs every cycle with a gate, every
