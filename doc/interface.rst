@@ -1376,6 +1376,11 @@ error state, and a write to its RESP bits is ignored.
      - GATE_LATE0..7
      - RO, gates of input i dropped in that interval, saturating
      - 0
+   * - 0x8C0 + 4i
+     - GATE_SKIPPED0..7
+     - RO, gates of input i skipped after a change of settings in that
+       interval, saturating
+     - 0
    * - 0x900
      - SIFT_CTRL
      - shadowed: [0] ENABLE, [1] MULTI (0 drop, 1 squash), [11:8] DROP
@@ -1775,30 +1780,31 @@ its setup phase in cycle s is seen from cycle s + 8.
 
 Each input handles its gates in order of (k, j), at most three in a
 cycle. In cycle c the next gate of input i, with emission cycle e, is
-handled as follows:
+looked at as follows:
 
 - e after c + 4 (GATE_LOOK): the input waits for a later cycle.
 - e before c + 4: the gate is dropped and counted in LATE.
 - e = c + 4, but T is less than max(GATE_MIN_GAP, 2,048) fine units
-  after the time of the input's previous gate that was not dropped: the
+  after the time of the input's previous gate that was taken: the
   gate is dropped and counted in LATE.
 - e = c + 4 otherwise: the gate is taken and is emitted in cycle e,
   unless the hold-off below holds it.
 
-After a dropped or taken gate the next gate is looked at in the same
-cycle, up to three gates. Because the effective minimum gap is at least
-half a cycle, at most two gates are ever taken for one cycle. Every gate
-(k, j) is emitted at most once, and never in any cycle but its own
-emission cycle.
+Right after a change of settings a gate that would be dropped is
+skipped instead and counted in SKIPPED, not in LATE (see `Changing the
+settings`_). A gate is handled in the cycle in which it is dropped,
+skipped or taken, and waiting does not handle it. After a handled gate
+the next gate is looked at in the same cycle, up to three gates. Because
+the effective minimum gap is at least half a cycle, at most two gates
+are ever taken for one cycle. Every gate (k, j) is emitted at most once,
+and never in any cycle but its own emission cycle.
 
 All gates of one pilot period of one input are computed from one epoch
-and one set of settings: the epoch in use in the cycle in which the
-period's first gate is handled, and the input's committed set, which
-can move to the set seen in that cycle only there (see `Changing the
-settings`_). While an input waits on the first gate of a period, that
-gate's time is computed anew in every cycle from the epoch of that
-cycle. Once it is handled, a newer epoch or setting only reaches the
-next period. In closed loop the epochs after lock differ from each
+and one set of settings: the epoch in use and the set seen in the cycle
+in which the period's first gate is handled. While an input waits on the
+first gate of a period, that gate's time is computed anew in every cycle
+from the epoch and the set of that cycle. Once it is handled, a newer
+epoch or setting only reaches the next period. In closed loop the epochs after lock differ from each
 other's extrapolation by a small fraction of a picosecond, so a gate
 moves to another cycle only when it lies
 that close to a cycle boundary, and it is then dropped as LATE if it
@@ -1904,83 +1910,96 @@ Changing the settings
 ~~~~~~~~~~~~~~~~~~~~~
 
 PITCH_LOG2, OFFSET, the input mask, GATE_MIN_GAP, GATE_DELAY and
-GATE_WIDTH are shadowed. Each input i runs every pilot period under one
-committed set of them (PITCH_LOG2, OFFSET, MASK bit i, GATE_MIN_GAP,
-GATE_DELAY[i] and GATE_WIDTH[i], taken together). At a start the
-committed set is the set seen in c0. The set seen in a cycle (s + 8
-for a write with its setup phase in cycle s) replaces the committed set
-only at the first gate of a pilot period, and only if that gate is
-still takeable under the seen set. In every cycle c in which input i
-handles the first gate of period k (waits on it, drops it or takes it):
+GATE_WIDTH are shadowed. The set of input i is N, OFFSET modulo N, MASK
+bit i, the effective gap max(GATE_MIN_GAP, 2,048), GATE_DELAY[i] and
+GATE_WIDTH[i], taken together, with PITCH_LOG2 limited to 2 to 8 as the
+register table says. Every pilot period of input i runs under the set
+seen in the cycle in which the input handles the period's first gate,
+and that set becomes the input's committed set there. So a new set
+takes effect at the input's next period boundary whose first gate has
+not been handled when the set is seen. It is never refused and never
+waits for a later boundary, and inputs with different delays change in
+different cycles. At a start the committed set is the set seen in c0,
+and a start is no switch (below).
 
-- G_new is gate (k, 0) under the seen set and G_old is gate (k, 0)
-  under the committed set, both from the epoch in use in c.
-- G_new is takeable when its emission cycle is not before c + 4 and its
-  time is at least max(GATE_MIN_GAP, 2,048) fine units after the
-  input's previous gate that was not dropped, if there is one, with
-  GATE_MIN_GAP of the seen set. A gate taken earlier in cycle c counts
-  as that previous gate. If the gate would need k - r below -1 it is not
-  takeable, and if it would need k - r above 2 the input waits without
-  a test.
-- If G_new is takeable, the seen set becomes the committed set in cycle
-  c, and G_new is the input's next gate. It waits while its emission
-  cycle is after c + 4 and is taken in the cycle it is due.
-- Otherwise G_old is the next gate and is handled as in `Which epoch a
-  gate uses`_. Once it is dropped or taken, the whole period runs under
-  the committed set, and the seen set is tried again at the first gate
-  of the next period.
+A write with its setup phase in cycle s is seen from cycle s + 8. If
+input i is then waiting on the first gate of a period, that period runs
+under the new set. Otherwise the input handled the first gate of its
+current period in cycle s + 7 or earlier, so that gate is due in cycle
+s + 11 at the latest, and the rest of the period spans at most 252
+slots. That is 38.7 cycles at the nominal slot period, and the last
+gate of the period is due at most 39 cycles after the first for every
+slot period below 633.9 u. So no gate of the old set is taken after
+cycle s + 46, and every gate of input i on the port from cycle s + 51
+on belongs to the new set or to one written later. A write seen in the
+very cycle in which the first gate is handled reaches that period, and
+one seen a cycle later reaches the next. A second write seen before the
+boundary's first gate is handled replaces the first, which then never
+takes effect.
 
-So while an input waits on a first gate, a takeable set is committed
-at once, and a later write whose set is not takeable leaves the input
-waiting on the gate of the set committed before it, which is not late.
-The mask bits do not enter the test. When the seen set equals the
-committed set, G_new and G_old are the same gate, and a first gate too
-close to the last gate of its own pattern is dropped as before.
-
-An input reaches several period boundaries in one cycle only at N = 128
-or 256, and it tests the seen set at the first two of them until it
-takes it. For example, with one gate a period at slot 252 under the
-committed set and a seen set at N = 4 and OFFSET 0, slot 252 of period
-k and slot 0 of period k + 1 can fall in one cycle, and both are taken.
-A third boundary in one cycle follows a gate more than 35 cycles past
-its emission cycle, and its period runs under the committed set without
-a test.
+A new set can put the first gates of its first period in the past, or
+closer than the gap to the last gate of the old set. A period boundary
+is a switch when its first gate is handled under a set that differs
+from the committed set in any field. From a switch until the input next
+takes a gate, every gate that `Which epoch a gate uses`_ would drop
+(emission cycle before c + 4, closer than the new set's effective gap
+to the previous gate that was taken, or k - r below -1) is skipped
+instead. A skipped gate is not emitted, counts in SKIPPED and never in
+LATE, and does not set the GATE_LATE cause. From the next gate that is
+taken on, the normal rules hold again. The skipping normally ends in
+the first period under the new set, and only a GATE_DELAY cut by more
+than about a pilot period (256 slots less the gap) skips into the
+period after it. While the new set has the input's MASK bit clear its
+gates are neither taken nor counted, and the set that sets the bit
+again is a switch of its own. An input reaches several period
+boundaries in one cycle only at N = 128 or 256, and all of them run
+under the set seen in that cycle, so only the first can be a switch.
 
 So one pilot period of one input never mixes two patterns, delays, gaps
-or widths, no gate identity (k, j) is handled twice, and inputs with
-different delays change in different cycles. A change never counts
-LATE by itself. LATE then counts only timing faults: an emission cycle
-already passed (an epoch that moved, or the merge backlog below), the
-minimum gap within a pattern, and, as no count, an epoch out of reach.
-Firmware that changes several of these registers together writes them
-within a few cycles of each other, well away from the boundaries it
-cares about. GATE_HOLDOFF is taken by each hit as it reaches the unit,
-and ENABLE acts as above.
+or widths, and no gate identity (k, j) is handled twice. A change of
+settings never counts LATE. LATE counts only timing faults: an emission
+cycle already passed under an unchanged set (an epoch that moved, or
+the merge backlog of `Which epoch a gate uses`_) and the minimum gap
+within one pattern, and, as no count, an epoch out of reach. Firmware
+that changes several of these registers together writes them within a
+few cycles of each other, and a period that falls between the writes
+runs under the sets seen so far. GATE_HOLDOFF is taken by each hit as
+it reaches the unit, and ENABLE acts as above.
 
-For example, take N = 16, OFFSET 8 and GATE_DELAY 0 on input 2. Slot
-248 of period k - 1 is taken in cycle 1,000 (emission cycle 1,004), and
-the input then waits on slot 8 of period k, 16 slots (10,066 u) later.
-A write of OFFSET = 0 is seen from cycle 1,002, and G_new, slot 0 of
-period k, lies 8 slots (5,033 u) after slot 248 with emission cycle
-1,005. In cycle 1,002 that is before c + 4 = 1,006, so G_new is not
-takeable and period k runs at slots 8, 24, ... 248 under the old set.
-At the next boundary G_new, slot 0 of period k + 1, is again 8 slots
-after the last gate kept, and this time it is takeable when the input
-reaches it, so period k + 1 runs at slots 0, 16, ... 240. No gate is
-dropped.
+The examples below use the nominal slot period (629.1 u), GATE_DELAY
+0 and GATE_MIN_GAP 0 (effective gap 2,048 u), unless they say
+otherwise.
 
-A set that moves the first gate of a period earlier than the last kept
-gate of the period before plus the gap is never takeable, because the
-same holds at every boundary, so it is not taken while the gates run.
-For example, at N = 4 a change of OFFSET from 3 to 0 puts slot 0 of
-period k one slot (629 u) after slot 255 of period k - 1, and a
-GATE_DELAY smaller by more than 468 u does the same. Firmware makes
-such a change with ENABLE clear, or in three steps, each seen for more
-than a pilot period: it clears the input's MASK bit with the old
-pattern, which is takeable because its first gates keep their place,
-then writes the new pattern, which is takeable because gates of a
-masked period are never previous gates, and then sets the MASK bit
-again.
+- OFFSET 3 to 0 at N = 4. The last gate of period k - 1 under the old
+  set is slot 255. Under the new set slot 0 of period k lies one slot
+  (629 u) after it and is skipped, and slot 4 lies five slots (3,146 u)
+  after it and is taken. Exactly one gate is skipped, and period k runs
+  at slots 4, 8, ... 252.
+- GATE_DELAY cut by 1,000 u at N = 4 and OFFSET 0. The last gate of
+  period k - 1 is slot 252. Slot 0 of period k now lies four slots less
+  1,000 u (1,517 u) after it and is skipped, and slot 4 lies 4,033 u
+  after it and is taken, so exactly one gate is skipped. A cut of up to
+  468 u skips nothing. A cut of 3,000 u skips slot 0 (483 u before the
+  last old gate) and slot 4 (2,033 u after it), and takes slot 8.
+- PITCH_LOG2 8 to 2 in mid-period, with OFFSET 128, so that the new
+  OFFSET is 128 modulo 4 = 0. Say a gate at slot 0 of period k would
+  be due in cycle 1,000 with code 0. The input waits on slot 128 of period k (due in
+  cycle 1,019), and the new set is seen from cycle 1,010, so period k
+  runs at N = 4 from slot 0. The input goes through its gates at three
+  a cycle and skips every gate whose emission cycle is before c + 4
+  when it reaches it: slots 0 to 192 (49 gates) in cycles 1,010 to
+  1,026. In cycle 1,026 it takes slots 196 and 200 (both due in 1,030),
+  and the rest of period k runs under the normal rules. With OFFSET 0
+  the input would instead have been waiting on slot 0 of period k + 1,
+  which keeps its place at N = 4, and nothing would be skipped.
+- OFFSET 8 to 0 at N = 16, one cycle too late for the first gate. Slot
+  248 of period k - 1 is taken in cycle 1,000 (emission cycle 1,004),
+  and the input waits on slot 8 of period k. Under the new set slot 0
+  of period k lies 8 slots (5,033 u) after slot 248, with emission cycle
+  1,005. If the write is seen from cycle 1,001, slot 0 is due there and
+  taken, and period k runs at slots 0, 16, ... 240. If it is seen from
+  cycle 1,002, slot 0 is already past and skipped, and period k runs at
+  slots 16, 32, ... 240.
 
 A masked input (its GATE_CTRL.MASK bit clear) still steps through its
 gates, but emits none and counts none. A gate of a masked period never
@@ -2011,18 +2030,19 @@ than that hold nothing.
 Counters and the interrupt
 ~~~~~~~~~~~~~~~~~~~~~~~~~~
 
-Each data input has three counts, GATES for emitted gates, HELD and
-LATE. They belong to the stats snapshot: a gate counts in the interval
-of the cycle in which it is on the port (GATES), would have been on the
-port (HELD) or is dropped (LATE), and the registers GATE_GATES0..7,
-GATE_HELD0..7 and GATE_LATE0..7 show the counts of the last snapshot's
-interval together with the other snapshot counts. The counts saturate at
+Each data input has four counts, GATES for emitted gates, HELD, LATE
+and SKIPPED. They belong to the stats snapshot: a gate counts in the
+interval of the cycle in which it is on the port (GATES), would have
+been on the port (HELD), is dropped (LATE) or is skipped (SKIPPED), and
+the registers GATE_GATES0..7, GATE_HELD0..7, GATE_LATE0..7 and
+GATE_SKIPPED0..7 show the counts of the last snapshot's interval
+together with the other snapshot counts. The counts saturate at
 2^32 - 1. At N = 4 and +25 ppm an input is gated 625 M times a second,
 so GATE_GATES stays exact for snapshot intervals up to 6.8 s.
 
 Every dropped gate sets the GATE_LATE cause (bit 16) within 4 cycles, so
 firmware learns of a delay setting that does not fit or of an epoch that
-jumped. A stop for an epoch out of reach sets the cause in the same way
+jumped. A skipped gate never sets it. A stop for an epoch out of reach sets the cause in the same way
 without a count.
 
 Sifting
@@ -2342,9 +2362,8 @@ Where requests meet
    * - a write to a shadowed gate register near the cycle in which an
        input handles the first gate of a period
      - the period runs under the new set when that cycle is s + 8 or
-       later, for the setup cycle s of the write, and the new set's
-       first gate is takeable then. Otherwise the whole period runs
-       under the input's committed set.
+       later, for the setup cycle s of the write, and otherwise the
+       next period does
    * - an epoch out of reach in the cycle in which gates are taken or
        a start is due
      - the gates stop, no gate is taken in that cycle, and the GATE_LATE

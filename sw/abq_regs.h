@@ -439,10 +439,11 @@
 #define ABQ_GATE_WIDTH_SHIFT 0u
 #define ABQ_GATE_WIDTH_MASK 0x0000FFFFu
 
-/* Gates emitted, held off and dropped per data input in the last snapshot's interval, saturating */
+/* Gates emitted, held off, dropped and skipped after a change, per data input in the last snapshot's interval, saturating */
 #define ABQ_GATE_GATES(i) (0x860u + 4u * (unsigned)(i))
 #define ABQ_GATE_HELD(i) (0x880u + 4u * (unsigned)(i))
 #define ABQ_GATE_LATE(i) (0x8A0u + 4u * (unsigned)(i))
+#define ABQ_GATE_SKIPPED(i) (0x8C0u + 4u * (unsigned)(i))
 
 /* Sifting (all but SIFT_STAT and the counts are taken at a frame start) */
 #define ABQ_SIFT_CTRL 0x900u
