@@ -1939,32 +1939,39 @@ takes effect.
 
 A new set can put the first gates of its first period in the past, or
 closer than the gap to the last gate of the old set. A period boundary
-is a switch when its first gate is handled under a set that differs
-from the committed set in any field. From a switch until the input next
-takes a gate, every gate that `Which epoch a gate uses`_ would drop
-(emission cycle before c + 4, closer than the new set's effective gap
-to the previous gate that was taken, or k - r below -1) is skipped
-instead. A skipped gate is not emitted, counts in SKIPPED and never in
-LATE, and does not set the GATE_LATE cause. From the next gate that is
-taken on, the normal rules hold again. The skipping normally ends in
-the first period under the new set, and only a GATE_DELAY cut by more
-than about a pilot period (256 slots less the gap) skips into the
-period after it. While the new set has the input's MASK bit clear its
-gates are neither taken nor counted, and the set that sets the bit
-again is a switch of its own. An input reaches several period
-boundaries in one cycle only at N = 128 or 256, and all of them run
-under the set seen in that cycle, so only the first can be a switch.
+is a switch when the set seen by input i changed in any field in a
+cycle after the one in which the input handled the first gate of the
+period before (after c0 for the first boundary after a start), up to
+and including the cycle in which the boundary's own first gate is
+handled. A set that was changed and changed back makes a switch as
+well, because the input may have waited on a gate of the other set
+meanwhile. From a switch until the input has taken a gate and then
+waits (the next gate's emission cycle is after c + 4, or its first gate
+would need k - r above 2), every gate that `Which epoch a gate uses`_
+would drop (emission cycle before c + 4, closer than the new set's
+effective gap to the previous gate that was taken, or k - r below -1)
+is skipped instead. A skipped gate is not emitted, counts in SKIPPED
+and never in LATE, and does not set the GATE_LATE cause. Once the input
+waits after a gate taken, it has caught up with the count and the
+normal rules hold again. The skipping normally ends in the first period
+under the new set, and only a GATE_DELAY cut by more than about a pilot
+period (256 slots less the gap) skips into the period after it. While
+the new set has the input's MASK bit clear its gates are neither taken
+nor counted, and the set that sets the bit again is a switch of its
+own. An input reaches several period boundaries in one cycle only at
+N = 128 or 256, and all of them run under the set seen in that cycle,
+so only the first can be a switch.
 
 So one pilot period of one input never mixes two patterns, delays, gaps
 or widths, and no gate identity (k, j) is handled twice. A change of
-settings never counts LATE. LATE counts only timing faults: an emission
-cycle already passed under an unchanged set (an epoch that moved, or
-the merge backlog of `Which epoch a gate uses`_) and the minimum gap
-within one pattern, and, as no count, an epoch out of reach. Firmware
-that changes several of these registers together writes them within a
-few cycles of each other, and a period that falls between the writes
-runs under the sets seen so far. GATE_HOLDOFF is taken by each hit as
-it reaches the unit, and ENABLE acts as above.
+settings never counts LATE by itself. LATE counts only timing faults: an
+emission cycle already passed under an unchanged set (an epoch that
+moved, or the merge backlog of `Which epoch a gate uses`_) and the
+minimum gap within one pattern, and, as no count, an epoch out of reach.
+Firmware that changes several of these registers together writes them
+within a few cycles of each other, and a period that falls between the
+writes runs under the sets seen so far. GATE_HOLDOFF is taken by each
+hit as it reaches the unit, and ENABLE acts as above.
 
 The examples below use the nominal slot period (629.1 u), GATE_DELAY
 0 and GATE_MIN_GAP 0 (effective gap 2,048 u), unless they say
@@ -1988,8 +1995,9 @@ otherwise.
   runs at N = 4 from slot 0. The input goes through its gates at three
   a cycle and skips every gate whose emission cycle is before c + 4
   when it reaches it: slots 0 to 192 (49 gates) in cycles 1,010 to
-  1,026. In cycle 1,026 it takes slots 196 and 200 (both due in 1,030),
-  and the rest of period k runs under the normal rules. With OFFSET 0
+  1,026. In cycle 1,026 it takes slots 196 and 200 (both due in 1,030).
+  In cycle 1,027 it takes slots 204 and 208 and waits on slot 212, so
+  the skipping ends there. With OFFSET 0
   the input would instead have been waiting on slot 0 of period k + 1,
   which keeps its place at N = 4, and nothing would be skipped.
 - OFFSET 8 to 0 at N = 16, one cycle too late for the first gate. Slot
