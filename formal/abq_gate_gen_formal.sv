@@ -1,7 +1,6 @@
-// Harness of one gate walker and its output stage. Epoch table, steps,
-// settings of the seen and the committed set, count and hits are free every
-// cycle; only the pattern limits and the gap floor that the unit applies are
-// assumed.
+// Harness of one gate walker and its output stage. Epoch table, places,
+// steps, the seen set, count and hits are free every cycle; only the gap
+// floor that the unit applies and a start outside handling are assumed.
 module abq_gate_gen_formal #(
     parameter int unsigned REL_W = 46,
     parameter int unsigned STEP_W = 40,
@@ -10,7 +9,6 @@ module abq_gate_gen_formal #(
     input logic clk,
     input logic handle,
     input logic start,
-    input logic start_offered,
     input logic [6:0] start_remaining,
     input logic [REL_W-1:0] start_time,
     input logic signed [3:0] start_period,
@@ -19,21 +17,15 @@ module abq_gate_gen_formal #(
     input logic start_mask,
     input logic [abq_pkg::GATE_GAP_W:0] start_gap,
     input logic [abq_pkg::GATE_WIDTH_W-1:0] start_width,
-    input logic [3:0] start_pitch,
-    input logic [abq_pkg::GATE_OFFSET_W-1:0] start_offset,
-    input logic signed [abq_pkg::GATE_DELAY_W-1:0] start_delay,
     input logic epoch_next,
     input logic [3:0][3:0][REL_W-1:0] table_time,
-    input logic [3:0][REL_W-1:0] row_base,
-    input logic [abq_pkg::GATE_OFFSET_W-1:0] offset,
-    input logic [3:0][REL_W-1:0] seen_part,
-    input logic [STEP_W-1:0] seen_step,
-    input logic [STEP_W+1:0] seen_step3,
-    input logic [abq_pkg::PERIOD_W-1:0] next_period,
-    input logic [abq_pkg::PERIOD_W+1:0] next_period3,
+    input logic [3:0][1:0] place_across,
+    input logic [3:0][1:0] place_index,
+    input logic [3:0] place_first,
+    input logic [3:0][6:0] place_left,
     input logic [STEP_W-1:0] step,
     input logic [STEP_W+1:0] step3,
-    input logic [3:0] pitch,
+    input logic seen_moved,
     input logic mask,
     input logic [abq_pkg::GATE_GAP_W:0] gap,
     input logic [abq_pkg::GATE_WIDTH_W-1:0] width,
@@ -52,10 +44,11 @@ module abq_gate_gen_formal #(
   logic [GATES_PER_CYCLE-1:0][FINE_W-1:0] take_code;
   logic [GATES_PER_CYCLE-1:0][GATE_WIDTH_W-1:0] take_width;
   logic [1:0] late_count;
+  logic [1:0] skip_count;
   logic [1:0] handled;
   logic [2:0] taken;
-  logic changed;
-  logic kept;
+  logic switched;
+  logic skipping;
   logic [GATES_PER_CYCLE-1:0] gate_valid;
   logic [GATES_PER_CYCLE-1:0][FINE_W-1:0] gate_code;
   logic [GATE_WIDTH_W-1:0] gate_width;
@@ -73,7 +66,6 @@ module abq_gate_gen_formal #(
       .rst_n           (rst_n),
       .handle          (handle),
       .start           (start),
-      .start_offered   (start_offered),
       .start_remaining (start_remaining),
       .start_time      (start_time),
       .start_period    (start_period),
@@ -82,33 +74,28 @@ module abq_gate_gen_formal #(
       .start_mask      (start_mask),
       .start_gap       (start_gap),
       .start_width     (start_width),
-      .start_pitch     (start_pitch),
-      .start_offset    (start_offset),
-      .start_delay     (start_delay),
       .epoch_next      (epoch_next),
       .table_time      (table_time),
-      .row_base        (row_base),
       .step            (step),
       .step3           (step3),
-      .pitch           (pitch),
-      .offset          (offset),
+      .place_across    (place_across),
+      .place_index     (place_index),
+      .place_first     (place_first),
+      .place_left      (place_left),
+      .seen_moved      (seen_moved),
       .mask            (mask),
       .gap             (gap),
       .width           (width),
       .delay           (delay),
-      .seen_part       (seen_part),
-      .seen_step       (seen_step),
-      .seen_step3      (seen_step3),
-      .next_period     (next_period),
-      .next_period3    (next_period3),
       .take_valid      (take_valid),
       .take_code       (take_code),
       .take_width      (take_width),
       .late_count      (late_count),
+      .skip_count      (skip_count),
       .handled         (handled),
       .taken_candidates(taken),
-      .changed         (changed),
-      .kept            (kept)
+      .switched        (switched),
+      .skipping        (skipping)
   );
 
   abq_gate_out u_out (
@@ -131,8 +118,6 @@ module abq_gate_gen_formal #(
 
   // What the unit guarantees its walkers
   always_comb begin
-    assume (pitch >= 4'(GATE_PITCH_MIN) && pitch <= 4'(GATE_PITCH_MAX));
-    assume (start_pitch >= 4'(GATE_PITCH_MIN) && start_pitch <= 4'(GATE_PITCH_MAX));
     assume (gap >= (GATE_GAP_W + 1)'(GATE_GAP_FLOOR));
     assume (start_gap >= (GATE_GAP_W + 1)'(GATE_GAP_FLOOR));
     assume (!(start && handle));
@@ -181,10 +166,13 @@ module abq_gate_gen_formal #(
     assume (position < ID_W'(1 << (ID_W - 1)));
   end
 
-  // No three starts in a cycle, and no identity emitted twice
+  // No three starts in a cycle, no identity emitted twice, and no gate
+  // counted twice or skipped outside a switch
   always_comb begin
     if (rst_n) begin
       assert ($countones(taken) <= 2);
+      assert (3'(skip_count) + 3'(late_count) + 3'($countones(taken)) <= 3'(handled));
+      assert (skip_count == '0 || skipping || switched);
       assert (take_valid == GATES_PER_CYCLE'(taken_mark));
       assert (!gate_valid[1] || gate_valid[0]);
       assert (!gate_valid[0] || !emitted_any || id_pipe[GATE_LOOK-1][0] > last_id);
@@ -197,7 +185,6 @@ module abq_gate_gen_formal #(
     if (rst_n) begin
       assert (!emitted_any || last_id < position);
       assert (u_walker.gap_q >= (GATE_GAP_W + 1)'(GATE_GAP_FLOOR));
-      assert (u_walker.pitch_q >= 4'(GATE_PITCH_MIN) && u_walker.pitch_q <= 4'(GATE_PITCH_MAX));
       for (int stage = 0; stage < GATE_LOOK; stage++) begin
         for (int s = 0; s < GATES_PER_CYCLE; s++) begin
           if (mark_pipe[stage][s]) begin

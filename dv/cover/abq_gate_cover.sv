@@ -1,5 +1,5 @@
-// Cover points of the gate generator: gates per cycle, drops, holds,
-// settings in use and the ways a run stops
+// Cover points of the gate generator: gates per cycle, drops, holds, skips,
+// settings in use, switches and the ways a run stops
 module abq_gate_cover
   import abq_pkg::*;
 (
@@ -12,19 +12,20 @@ module abq_gate_cover
     input logic reach_stop,
     input logic start_abort,
     input logic handle,
-    input logic [NUM_DATA_INPUTS-1:0] changed,
-    input logic [NUM_DATA_INPUTS-1:0] kept,
+    input logic [NUM_DATA_INPUTS-1:0] switched,
+    input logic [NUM_DATA_INPUTS-1:0] skipping,
     input logic [GATE_PITCH_W-1:0] pitch_log2,
     input logic [GATE_HOLDOFF_W-1:0] holdoff,
     input logic [NUM_DATA_INPUTS-1:0] mask,
     input logic signed [NUM_DATA_INPUTS-1:0][GATE_DELAY_W-1:0] delay,
-    input logic [NUM_DATA_INPUTS-1:0][2:0][1:0] events,
+    input logic [NUM_DATA_INPUTS-1:0][GATE_KINDS-1:0][1:0] events,
     input logic [NUM_DATA_INPUTS-1:0][GATE_WIDTH_W-1:0] gate_width
 );
 
   localparam int unsigned KIND_GATES = 0;
   localparam int unsigned KIND_HELD = 1;
   localparam int unsigned KIND_LATE = 2;
+  localparam int unsigned KIND_SKIPPED = 3;
 
   typedef enum logic [2:0] {
     STOP_DISABLE,
@@ -34,13 +35,15 @@ module abq_gate_cover
     STOP_REACH_AT_START
   } stop_e;
 
-  // Per input and cycle: gates on the port, held and dropped
+  // Per input and cycle: gates on the port, held, dropped and skipped
   covergroup input_cycle_cg with function sample (int input_id, logic [1:0] gates,
-                                                   logic [1:0] held, logic [1:0] late);
+                                                   logic [1:0] held, logic [1:0] late,
+                                                   logic [1:0] skipped);
     cp_input: coverpoint input_id {bins input_id[] = {[0 : NUM_DATA_INPUTS - 1]};}
     cp_gates: coverpoint gates {bins one = {1}; bins two = {2};}
     cp_held: coverpoint held {bins one = {1}; bins two = {2};}
     cp_late: coverpoint late {bins some = {[1 : 3]};}
+    cp_skipped: coverpoint skipped {bins one = {1}; bins three = {3};}
     cp_input_gates: cross cp_input, cp_gates;
   endgroup
 
@@ -68,9 +71,9 @@ module abq_gate_cover
     }
   endgroup
 
-  // A period boundary with a seen set that differs: taken or kept out
-  covergroup boundary_cg with function sample (logic taken_up);
-    cp_outcome: coverpoint taken_up {bins kept_out = {1'b0}; bins taken = {1'b1};}
+  // A switch: at a boundary alone, or while a skip phase is still open
+  covergroup switch_cg with function sample (logic phase_open);
+    cp_phase: coverpoint phase_open {bins fresh = {1'b0}; bins still_skipping = {1'b1};}
   endgroup
 
   // A width taken up with a gate
@@ -82,7 +85,7 @@ module abq_gate_cover
   settings_cg settings = new();
   stop_cg stop = new();
   width_cg width = new();
-  boundary_cg boundary = new();
+  switch_cg switch_point = new();
 
   logic [NUM_DATA_INPUTS-1:0][GATE_WIDTH_W-1:0] last_width;
 
@@ -93,11 +96,10 @@ module abq_gate_cover
       for (int i = 0; i < NUM_DATA_INPUTS; i++) begin
         if (events[i] != '0) begin
           input_cycle.sample(i, events[i][KIND_GATES], events[i][KIND_HELD],
-                             events[i][KIND_LATE]);
+                             events[i][KIND_LATE], events[i][KIND_SKIPPED]);
         end
         if (gate_width[i] != last_width[i]) width.sample(gate_width[i] != '0);
-        if (handle && changed[i]) boundary.sample(1'b1);
-        if (handle && kept[i]) boundary.sample(1'b0);
+        if (handle && switched[i]) switch_point.sample(skipping[i]);
       end
       last_width <= gate_width;
 
@@ -132,8 +134,8 @@ bind abq_gate_gen abq_gate_cover u_gate_cover (
     .reach_stop(reach_stop),
     .start_abort(start_abort),
     .handle    (handle),
-    .changed   (changed),
-    .kept      (kept),
+    .switched  (switched),
+    .skipping  (skipping),
     .pitch_log2(ctl.pitch_log2),
     .holdoff   (ctl.holdoff),
     .mask      (ctl.mask),

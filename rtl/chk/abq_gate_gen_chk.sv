@@ -1,5 +1,5 @@
 // Assertions on the gate generator: port slots, gate identities, the quiet
-// ports while stopped, the reach of the epoch in use and the counts
+// ports while stopped, the reach of the epoch in use, skips and the counts
 module abq_gate_gen_chk #(
     parameter int unsigned COUNT_W = abq_pkg::GATE_COUNT_W
 ) (
@@ -16,7 +16,11 @@ module abq_gate_gen_chk #(
     input logic [abq_pkg::NUM_DATA_INPUTS-1:0][1:0] handled,
     input logic [abq_pkg::NUM_DATA_INPUTS-1:0][2:0] taken_candidates,
     input logic [abq_pkg::NUM_DATA_INPUTS-1:0][abq_pkg::GATES_PER_CYCLE-1:0] taken_valid,
-    input logic [abq_pkg::NUM_DATA_INPUTS-1:0][2:0][abq_pkg::GATE_COUNT_W-1:0] live_counts,
+    input logic [abq_pkg::NUM_DATA_INPUTS-1:0] switched,
+    input logic [abq_pkg::NUM_DATA_INPUTS-1:0] skipping,
+    input logic [abq_pkg::NUM_DATA_INPUTS-1:0][1:0] skip_count,
+    input logic [abq_pkg::NUM_DATA_INPUTS-1:0][1:0] late_count,
+    input logic [abq_pkg::NUM_DATA_INPUTS-1:0][abq_pkg::GATE_KINDS-1:0][abq_pkg::GATE_COUNT_W-1:0] live_counts,
     input logic [abq_pkg::NUM_DATA_INPUTS-1:0][abq_pkg::GATES_PER_CYCLE-1:0] gate_valid,
     input logic [abq_pkg::NUM_DATA_INPUTS-1:0][abq_pkg::GATES_PER_CYCLE-1:0][abq_pkg::FINE_W-1:0] gate_code,
     input logic [abq_pkg::NUM_DATA_INPUTS-1:0][abq_pkg::GATE_WIDTH_W-1:0] gate_width
@@ -72,7 +76,7 @@ module abq_gate_gen_chk #(
     logic [GATE_LOOK-1:0][GATES_PER_CYCLE-1:0][ID_W-1:0] id_pipe;
     logic [ID_W-1:0] last_id;
     logic emitted_any;
-    logic [2:0][GATE_COUNT_W-1:0] previous_live;
+    logic [GATE_KINDS-1:0][GATE_COUNT_W-1:0] previous_live;
 
     always_comb begin
       logic [1:0] slot;
@@ -147,11 +151,22 @@ module abq_gate_gen_chk #(
     assert property (@(posedge clk) disable iff (!rst_n) taken_valid[i] != '0 |-> in_reach)
     else $error("gate: input %0d takes a gate from an epoch out of reach", i);
 
+    skip_after_switch :
+    assert property (@(posedge clk) disable iff (!rst_n) skip_count[i] != '0
+        |-> skipping[i] || switched[i])
+    else $error("gate: input %0d skips a gate outside a switch", i);
+
+    handled_counted_once :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        3'(skip_count[i]) + 3'(late_count[i]) + 3'($countones(taken_candidates[i]))
+        <= 3'(handled[i]))
+    else $error("gate: input %0d counts more gates than it handled", i);
+
     no_take_while_stopped :
     assert property (@(posedge clk) disable iff (!rst_n) stop |-> taken_valid[i] == '0)
     else $error("gate: input %0d takes a gate in a stop cycle", i);
 
-    for (genvar kind = 0; kind < 3; kind++) begin : g_kind
+    for (genvar kind = 0; kind < GATE_KINDS; kind++) begin : g_kind
       count_rises :
       assert property (@(posedge clk) disable iff (!rst_n) previous_rst_n && !take_pipe[0]
           |-> live_counts[i][kind] >= previous_live[kind])
@@ -182,6 +197,10 @@ bind abq_gate_gen abq_gate_gen_chk #(
     .handled(handled),
     .taken_candidates(taken_candidates),
     .taken_valid(taken_valid),
+    .switched(switched),
+    .skipping(skipping),
+    .skip_count(skip_count),
+    .late_count(late_count),
     .live_counts(live_counts),
     .gate_valid(gate_valid),
     .gate_code(gate_code),

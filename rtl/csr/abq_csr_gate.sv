@@ -91,6 +91,11 @@ module abq_csr_gate (
         hit = 1'b1;
         read_only = 1'b1;
       end
+      if (addr == REG_GATE_SKIPPED0 + APB_ADDR_W'(4 * i)) begin
+        rdata = APB_DATA_W'(gate.skipped[i]);
+        hit = 1'b1;
+        read_only = 1'b1;
+      end
     end
   end
 

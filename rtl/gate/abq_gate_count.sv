@@ -1,24 +1,24 @@
-// Saturating GATES, HELD and LATE counts of one data input and their copy at
-// the stats snapshot. The events of a cycle are registered, and the stats
-// unit's take comes a cycle after the take cycle, so the two line up and the
-// events of the take cycle start the new interval.
+// Saturating GATES, HELD, LATE and SKIPPED counts of one data input and their
+// copy at the stats snapshot. The events of a cycle are registered, and the
+// stats unit's take comes a cycle after the take cycle, so the two line up and
+// the events of the take cycle start the new interval.
 module abq_gate_count #(
     parameter int unsigned COUNT_W = abq_pkg::GATE_COUNT_W
 ) (
     input logic clk,
     input logic rst_n,
     input logic taken,
-    input logic [2:0][1:0] events,
-    output logic [2:0][abq_pkg::GATE_COUNT_W-1:0] snapshot,
-    output logic [2:0][abq_pkg::GATE_COUNT_W-1:0] running_count
+    input logic [abq_pkg::GATE_KINDS-1:0][1:0] events,
+    output logic [abq_pkg::GATE_KINDS-1:0][abq_pkg::GATE_COUNT_W-1:0] snapshot,
+    output logic [abq_pkg::GATE_KINDS-1:0][abq_pkg::GATE_COUNT_W-1:0] running_count
 );
   import abq_pkg::*;
 
   localparam logic [COUNT_W:0] COUNT_MAX = {1'b0, {COUNT_W{1'b1}}};
 
-  logic [2:0][1:0] events_q;
-  logic [2:0][COUNT_W-1:0] live;
-  logic [2:0][COUNT_W-1:0] copy;
+  logic [GATE_KINDS-1:0][1:0] events_q;
+  logic [GATE_KINDS-1:0][COUNT_W-1:0] live;
+  logic [GATE_KINDS-1:0][COUNT_W-1:0] copy;
 
   function automatic logic [COUNT_W-1:0] add_saturate(input logic [COUNT_W-1:0] value,
                                                       input logic [1:0] step);
@@ -34,7 +34,7 @@ module abq_gate_count #(
       copy <= '0;
     end else begin
       events_q <= events;
-      for (int kind = 0; kind < 3; kind++) begin
+      for (int kind = 0; kind < GATE_KINDS; kind++) begin
         if (taken) begin
           copy[kind] <= live[kind];
           live[kind] <= COUNT_W'(events_q[kind]);
@@ -46,7 +46,7 @@ module abq_gate_count #(
   end
 
   always_comb begin
-    for (int kind = 0; kind < 3; kind++) begin
+    for (int kind = 0; kind < GATE_KINDS; kind++) begin
       snapshot[kind] = GATE_COUNT_W'(copy[kind]);
       running_count[kind] = GATE_COUNT_W'(live[kind]);
     end

@@ -209,15 +209,29 @@ module abq_gate_gen #(
     pitch_q <= pitch_written;
   end
 
+  // Inputs whose seen set differs from the last cycle's, registered from the
+  // sets of this cycle and the next
+  logic [NUM_DATA_INPUTS-1:0] seen_moved;
+
+  always_ff @(posedge clk) begin
+    for (int i = 0; i < NUM_DATA_INPUTS; i++) begin
+      seen_moved[i] <= seen_pipe[SEEN_DELAY-2].pitch != seen_pipe[SEEN_DELAY-1].pitch
+          || seen_pipe[SEEN_DELAY-2].offset != seen_pipe[SEEN_DELAY-1].offset
+          || seen_pipe[SEEN_DELAY-2].gap != seen_pipe[SEEN_DELAY-1].gap
+          || seen_pipe[SEEN_DELAY-2].mask[i] != seen_pipe[SEEN_DELAY-1].mask[i]
+          || seen_pipe[SEEN_DELAY-2].width[i] != seen_pipe[SEEN_DELAY-1].width[i]
+          || seen_pipe[SEEN_DELAY-2].delay[i] != seen_pipe[SEEN_DELAY-1].delay[i];
+    end
+  end
+
   // Shared table, from the epoch and pattern of the cycle of use
   logic [3:0][3:0][REL_W-1:0] table_time;
   logic [STEP_W-1:0] step;
   logic [STEP_W+1:0] step3;
-  logic [3:0] pitch_used;
-  logic [GATE_OFFSET_W-1:0] offset_used;
-  logic [3:0][REL_W-1:0] row_base;
-  logic [PERIOD_W-1:0] next_period;
-  logic [PERIOD_W+1:0] next_period3;
+  logic [3:0][1:0] place_across;
+  logic [3:0][1:0] place_index;
+  logic [3:0] place_first;
+  logic [3:0][6:0] place_left;
 
   abq_gate_table #(
       .REL_W (REL_W),
@@ -232,35 +246,18 @@ module abq_gate_gen #(
       .table_time(table_time),
       .step      (step),
       .step3     (step3),
-      .pitch_used(pitch_used),
-      .offset_used(offset_used),
-      .row_base  (row_base),
-      .next_period(next_period),
-      .next_period3(next_period3)
+      .place_across(place_across),
+      .place_index(place_index),
+      .place_first(place_first),
+      .place_left(place_left)
   );
-
-  // Seen-set gates from slot 0 of a period for the next cycle's epoch, which
-  // a walker takes up when it commits the seen set
-  localparam int unsigned OFFSET_PRODUCT_W = PERIOD_W + GATE_OFFSET_W;
-
-  logic [OFFSET_PRODUCT_W-1:0] seen_offset_time;
-  logic [3:0][REL_W-1:0] seen_part;
-  logic [STEP_W-1:0] seen_step;
-  logic [STEP_W+1:0] seen_step3;
-
-  assign seen_offset_time = OFFSET_PRODUCT_W'(next_period) * OFFSET_PRODUCT_W'(offset_used);
-  assign seen_step = STEP_W'(next_period) << pitch_used;
-  assign seen_step3 = (STEP_W + 2)'(next_period3) << pitch_used;
-  assign seen_part[0] = REL_W'(seen_offset_time);
-  assign seen_part[1] = REL_W'(seen_offset_time) + REL_W'(seen_step);
-  assign seen_part[2] = REL_W'(seen_offset_time) + (REL_W'(seen_step) << 1);
-  assign seen_part[3] = REL_W'(seen_offset_time) + REL_W'(seen_step3);
 
   // Inputs
   logic handle;
-  logic [NUM_DATA_INPUTS-1:0][2:0][1:0] events;
+  logic [NUM_DATA_INPUTS-1:0][GATE_KINDS-1:0][1:0] events;
   logic [NUM_DATA_INPUTS-1:0][1:0] late_count;
-  logic [NUM_DATA_INPUTS-1:0][2:0][GATE_COUNT_W-1:0] counts;
+  logic [NUM_DATA_INPUTS-1:0][1:0] skip_count;
+  logic [NUM_DATA_INPUTS-1:0][GATE_KINDS-1:0][GATE_COUNT_W-1:0] counts;
   logic [NUM_DATA_INPUTS-1:0] hit_valid;
   coarse_t [NUM_DATA_INPUTS-1:0] hit_coarse;
   logic late_any;
@@ -271,10 +268,10 @@ module abq_gate_gen #(
   // Read by the bound checker
   logic [NUM_DATA_INPUTS-1:0][1:0] handled;
   logic [NUM_DATA_INPUTS-1:0][2:0] taken_candidates;
-  logic [NUM_DATA_INPUTS-1:0] changed;
-  logic [NUM_DATA_INPUTS-1:0] kept;
+  logic [NUM_DATA_INPUTS-1:0] switched;
+  logic [NUM_DATA_INPUTS-1:0] skipping;
   logic [NUM_DATA_INPUTS-1:0][GATES_PER_CYCLE-1:0] taken_valid;
-  logic [NUM_DATA_INPUTS-1:0][2:0][GATE_COUNT_W-1:0] live_counts;
+  logic [NUM_DATA_INPUTS-1:0][GATE_KINDS-1:0][GATE_COUNT_W-1:0] live_counts;
 
   assign handle = running && !stop;
   assign start_last = |start_valid;
@@ -337,7 +334,6 @@ module abq_gate_gen #(
         .rst_n          (rst_n),
         .handle         (handle),
         .start          (start_valid[i]),
-        .start_offered  (start),
         .start_remaining(start_remaining),
         .start_time     (start_time),
         .start_period   (start_period),
@@ -346,33 +342,28 @@ module abq_gate_gen #(
         .start_mask     (seen_pipe[SEEN_DELAY-2].mask[i]),
         .start_gap      (seen_pipe[SEEN_DELAY-2].gap),
         .start_width    (seen_pipe[SEEN_DELAY-2].width[i]),
-        .start_pitch    (seen_pipe[SEEN_DELAY-2].pitch),
-        .start_offset   (seen_pipe[SEEN_DELAY-2].offset),
-        .start_delay    (seen_pipe[SEEN_DELAY-2].delay[i]),
         .epoch_next     (publish_pipe[GATE_EPOCH_DELAY-2]),
         .table_time     (table_time),
-        .row_base       (row_base),
         .step           (step),
         .step3          (step3),
-        .pitch          (pitch_used),
-        .offset         (offset_used),
+        .place_across   (place_across),
+        .place_index    (place_index),
+        .place_first    (place_first),
+        .place_left     (place_left),
+        .seen_moved     (seen_moved[i]),
         .mask           (seen_pipe[SEEN_DELAY-1].mask[i]),
         .gap            (seen_pipe[SEEN_DELAY-1].gap),
         .width          (seen_pipe[SEEN_DELAY-1].width[i]),
         .delay          (seen_pipe[SEEN_DELAY-1].delay[i]),
-        .seen_part      (seen_part),
-        .seen_step      (seen_step),
-        .seen_step3     (seen_step3),
-        .next_period    (next_period),
-        .next_period3   (next_period3),
         .take_valid     (take_valid),
         .take_code      (take_code),
         .take_width     (take_width),
         .late_count     (late_count[i]),
+        .skip_count     (skip_count[i]),
         .handled        (handled[i]),
         .taken_candidates(taken_candidates[i]),
-        .changed        (changed[i]),
-        .kept           (kept[i])
+        .switched       (switched[i]),
+        .skipping       (skipping[i])
     );
 
     assign taken_valid[i] = take_valid;
@@ -398,6 +389,7 @@ module abq_gate_gen #(
     assign events[i][0] = 2'(gate_valid[i][0]) + 2'(gate_valid[i][1]);
     assign events[i][1] = held_count;
     assign events[i][2] = late_count[i];
+    assign events[i][3] = skip_count[i];
 
     abq_gate_count #(
         .COUNT_W(COUNT_W)
@@ -413,6 +405,7 @@ module abq_gate_gen #(
     assign ctl.gates[i] = counts[i][0];
     assign ctl.held[i]  = counts[i][1];
     assign ctl.late[i]  = counts[i][2];
+    assign ctl.skipped[i] = counts[i][3];
   end
 
   // One pulse per cycle with a drop or a stop for reach, two cycles after it

@@ -1,10 +1,11 @@
 // Shared precompute of the gate generator. For the cycle five cycles after
 // its inputs it gives the time of gate x of the progression that starts at
 // the first gate of period r + a, for a = -1 to 2 and x = 0 to 3, relative to
-// (count + 12) x 4096 and without the per-input delay, and the time of slot 0
-// of each of those periods, from which the walkers place the gates of their
-// committed sets. The inputs are the epoch that will be in use then and the
-// pattern that will be seen then.
+// (count + 12) x 4096 and without the per-input delay. The inputs are the
+// epoch that will be in use then and the pattern that will be seen then. It
+// also places a walker's candidates past its locked period: for the f-th
+// candidate from the boundary, the periods it lies beyond the first one, its
+// gate in the progression and the gates left from it to the end of its period.
 module abq_gate_table #(
     parameter int unsigned REL_W = 46,
     parameter int unsigned STEP_W = 40
@@ -22,13 +23,10 @@ module abq_gate_table #(
     output logic [3:0][3:0][REL_W-1:0] table_time,
     output logic [STEP_W-1:0] step,
     output logic [STEP_W+1:0] step3,
-    output logic [3:0] pitch_used,
-    output logic [abq_pkg::GATE_OFFSET_W-1:0] offset_used,
-    output logic [3:0][REL_W-1:0] row_base,
-
-    // Slot period of the cycle after that, once and three times
-    output logic [abq_pkg::PERIOD_W-1:0] next_period,
-    output logic [abq_pkg::PERIOD_W+1:0] next_period3
+    output logic [3:0][1:0] place_across,
+    output logic [3:0][1:0] place_index,
+    output logic [3:0] place_first,
+    output logic [3:0][6:0] place_left
 );
   import abq_pkg::*;
 
@@ -58,11 +56,9 @@ module abq_gate_table #(
   logic [PERIOD_W-1:0] period_b;
   logic [STEP_W-1:0] step_b;
   logic [3:0] pitch_b;
-  logic [GATE_OFFSET_W-1:0] offset_b;
 
   always_ff @(posedge clk) begin
     lead_b <= lead_a;
-    offset_b <= offset_a;
     part_low <= PART_W'(period_a) * PART_W'(offset_a[HALF_W-1:0]);
     part_high <= PART_W'(period_a) * PART_W'(offset_a[GATE_OFFSET_W-1:HALF_W]);
     period_b <= period_a;
@@ -70,50 +66,35 @@ module abq_gate_table #(
     pitch_b <= pitch_a;
   end
 
-  // First gate and slot 0 of period r
+  // First gate of period r
   logic [REL_W-1:0] base_c;
-  logic [REL_W-1:0] lead_c;
   logic [REL_W-1:0] pilot_c;
   logic [STEP_W-1:0] step_c;
   logic [STEP_W+1:0] step3_c;
   logic [3:0] pitch_c;
-  logic [GATE_OFFSET_W-1:0] offset_c;
-  logic [PERIOD_W-1:0] period_c;
 
   always_ff @(posedge clk) begin
     base_c <= lead_b + REL_W'(part_low) + (REL_W'(part_high) << HALF_W);
-    lead_c <= lead_b;
-    offset_c <= offset_b;
-    period_c <= period_b;
     pilot_c <= REL_W'(period_b) << PILOT_SHIFT;
     step_c <= step_b;
     step3_c <= (STEP_W + 2)'(step_b) + ((STEP_W + 2)'(step_b) << 1);
     pitch_c <= pitch_b;
   end
 
-  // First gates and slots 0 of periods r - 1 to r + 2
+  // First gates of periods r - 1 to r + 2
   logic [3:0][REL_W-1:0] row_d;
-  logic [3:0][REL_W-1:0] slot0_d;
   logic [STEP_W-1:0] step_d;
   logic [STEP_W+1:0] step3_d;
   logic [3:0] pitch_d;
-  logic [GATE_OFFSET_W-1:0] offset_d;
 
   always_ff @(posedge clk) begin
     row_d[0] <= base_c - pilot_c;
     row_d[1] <= base_c;
     row_d[2] <= base_c + pilot_c;
     row_d[3] <= base_c + (pilot_c << 1);
-    slot0_d[0] <= lead_c - pilot_c;
-    slot0_d[1] <= lead_c;
-    slot0_d[2] <= lead_c + pilot_c;
-    slot0_d[3] <= lead_c + (pilot_c << 1);
     step_d <= step_c;
     step3_d <= step3_c;
     pitch_d <= pitch_c;
-    offset_d <= offset_c;
-    next_period <= period_c;
-    next_period3 <= (PERIOD_W + 2)'(period_c) + ((PERIOD_W + 2)'(period_c) << 1);
   end
 
   // Progressions
@@ -124,11 +105,35 @@ module abq_gate_table #(
       table_time[row][2] <= row_d[row] + (REL_W'(step_d) << 1);
       table_time[row][3] <= row_d[row] + REL_W'(step3_d);
     end
-    row_base <= slot0_d;
     step <= step_d;
     step3 <= step3_d;
-    pitch_used <= pitch_d;
-    offset_used <= offset_d;
+  end
+
+  // Places of the candidates past a boundary. Only N = 128 and 256 have
+  // fewer than four gates a period, so only they cross a second boundary.
+  always_ff @(posedge clk) begin
+    for (int from_boundary = 0; from_boundary < 4; from_boundary++) begin
+      logic [1:0] across;
+      logic [1:0] index;
+      case (pitch_d)
+        4'd7: begin
+          across = 2'(from_boundary >> 1);
+          index  = 2'(from_boundary & 1);
+        end
+        4'd8: begin
+          across = 2'(from_boundary);
+          index  = '0;
+        end
+        default: begin
+          across = '0;
+          index  = 2'(from_boundary);
+        end
+      endcase
+      place_across[from_boundary] <= across;
+      place_index[from_boundary] <= index;
+      place_first[from_boundary] <= index == '0;
+      place_left[from_boundary] <= 7'(9'd256 >> pitch_d) - 7'(index);
+    end
   end
 
 endmodule

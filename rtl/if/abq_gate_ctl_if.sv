@@ -21,6 +21,7 @@ interface abq_gate_ctl_if;
   logic [NUM_DATA_INPUTS-1:0][GATE_COUNT_W-1:0] gates;
   logic [NUM_DATA_INPUTS-1:0][GATE_COUNT_W-1:0] held;
   logic [NUM_DATA_INPUTS-1:0][GATE_COUNT_W-1:0] late;
+  logic [NUM_DATA_INPUTS-1:0][GATE_COUNT_W-1:0] skipped;
 
   modport csr(
       output enable,
@@ -36,7 +37,8 @@ interface abq_gate_ctl_if;
       input late_pulse,
       input gates,
       input held,
-      input late
+      input late,
+      input skipped
   );
   modport gate(
       input enable,
@@ -52,6 +54,7 @@ interface abq_gate_ctl_if;
       output late_pulse,
       output gates,
       output held,
-      output late
+      output late,
+      output skipped
   );
 endinterface

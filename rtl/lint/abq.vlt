@@ -27,9 +27,9 @@ lint_off -rule UNUSEDSIGNAL -file "*rtl/gate/abq_gate_gen.sv" -match "*'handled'
 lint_off -rule UNUSEDSIGNAL -file "*rtl/gate/abq_gate_gen.sv" -match "*'taken_candidates'*"
 lint_off -rule UNUSEDSIGNAL -file "*rtl/gate/abq_gate_gen.sv" -match "*'taken_valid'*"
 lint_off -rule UNUSEDSIGNAL -file "*rtl/gate/abq_gate_gen.sv" -match "*'live_counts'*"
-// and the boundaries at which a walker took up or kept out the seen set, for its cover points
-lint_off -rule UNUSEDSIGNAL -file "*rtl/gate/abq_gate_gen.sv" -match "*'changed'*"
-lint_off -rule UNUSEDSIGNAL -file "*rtl/gate/abq_gate_gen.sv" -match "*'kept'*"
+// and each walker's switches and skip phase, for the checker and the cover points
+lint_off -rule UNUSEDSIGNAL -file "*rtl/gate/abq_gate_gen.sv" -match "*'switched'*"
+lint_off -rule UNUSEDSIGNAL -file "*rtl/gate/abq_gate_gen.sv" -match "*'skipping'*"
 
 // The sifting unit gathers the running counts and the events of the open
 // word only for its bound checker

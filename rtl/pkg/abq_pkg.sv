@@ -79,6 +79,7 @@ package abq_pkg;
   localparam int unsigned GATE_HOLDOFF_W = 16;
   localparam int unsigned GATE_GAP_W = 16;
   localparam int unsigned GATE_COUNT_W = 32;
+  localparam int unsigned GATE_KINDS = 4;
 
   // Sifting
   localparam int unsigned SIFT_KIND_W = 2;
