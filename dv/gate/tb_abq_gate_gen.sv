@@ -140,19 +140,32 @@ module tb_abq_gate_gen #(
   int lock_epoch[INPUTS];
   pattern_t lock_pattern[INPUTS];
   pattern_t committed_set[INPUTS];
+  bit skip_phase[INPUTS];
+  bit skip_took[INPUTS];
+  bit seen_moved[INPUTS];
+  longint multi_boundary;
   longint commits;
-  longint second_commits;
+  longint switch_after_take;
+  longint boundary_same_cycle;
+  longint boundary_cycle_before;
+  longint boundary_cycle_after;
+  longint replaced;
+  longint bound_misses;
+  bit check_bound;
+  longint last_first_cycle[INPUTS];
+  int seen_changes[INPUTS];
   bit prev_valid[INPUTS];
   longint prev_time[INPUTS];
   pending_t pending[INPUTS][$];
   window_t windows[INPUTS][$];
   int expected_width[INPUTS];
 
-  // Counts
-  longint live_count[INPUTS][3];
-  longint snap_count[INPUTS][3];
+  // Counts: gates, held, late and skipped
+  localparam int KINDS = 4;
+  longint live_count[INPUTS][KINDS];
+  longint snap_count[INPUTS][KINDS];
   longint snap_due;
-  longint snap_pending[INPUTS][3];
+  longint snap_pending[INPUTS][KINDS];
   bit late_pulse_expected;
   bit late_pulse_next;
 
@@ -160,6 +173,7 @@ module tb_abq_gate_gen #(
   longint gates_seen;
   longint gates_held;
   longint gates_late;
+  longint gates_skipped;
   longint two_per_cycle;
   longint reaches_lost;
 
@@ -175,7 +189,7 @@ module tb_abq_gate_gen #(
     p.offset = s.offset % (1 << p.pitch);
     p.mask = s.mask[i];
     p.gap = s.min_gap < GATE_GAP_FLOOR ? GATE_GAP_FLOOR : s.min_gap;
-    p.delay = s.delay[i];
+    p.delay = int'(signed'(18'(s.delay[i])));
     p.width = s.width[i];
     return p;
   endfunction
@@ -266,21 +280,42 @@ module tb_abq_gate_gen #(
       lock_epoch[i] = use_index;
       lock_pattern[i] = p;
       committed_set[i] = p;
+      skip_phase[i] = 0;
+      skip_took[i] = 0;
+      seen_moved[i] = 0;
       prev_valid[i] = 0;
     end
   endtask
 
-  // One input's gates in cycle n
-  task automatic model_handle(int i, longint n, output int late);
+  function automatic bit seen_changed(longint n, int i);
+    if (n < 1) return 0;
+    return pattern_of(seen_at(n), i) != pattern_of(seen_at(n - 1), i);
+  endfunction
+
+  // The bound of the specification: a gate taken in cycle n belongs to a set
+  // seen in one of the cycles n - 39 to n
+  function automatic bit within_bound(longint n, int i, pattern_t p);
+    for (longint m = n - 39; m <= n; m++) begin
+      if (m >= 0 && pattern_of(seen_at(m), i) == p) return 1;
+    end
+    return 0;
+  endfunction
+
+  // One input's gates in cycle n. A period takes the set seen when its first
+  // gate is handled. From a boundary after which the seen set moved (a switch)
+  // until the input has taken a gate and then waits, gates that would be
+  // dropped are skipped.
+  task automatic model_handle(int i, longint n, output int late, output int skipped);
     longint c;
     int handled;
-    int tests;
-    bit chosen_new;
+    int boundaries;
+    bit took;
+    boundaries = 0;
     late = 0;
+    skipped = 0;
     c = count_history[n];
     handled = 0;
-    tests = 0;
-    chosen_new = 0;
+    took = 0;
     while (handled < 3) begin
       epoch_t ep;
       pattern_t p;
@@ -289,31 +324,16 @@ module tb_abq_gate_gen #(
       longint distance;
       bit first_now;
       bit stale;
+      bit refused;
       first_now = !gate_locked[i];
       if (first_now) begin
         ep = epochs[use_index];
-        if (gate_k[i] - ep.number > 2) break;
-        stale = gate_k[i] - ep.number < -1;
-        p = committed_set[i];
-        // The seen set at the first two boundaries of the cycle, until it is
-        // taken, if its first gate is takeable
-        if (!chosen_new && tests < 2) begin
-          pattern_t seen;
-          longint t_new;
-          bit takeable;
-          seen = pattern_of(seen_at(n), i);
-          t_new = gate_time(ep, gate_k[i], 0, seen);
-          takeable = !stale && count_distance(emission(t_new), c + GATE_LOOK) >= 0
-              && !(prev_valid[i] && time_distance(t_new, prev_time[i]) < seen.gap);
-          tests++;
-          if (takeable) begin
-            if (committed_set[i] != seen) commits++;
-            if (committed_set[i] != seen && tests == 2) second_commits++;
-            committed_set[i] = seen;
-            chosen_new = 1;
-            p = seen;
-          end
+        if (gate_k[i] - ep.number > 2) begin
+          if (skip_took[i]) skip_phase[i] = 0;
+          break;
         end
+        stale = gate_k[i] - ep.number < -1;
+        p = pattern_of(seen_at(n), i);
       end else begin
         ep = epochs[lock_epoch[i]];
         p = lock_pattern[i];
@@ -322,21 +342,39 @@ module tb_abq_gate_gen #(
       t = gate_time(ep, gate_k[i], gate_j[i], p);
       e = emission(t);
       distance = count_distance(e, c + GATE_LOOK);
-      if (!stale && distance > 0) break;
+      if (!stale && distance > 0) begin
+        if (skip_took[i]) skip_phase[i] = 0;
+        break;
+      end
       if (first_now) begin
+        boundaries++;
+        if (boundaries == 2) multi_boundary++;
+        if (seen_moved[i]) begin
+          seen_moved[i] = 0;
+          commits++;
+          skip_phase[i] = 1;
+          skip_took[i] = 0;
+          if (took) switch_after_take++;
+        end
+        if (seen_changed(n, i)) boundary_same_cycle++;
+        else if (seen_changed(n - 1, i)) boundary_cycle_before++;
+        if (seen_changes[i] >= 2) replaced++;
+        seen_changes[i] = 0;
+        last_first_cycle[i] = n;
+        committed_set[i] = p;
         gate_locked[i] = 1;
         gate_stale[i] = stale;
         lock_epoch[i] = use_index;
         lock_pattern[i] = p;
       end
       handled++;
+      refused = 0;
       if (!p.mask) begin
         // stepped through
       end else if (stale || distance < 0) begin
-        late++;
-        if (debug && i == 0) $display("model late n %0d k %0d j %0d", n, gate_k[i], gate_j[i]);
+        refused = 1;
       end else if (prev_valid[i] && time_distance(t, prev_time[i]) < p.gap) begin
-        late++;
+        refused = 1;
       end else begin
         pending_t g;
         g.taken_cycle = n;
@@ -346,6 +384,19 @@ module tb_abq_gate_gen #(
         pending[i].push_back(g);
         prev_valid[i] = 1;
         prev_time[i] = t;
+        skip_took[i] = 1;
+        took = 1;
+        if (check_bound && !within_bound(n, i, p)) begin
+          bound_misses++;
+          if (bound_misses <= 10) $display("ERROR cycle %0d input %0d takes a gate of a set seen more than 39 cycles ago", n, i);
+        end
+      end
+      if (refused && skip_phase[i]) begin
+        skipped++;
+        if (debug && i == 0) $display("model skip n %0d k %0d j %0d", n, gate_k[i], gate_j[i]);
+      end else if (refused) begin
+        late++;
+        if (debug) $display("model late n %0d input %0d k %0d j %0d e-dist %0d stale %0d first %0d pitch %0d offset %0d delay %0d mask %0d prevdist %0d", n, i, gate_k[i], gate_j[i], distance, stale, first_now, p.pitch, p.offset, p.delay, p.mask, time_distance(t, prev_time[i]));
       end
       gate_j[i]++;
       if (gate_j[i] == (256 >> lock_pattern[i].pitch)) begin
@@ -418,7 +469,10 @@ module tb_abq_gate_gen #(
       expected_width[i] = 0;
       prev_valid[i] = 0;
       gate_locked[i] = 0;
-      for (int kind = 0; kind < 3; kind++) begin
+      skip_phase[i] = 0;
+      seen_changes[i] = 0;
+      last_first_cycle[i] = -10;
+      for (int kind = 0; kind < KINDS; kind++) begin
         live_count[i][kind] = 0;
         snap_count[i][kind] = 0;
         snap_pending[i][kind] = 0;
@@ -538,10 +592,18 @@ module tb_abq_gate_gen #(
       if (model_running) begin
         for (int i = 0; i < INPUTS; i++) begin
           int late;
-          model_handle(i, n, late);
+          int skipped;
+          if (seen_changed(n, i) && !starts_now) begin
+            seen_changes[i]++;
+            seen_moved[i] = 1;
+            if (last_first_cycle[i] == n - 1) boundary_cycle_after++;
+          end
+          model_handle(i, n, late, skipped);
           live_count[i][2] += late;
+          live_count[i][3] += skipped;
           late_total += late;
           gates_late += late;
+          gates_skipped += skipped;
         end
       end
     end
@@ -571,12 +633,12 @@ module tb_abq_gate_gen #(
   endtask
 
   // Live counts hold this cycle's events already; the take moves them
-  longint interval_start[INPUTS][3];
-  longint live_before[INPUTS][3];
+  longint interval_start[INPUTS][KINDS];
+  longint live_before[INPUTS][KINDS];
 
   typedef struct {
     longint visible;
-    longint value[INPUTS][3];
+    longint value[INPUTS][KINDS];
   } copy_t;
   copy_t copies[$];
 
@@ -584,7 +646,7 @@ module tb_abq_gate_gen #(
     if (take_now) begin
       copy_t copy;
       for (int i = 0; i < INPUTS; i++) begin
-        for (int kind = 0; kind < 3; kind++) begin
+        for (int kind = 0; kind < KINDS; kind++) begin
           copy.value[i][kind] = saturate(live_before[i][kind] - interval_start[i][kind]);
           interval_start[i][kind] = live_before[i][kind];
         end
@@ -596,7 +658,7 @@ module tb_abq_gate_gen #(
       copy_t copy;
       copy = copies.pop_front();
       for (int i = 0; i < INPUTS; i++) begin
-        for (int kind = 0; kind < 3; kind++) snap_count[i][kind] = copy.value[i][kind];
+        for (int kind = 0; kind < KINDS; kind++) snap_count[i][kind] = copy.value[i][kind];
       end
     end
   endtask
@@ -614,6 +676,7 @@ module tb_abq_gate_gen #(
         check("gates", ctl.gates[i], snap_count_at(i, 0), i);
         check("held", ctl.held[i], snap_count_at(i, 1), i);
         check("late", ctl.late[i], snap_count_at(i, 2), i);
+        check("skipped", ctl.skipped[i], snap_count_at(i, 3), i);
       end
     end
   end
@@ -765,7 +828,7 @@ module tb_abq_gate_gen #(
     @(negedge clk);
     model_reset();
     for (int i = 0; i < INPUTS; i++) begin
-      for (int kind = 0; kind < 3; kind++) begin
+      for (int kind = 0; kind < KINDS; kind++) begin
         interval_start[i][kind] = 0;
       end
     end
@@ -983,24 +1046,54 @@ module tb_abq_gate_gen #(
     end
   endtask
 
-  // A pattern moved earlier than the gap is never taken while the input is
-  // unmasked; a period with the mask bit clear lets it in
+  // Skipped gates of all inputs so far, from the model
+  function automatic longint skipped_of(int i);
+    return live_count[i][3];
+  endfunction
+
+  task automatic expect_skips(string what, ref longint baseline[INPUTS], input int want);
+    for (int i = 0; i < INPUTS; i++) begin
+      if (skipped_of(i) - baseline[i] != want) begin
+        errors++;
+        $display("ERROR %s: input %0d skipped %0d gates, the specification says %0d", what, i,
+                 skipped_of(i) - baseline[i], want);
+      end
+      baseline[i] = skipped_of(i);
+    end
+  endtask
+
+  task automatic expect_no_late(string what);
+    if (gates_late != 0) begin
+      errors++;
+      $display("ERROR %s: %0d gates dropped as LATE by settings changes", what, gates_late);
+    end
+  endtask
+
+  // A pattern moved earlier than the gap, which the old rule never took while
+  // the input was unmasked: taken within a pilot period, skipping slot 0 (629 u
+  // less 1,000 u after slot 255), then the same through a masked period, which
+  // skips nothing
   task automatic test_commit_blocked();
     longint commits_before;
+    longint baseline[INPUTS];
     default_settings();
     set_now.pitch = 2;
     set_now.offset = 3;
     set_now.enable = 1;
     source_begin(10.0, 5, 0);
     wait_cycles(300);
+    for (int i = 0; i < INPUTS; i++) baseline[i] = skipped_of(i);
     commits_before = commits;
     set_now.offset = 0;
     for (int i = 0; i < INPUTS; i++) set_now.delay[i] = -1000;
-    wait_cycles(600);
-    if (commits != commits_before) begin
+    wait_cycles(8 + 51);
+    if (commits != commits_before + INPUTS) begin
       errors++;
-      $display("ERROR a pattern moved earlier than the gap was committed");
+      $display("ERROR %0d inputs took the earlier pattern within the bound, not %0d",
+               commits - commits_before, INPUTS);
     end
+    wait_cycles(200);
+    expect_skips("OFFSET 3 to 0 with the delay cut by 1,000 u", baseline, 1);
     set_now.offset = 3;
     for (int i = 0; i < INPUTS; i++) set_now.delay[i] = 0;
     wait_cycles(100);
@@ -1011,21 +1104,19 @@ module tb_abq_gate_gen #(
     wait_cycles(100);
     set_now.mask = 8'hFF;
     wait_cycles(300);
-    if (commits < commits_before + 3 * INPUTS) begin
+    expect_skips("the same change through a masked period", baseline, 0);
+    if (commits < commits_before + 5 * INPUTS) begin
       errors++;
       $display("ERROR the masked period did not let the new pattern in");
     end
     snapshot_now();
     wait_cycles(50);
-    if (gates_late != 0) begin
-      errors++;
-      $display("ERROR %0d gates dropped as LATE by settings changes", gates_late);
-    end
+    expect_no_late("commit_blocked");
   endtask
 
-  // A pattern of one gate a period at the end of it, changed to one whose
-  // first gate follows it in the same cycle: the new set is taken at the
-  // second boundary of that cycle
+  // A pattern of one gate a period at the end of it, changed to a dense one:
+  // the new set reaches the period the input waits on, and where the write
+  // comes after the last gate, the next boundary in the same cycle
   task automatic test_commit_second();
     default_settings();
     set_now.enable = 1;
@@ -1040,15 +1131,179 @@ module tb_abq_gate_gen #(
       wait_cycles(250);
       snapshot_now();
     end
+    // Delay cuts of more than a pilot period at N = 128 and 256, which skip
+    // across two boundaries in one cycle
+    for (int round = 0; round < 4; round++) begin
+      set_now.pitch = 7 + round % 2;
+      set_now.offset = $urandom_range(0, 255);
+      for (int i = 0; i < INPUTS; i++) set_now.delay[i] = 131071;
+      wait_cycles(150);
+      for (int i = 0; i < INPUTS; i++) set_now.delay[i] = -131072;
+      wait_cycles(150);
+      snapshot_now();
+    end
     wait_cycles(50);
-    if (gates_late != 0) begin
+    expect_no_late("commit_second");
+    if (multi_boundary == 0) begin
       errors++;
-      $display("ERROR %0d gates dropped as LATE by settings changes", gates_late);
+      $display("ERROR no input handled two boundaries in one cycle");
     end
-    if (second_commits == 0) begin
+  endtask
+
+  // The specification's first example: OFFSET 3 to 0 at N = 4 skips slot 0
+  task automatic test_example_offset();
+    longint baseline[INPUTS];
+    default_settings();
+    set_now.pitch = 2;
+    set_now.offset = 3;
+    set_now.enable = 1;
+    source_begin(0.0, 5, 0);
+    wait_cycles(200);
+    for (int i = 0; i < INPUTS; i++) baseline[i] = skipped_of(i);
+    for (int round = 0; round < 6; round++) begin
+      set_now.offset = 0;
+      wait_cycles(97 + 13 * round);
+      expect_skips("OFFSET 3 to 0", baseline, 1);
+      set_now.offset = 3;
+      wait_cycles(101 + 7 * round);
+      expect_skips("OFFSET 0 to 3", baseline, 0);
+    end
+    snapshot_now();
+    wait_cycles(50);
+    expect_no_late("example_offset");
+  endtask
+
+  // The second example: a delay cut by 1,000 u skips one gate, by 468 u none
+  // and by 3,000 u two
+  task automatic test_example_delay();
+    longint baseline[INPUTS];
+    int cuts[3] = '{1000, 468, 3000};
+    int skips[3] = '{1, 0, 2};
+    default_settings();
+    set_now.pitch = 2;
+    set_now.enable = 1;
+    source_begin(0.0, -7, 0);
+    wait_cycles(200);
+    for (int i = 0; i < INPUTS; i++) baseline[i] = skipped_of(i);
+    for (int round = 0; round < 9; round++) begin
+      for (int i = 0; i < INPUTS; i++) set_now.delay[i] = -cuts[round % 3];
+      wait_cycles(90 + 11 * round);
+      expect_skips($sformatf("GATE_DELAY cut by %0d u", cuts[round % 3]), baseline, skips[round % 3]);
+      for (int i = 0; i < INPUTS; i++) set_now.delay[i] = 0;
+      wait_cycles(95 + 5 * round);
+      expect_skips("GATE_DELAY raised back to 0", baseline, 0);
+    end
+    snapshot_now();
+    wait_cycles(50);
+    expect_no_late("example_delay");
+  endtask
+
+  // The third example exactly: slot 0 of period 3 at the start of a cycle c_a,
+  // so due in c_a - 8 with code 0, and PITCH_LOG2 2 seen from c_a + 2 while
+  // the inputs wait on slot 128. Slots 0 to 192 are skipped, and slots 196 and
+  // 200 are on the port in c_a + 22 with codes 432 and 2949.
+  task automatic test_example_pitch();
+    longint aligned;
+    longint baseline[INPUTS];
+    default_settings();
+    set_now.pitch = 8;
+    set_now.offset = 128;
+    set_now.enable = 1;
+    @(posedge clk);
+    #0.05;
+    aligned = longint'(count) + 200;
+    source_period = PERIOD_NOMINAL;
+    publish_lag = 5;
+    jitter = 0;
+    next_epoch = (82'(aligned) << 34) - 3 * (82'(source_period) << 8);
+    source_on = 1;
+    // Written in the cycle with count c_a - 4, so seen from c_a + 2
+    do @(negedge clk); while (longint'(count) != aligned - 5);
+    for (int i = 0; i < INPUTS; i++) baseline[i] = skipped_of(i);
+    wait_cycles(1);
+    set_now.pitch = 2;
+    do @(negedge clk); while (longint'(count) != aligned + 22);
+    for (int i = 0; i < INPUTS; i++) begin
+      if (gate_valid[i] != 2'b11 || gate_code[i][0] != 432 || gate_code[i][1] != 2949) begin
+        errors++;
+        $display("ERROR input %0d in cycle c_a + 22: gates %b codes %0d %0d, want 11, 432, 2949",
+                 i, gate_valid[i], gate_code[i][0], gate_code[i][1]);
+      end
+    end
+    expect_skips("PITCH_LOG2 8 to 2 at OFFSET 128", baseline, 49);
+    wait_cycles(300);
+    expect_skips("after the pitch change", baseline, 0);
+    // The same change at other points of the period
+    for (int round = 0; round < 12; round++) begin
+      set_now.pitch = 8;
+      wait_cycles(60 + 3 * round);
+      set_now.pitch = 2;
+      wait_cycles(70 + 5 * round);
+    end
+    snapshot_now();
+    wait_cycles(50);
+    expect_no_late("example_pitch");
+  endtask
+
+  // Writes swept across the boundaries one cycle at a time, some of them in
+  // pairs a few cycles apart, with the bound of the specification checked on
+  // every gate taken
+  task automatic test_commit_boundary();
+    default_settings();
+    set_now.pitch = 2;
+    set_now.enable = 1;
+    random_delays(131071);
+    check_bound = 1;
+    source_begin(0.0, 5, 0);
+    wait_cycles(200);
+    for (int k = 0; k < 80; k++) begin
+      wait_cycles(41);
+      case (k % 4)
+        0: set_now.offset = (set_now.offset + 1) % 4;
+        1: set_now.delay[k % INPUTS] = set_now.delay[k % INPUTS] - 700;
+        2: begin
+          set_now.offset = (set_now.offset + 2) % 4;
+          wait_cycles(1 + k % 5);
+          set_now.offset = (set_now.offset + 1) % 4;
+        end
+        default: begin
+          set_now.width[k % INPUTS] = set_now.width[k % INPUTS] + 1;
+          wait_cycles(2 + k % 7);
+          for (int i = 0; i < INPUTS; i++) set_now.delay[i] = set_now.delay[i] + 300;
+        end
+      endcase
+      if (k % 10 == 0) snapshot_now();
+    end
+    snapshot_now();
+    wait_cycles(100);
+    expect_no_late("commit_boundary");
+    if (boundary_same_cycle == 0 || boundary_cycle_before == 0 || boundary_cycle_after == 0
+        || replaced == 0) begin
       errors++;
-      $display("ERROR no set was taken at a second boundary");
+      $display("ERROR boundaries not reached: same cycle %0d, cycle before %0d, cycle after %0d, replaced %0d",
+               boundary_same_cycle, boundary_cycle_before, boundary_cycle_after, replaced);
     end
+    if (bound_misses != 0) begin
+      errors++;
+    end
+  endtask
+
+  // Delay cuts of a pilot period and more, which skip into the next period;
+  // at 8 bits SKIPPED saturates and never wraps
+  task automatic test_skipped_saturation();
+    default_settings();
+    set_now.pitch = 2;
+    set_now.enable = 1;
+    source_begin(0.0, 5, 0);
+    wait_cycles(200);
+    snapshot_now();
+    for (int round = 0; round < 8; round++) begin
+      for (int i = 0; i < INPUTS; i++) set_now.delay[i] = round % 2 ? -131072 : 131071;
+      wait_cycles(150);
+    end
+    snapshot_now();
+    wait_cycles(20);
+    expect_no_late("skipped_saturation");
   endtask
 
   // Epochs published out of reach, then the last epoch leaving reach
@@ -1111,7 +1366,15 @@ module tb_abq_gate_gen #(
     epoch_skew = 0;
     reaches_lost = 0;
     commits = 0;
-    second_commits = 0;
+    switch_after_take = 0;
+    multi_boundary = 0;
+    boundary_same_cycle = 0;
+    boundary_cycle_before = 0;
+    boundary_cycle_after = 0;
+    replaced = 0;
+    bound_misses = 0;
+    check_bound = 0;
+    gates_skipped = 0;
     publish_now = 0;
     restart_now = 0;
     take_now = 0;
@@ -1146,6 +1409,11 @@ module tb_abq_gate_gen #(
       "commit_legal_slow": test_commit_legal(-25.0, 5);
       "commit_blocked": test_commit_blocked();
       "commit_second": test_commit_second();
+      "commit_boundary": test_commit_boundary();
+      "example_offset": test_example_offset();
+      "example_delay": test_example_delay();
+      "example_pitch": test_example_pitch();
+      "skipped_saturation": test_skipped_saturation();
       default: begin
         test_steady(0.0, 4, -7);
         test_commits();
@@ -1154,11 +1422,22 @@ module tb_abq_gate_gen #(
       end
     endcase
     wait_cycles(20);
-    figure = $sformatf("FIGURE gates %0d held %0d late %0d two_per_cycle %0d", gates_seen,
-                       gates_held, gates_late, two_per_cycle);
-    figure = {figure, $sformatf(" reach_stops %0d commits %0d second_boundary %0d", reaches_lost,
-                                commits, second_commits)};
+    figure = $sformatf("FIGURE gates %0d held %0d late %0d skipped %0d two_per_cycle %0d",
+                       gates_seen, gates_held, gates_late, gates_skipped, two_per_cycle);
+    figure = {figure, $sformatf(" reach_stops %0d switches %0d after_take %0d two_boundaries %0d",
+                                reaches_lost, commits, switch_after_take, multi_boundary)};
+    figure = {figure, $sformatf(" boundary_same %0d before %0d after %0d replaced %0d",
+                                boundary_same_cycle, boundary_cycle_before, boundary_cycle_after,
+                                replaced)};
     $display("%s", figure);
+    if (test_name == "skipped_saturation") begin
+      for (int i = 0; i < INPUTS; i++) begin
+        if (ctl.skipped[i] != (1 << COUNT_W) - 1) begin
+          errors++;
+          $display("ERROR input %0d did not saturate: skipped %0d", i, ctl.skipped[i]);
+        end
+      end
+    end
     if (test_name == "saturation") begin
       for (int i = 0; i < INPUTS; i++) begin
         if (ctl.gates[i] != (1 << COUNT_W) - 1 || ctl.held[i] != (1 << COUNT_W) - 1
