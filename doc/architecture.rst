@@ -505,57 +505,56 @@ an epoch more than 1,024 cycles from the count (see below).
 The precompute (abq_gate_table) builds, for the epoch in use and the
 pattern seen in a cycle, the times of gates 0 to 3 of the progression
 that starts at slot OFFSET of periods r - 1 to r + 2, without the
-per-input delay, and the times of slot 0 of the same four periods. That
-takes OFFSET x T_r as two 4 x 32 products, the step N x T_r as a shift,
-and twenty adds, over five stages. Its inputs are the epoch that will be
-in use five cycles later and the settings register one cycle later,
-which is why settings are seen six cycles after the register changes
-(s + 8 for a write whose setup phase is cycle s) and why an epoch waits
-16 cycles before use. All inputs share the table, because only the
-delay differs between their seen sets. The table also hands out T_r of
-the next cycle, once and three times.
+per-input delay. That takes OFFSET x T_r as two 4 x 32 products, the
+step N x T_r as a shift, and sixteen adds, over five stages. Its inputs
+are the epoch that will be in use five cycles later and the settings
+register one cycle later, which is why settings are seen six cycles
+after the register changes (s + 8 for a write whose setup phase is
+cycle s) and why an epoch waits 16 cycles before use. All inputs share
+the table, because only the delay differs between their seen sets. The
+table also places the candidates that a walker reads past its locked
+period. For the f-th candidate after the boundary (f = 0 to 3) it
+registers how many boundaries the candidate lies past the first, which
+gate of the progression it is and how many gates are left from it to the
+end of its period. These depend only on the pitch, and only N = 128 and
+256 cross a second boundary among four candidates.
 
 A walker holds the next gate of its locked period as one value L0, the
-locked step and the number of gates left in the period, and the period
-number of the next first gate relative to the epoch in use (-8 to 3).
-It also holds its committed set (pitch, offset, mask, gap, delay and
-width), under which its periods run. In each cycle it forms four
-candidates as pairs of operands under three readings. All three start
-with L0 plus 0 to 3 steps while inside the locked period. Past it, the
-committed reading takes slot 0 of each period from the table plus a
-per-input part, the first seen reading takes table entries plus the
-seen delay from the first boundary on, and the second seen reading does
-the same from the committed set's second boundary on (only possible at
-N = 128 and 256), with committed candidates before it. The per-input
-part is OFFSET x T + x N T plus the delay for x = 0 to 3, registered a
-cycle ahead from the committed offset, pitch and delay (or those of a
-start) and the next cycle's T_r with one 8 x 32 product. On a commit
-the walker loads the same part for the seen set instead, which the unit
-computes once for all inputs (its delay added per input), so the
-committed candidates are right in the very next cycle.
+locked step, the number of gates left in the period, the period number
+of the next first gate relative to the epoch in use (-8 to 3), and the
+mask, gap and width of the locked period. In each cycle it forms four
+candidates as pairs of operands. Inside the locked period a candidate is
+L0 plus 0 to 3 steps. Past it, a candidate is the table entry that the
+placement and the period number pick, plus the seen delay. So every
+period past the boundary runs under the set seen in that cycle, as the
+specification asks, and one reading of the table is enough. The walker
+picks its operands with its own registers and the registered placement,
+so the pitch no longer enters its loop.
 
 The whole part of each candidate comes from one 24-bit add of the
 operand whole parts and the carry of their fractions, and the gap
 checks (against the previous gate kept and between candidates) are
-24-bit adds of the same parts, for the three readings in parallel, so
-every compare is one add stage from registers. The decision then walks
-the three candidates in order in the committed reading. At each of the
-first two boundaries of that reading it tests the seen set's first gate
-in the matching seen reading (not late, clear of the previous gate by
-the seen gap), and once a test passes it reads that seen reading for
-the rest of the cycle. The next L0 is a mux of the candidate sums, which
-were computed in parallel. This loop is the longest path of the unit:
-clock to output, about five mux levels into the operands, a 24-bit
-carry chain, the decision with the set test and the next-state mux.
+24-bit adds of the same parts, so every compare is one add stage from
+registers. The decision then walks the three candidates in order, and
+the next L0 is a mux of the candidate sums, which were computed in
+parallel. This loop is the longest path of the unit: clock to output,
+the operand muxes, a 24-bit carry chain, the decision and the
+next-state mux.
 
-A third boundary in one cycle can only follow a gate more than a pilot
-period late, so two seen readings suffice and the specification says
-so. A set committed while the
-input waits on its first gate stays committed, so a second write that
-is not takeable leaves the input on a gate that is not late. A change
-that moves the pattern earlier than the last kept gate plus the gap
-never passes the test (the same test fails at every boundary), and the
-specification gives firmware a sequence through the mask bit for it.
+The unit registers for each input whether its seen set differs from the
+set seen a cycle before. A walker keeps one bit that says such a change
+came after it last handled a boundary, so a boundary is a switch exactly
+as the specification defines it, also for a set that was changed and
+changed back, and the walker needs no copy of the committed pattern,
+offset or delay to compare with. The skip phase takes two more bits: on
+from a switch, and a gate taken since then. It ends at the first
+candidate that waits once a gate was taken, because the walker has then
+caught up with the count. The phase never changes which gates are taken,
+only whether a refused gate counts as LATE or SKIPPED, so it stays off
+the loop. The rule it replaced took a new set only where its first
+gate could still be taken, which needed the candidates under the
+committed set and under two seen readings, doubled the unit and could
+leave a write waiting for good.
 
 The start (abq_gate_start) runs from seven cycles before the epoch comes
 into use (c0). It first takes the epoch's part of the time left from
@@ -611,14 +610,17 @@ count before it.
 The bound checker (abq_gate_gen_chk) follows each gate's place in its
 input's sequence from the walker to the port, and follows the epoch in
 use from the publishes to check that no gate is taken while it is out
-of reach. ``formal/gate_gen.sby`` proves on one walker and its output
-stage, with the table, both sets, settings, count and hits free, that
-no input takes three gates for one cycle and that no identity is
-emitted twice, by k-induction of depth 6 (about three minutes). The unit
-testbench (dv/gate) checks every port cycle, the status and the counts
-against a reference model written from the specification, which steps
-through gate identities one by one and keeps each input's committed
-set.
+of reach. It also checks that a gate is skipped only at a switch or in
+its skip phase, and that no handled gate counts twice.
+``formal/gate_gen.sby`` proves on one walker and its output stage, with
+the table, the placement, the seen set, count and hits free, that no
+input takes three gates for one cycle, that no identity is emitted
+twice, and the two skip properties, by k-induction of depth 6. The unit
+testbench (dv/gate) checks every port cycle, the status and the four
+counts against a reference model written from the specification, which
+steps through gate identities one by one. It also holds every gate
+taken to the specification's bound on a write (a set seen in the last 40
+cycles).
 
 Sifting
 -------

@@ -418,10 +418,11 @@ mapping and the watermark.
        and one of the three was lost uncounted.
      - medium
      - The effective minimum gap is never below 2,048 u, so at most two
-       gates start in a cycle, and a gate closer than that is dropped
-       and counted in LATE.
-     - top-level ``top_gate_commit_close``; gate unit tests; proof
-       ``formal/gate_gen.sby``
+       gates start in a cycle. A gate closer than that is dropped and
+       counted in LATE, or right after a change of settings skipped and
+       counted in SKIPPED (GG6).
+     - top-level ``top_gate_commit_close``; gate unit tests
+       (``gate_example_offset``); proof ``formal/gate_gen.sby``
    * - GG3
      - N = 4, GATE_LEAD = 16, HOLDOFF of 16 gates: the hit reaches the
        unit cycles after its port cycle, when the gates of the next 49
@@ -445,9 +446,11 @@ mapping and the watermark.
      - At N = 4 an input gets 625 M gates/s, and a wrapping 32-bit
        counter read 1.96e9 for 6.25e9 gates over a 10 s interval.
      - low
-     - GATES, HELD and LATE saturate like every snapshot count, and the
-       specification gives the longest exact snapshot interval (6.8 s).
-     - gate unit test at an 8-bit counter width
+     - GATES, HELD, LATE and SKIPPED saturate like every snapshot count,
+       and the specification gives the longest exact snapshot interval
+       (6.8 s).
+     - gate unit tests at an 8-bit counter width (``gate_saturation``,
+       ``gate_skipped_saturation``)
    * - GG6
      - A PITCH_LOG2 or OFFSET change seen while an input waited on the
        first gate of a period applied to that period, so gates of the new
@@ -456,17 +459,21 @@ mapping and the watermark.
        ``top_gate_open_pitch``). A legal commit looked like a timing
        fault.
      - medium
-     - Each input runs every period under a committed set of the
-       shadowed settings and takes the seen set at a period's first gate
-       only if that gate is still takeable under it (not late, clear of
-       the previous gate by the gap), also while it waits on the gate.
-       The walker forms its candidates under both sets. A change that
+     - Each input runs every period under the set seen when it handles
+       the period's first gate. A first fix took the seen set there only
+       if its first gate could still be taken, which left a change that
        moves the pattern earlier than the last kept gate plus the gap
-       is never taken while the input is unmasked, and the
-       specification gives firmware a sequence through the mask bit.
+       (OFFSET 3 to 0 at N = 4) waiting for good and doubled the unit.
+       Now the set is always taken at the next boundary, within a bound
+       in cycles that the specification states, and from that switch
+       until the input has taken a gate and caught up, a gate that would
+       be dropped is skipped and counted in GATE_SKIPPED instead of LATE.
      - gate unit tests ``gate_commit_legal``, ``gate_commit_legal_fast``,
        ``gate_commit_legal_slow`` (no LATE over 150 changes each),
-       ``gate_commit_blocked``, ``gate_commits``, ``gate_random*``
+       ``gate_commit_blocked``, ``gate_commit_second``,
+       ``gate_commit_boundary``, ``gate_example_offset``,
+       ``gate_example_delay``, ``gate_example_pitch``,
+       ``gate_skipped_saturation``, ``gate_commits``, ``gate_random*``
    * - GG7
      - The unit keeps times relative to the count in 46 bits, so an
        epoch more than about 2,048 cycles from the count gives wrong

@@ -132,13 +132,26 @@ Features and tests
        second gate as LATE and sets the GATE_LATE cause
      - none
      - ``top_gate_commit_close``
-   * - Commits at the first gate of a period: legal changes of pitch,
-       offset and delay at slow and fast write rates, a set refused at
-       every boundary until the input is masked, and a second boundary in
-       one cycle
+   * - Commits at the first gate of a period: changes of pitch, offset
+       and delay at slow and fast write rates with no LATE, a pattern moved
+       earlier than the gap taken within the bound and the same change
+       through a masked period, delay cuts of more than a pilot period at
+       N = 128 and 256 that skip across two boundaries in one cycle, and
+       writes swept one cycle at a time across the boundaries (seen in the
+       cycle of a first gate, one cycle before and one after, and a second
+       write replacing the first), with every gate taken held to the
+       specification's bound
      - ``gate_commit_legal``, ``gate_commit_legal_fast``,
        ``gate_commit_legal_slow``, ``gate_commit_blocked``,
-       ``gate_commit_second``
+       ``gate_commit_second``, ``gate_commit_boundary``
+     - none
+   * - The specification's worked examples: OFFSET 3 to 0 at N = 4 skips
+       exactly one gate, GATE_DELAY cuts of 1,000, 468 and 3,000 u at N = 4
+       skip one, none and two, and PITCH_LOG2 8 to 2 at OFFSET 128 seen in
+       the example's cycle skips 49 gates and puts slots 196 and 200 on the
+       port in the stated cycle with the stated codes
+     - ``gate_example_offset``, ``gate_example_delay``,
+       ``gate_example_pitch``
      - none
    * - An epoch outside the reach of the unit's 46-bit times: the gates
        stop, WAITING is set and the stop counts in LATE
@@ -173,7 +186,7 @@ Features and tests
      - ``gate_reset_mid``, ``gate_random_init``
      - ``top_gate_reset``, ``top_gate_random_init``
    * - Gate counters saturating at a narrow width
-     - ``gate_saturation``
+     - ``gate_saturation``, ``gate_skipped_saturation``
      - none
    * - Gates on the true slot grid after an acquisition
      - none
@@ -364,7 +377,8 @@ as hit when any test of the set hits it.
        ``fsync_slip_plus``, ``fsync_slip_minus``, ``fsync_slip_wrap``
    * - ``input_cycle_cg`` (abq_gate_gen)
      - one and two gates on the port in a cycle for each input, one and
-       two gates held in a cycle, and a cycle with a dropped gate
+       two gates held in a cycle, a cycle with a dropped gate, and one and
+       three gates skipped in a cycle
      - ``gate_*``, ``top_gate_open_pitch``, ``top_gate_holdoff``,
        ``top_gate_commit_close``
    * - ``settings_cg``, ``width_cg`` (abq_gate_gen)
@@ -377,10 +391,11 @@ as hit when any test of the set hits it.
      - a run of gates ended by clearing ENABLE, by an epoch restart and
        by a time-base load
      - ``gate_restart``, ``gate_jump``, ``top_gate_restart``
-   * - ``stop_cg`` (its reach bins), ``boundary_cg`` (abq_gate_gen)
+   * - ``stop_cg`` (its reach bins), ``switch_cg`` (abq_gate_gen)
      - stops for an epoch out of reach, while running and at a start, and
-       a period boundary whose changed settings are taken or kept out
-     - ``gate_reach``, ``gate_commit_*``, ``top_gate_commit_random``
+       a switch with no skip phase open and one while a skip phase is
+       still open
+     - ``gate_reach``, ``gate_commit_*``, ``gate_example_*``
    * - ``queue_cg`` (abq_sift)
      - one to four words pushed in a cycle, the queue empty, at one, two
        and three or four words, one and two words sent, and a frame start
@@ -428,10 +443,12 @@ The proofs run with ``make formal``. Each file gives its size and depth.
      - accumulators saturate rather than wrap
      - both accumulators; k-induction of depth 4
    * - formal/gate_gen.sby
-     - no input of the gate generator takes three gates for one cycle,
-       and no gate is emitted twice or out of order
+     - no input of the gate generator takes three gates for one cycle, no
+       gate is emitted twice or out of order, no handled gate counts twice,
+       and a gate is skipped only at a switch or in its skip phase
      - one walker and its output stage at full width, with the shared
-       precompute, settings, count and hits free; k-induction of depth 6
+       precompute and placement, the seen set, count and hits free;
+       k-induction of depth 6
    * - formal/sift.sby
      - the sifting unit's grouping and packing lose and duplicate no
        event and keep their order, and its output queue never holds more
