@@ -488,6 +488,7 @@ module tb_abq_csr;
         add_reg($sformatf("GATE_GATES%0d", i), 16'h860 + 16'(4 * i), KIND_RO, '0, '0);
         add_reg($sformatf("GATE_HELD%0d", i), 16'h880 + 16'(4 * i), KIND_RO, '0, '0);
         add_reg($sformatf("GATE_LATE%0d", i), 16'h8A0 + 16'(4 * i), KIND_RO, '0, '0);
+        add_reg($sformatf("GATE_SKIPPED%0d", i), 16'h8C0 + 16'(4 * i), KIND_RO, '0, '0);
       end
       add_reg("SIFT_CTRL", 16'h900, KIND_RW, 32'h0000_0700, 32'h0000_0F03);
       add_reg("SIFT_MAP", 16'h904, KIND_RW, 32'h0, 32'hFFFF_FFFF);
@@ -613,6 +614,7 @@ module tb_abq_csr;
             if (addr == 16'h860 + 16'(4 * i)) image = gate.gates[i];
             if (addr == 16'h880 + 16'(4 * i)) image = gate.held[i];
             if (addr == 16'h8A0 + 16'(4 * i)) image = gate.late[i];
+            if (addr == 16'h8C0 + 16'(4 * i)) image = gate.skipped[i];
           end
           for (int i = 0; i < 9; i++) begin
             if (addr == 16'h080 + 16'(4 * i)) image = overflow_model[i];
@@ -751,6 +753,7 @@ module tb_abq_csr;
         gate.gates[i] = $urandom;
         gate.held[i]  = $urandom;
         gate.late[i]  = $urandom;
+        gate.skipped[i] = $urandom;
       end
       sift.busy   = 1'($urandom);
       sift.active = 1'($urandom);
@@ -1973,6 +1976,7 @@ module tb_abq_csr;
           read_expect(16'h860 + 16'(4 * i), gate.gates[i], $sformatf("GATE_GATES%0d", i));
           read_expect(16'h880 + 16'(4 * i), gate.held[i], $sformatf("GATE_HELD%0d", i));
           read_expect(16'h8A0 + 16'(4 * i), gate.late[i], $sformatf("GATE_LATE%0d", i));
+          read_expect(16'h8C0 + 16'(4 * i), gate.skipped[i], $sformatf("GATE_SKIPPED%0d", i));
         end
       end
       write_expect(16'h804, 32'h3, 4'hF, 1'b1);
@@ -1980,13 +1984,15 @@ module tb_abq_csr;
       write_expect(16'h89C, 32'h0, 4'h1, 1'b1);
       write_expect(16'h8BC, 32'h0, 4'h8, 1'b1);
       read_expect(16'h8BC, gate.late[7], "GATE_LATE7 after a refused write");
+      write_expect(16'h8DC, 32'h0, 4'hF, 1'b1);
+      read_expect(16'h8DC, gate.skipped[7], "GATE_SKIPPED7 after a refused write");
 
       // Holes in the window
       for (int addr = 'h810; addr < 'h820; addr += 4) begin
         write_expect(APB_ADDR_W'(addr), $urandom, 4'hF, 1'b1);
       end
       write_expect(16'h802, 32'h1, 4'hF, 1'b1);
-      write_expect(16'h8C0, 32'h1, 4'hF, 1'b1);
+      write_expect(16'h8E0, 32'h1, 4'hF, 1'b1);
       read_expect(16'h800, mirror[16'h800], "GATE_CTRL after writes to holes");
 
       // A late pulse sets its cause in the next cycle and raises irq a cycle later
