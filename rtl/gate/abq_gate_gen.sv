@@ -151,7 +151,9 @@ module abq_gate_gen #(
   end
 
   // Reach: the epoch in use two cycles ahead against the count then, so that
-  // the verdict for a cycle is a register in the cycle before it
+  // the verdict for a cycle is a register in the cycle before it. The count
+  // comes from its own register, which differs from the port only in the
+  // cycle of a load, when the gates stop anyway.
   localparam int unsigned REACH_LSB = FINE_W + EPOCH_FRAC_W;
   localparam int unsigned REACH_CYCLES = 1024;
   localparam int unsigned REACH_AHEAD = 2;
@@ -161,7 +163,8 @@ module abq_gate_gen #(
   logic reach_next;
   logic reach_now;
 
-  assign reach_distance = reach_epoch - count - coarse_t'(REACH_AHEAD) + coarse_t'(REACH_CYCLES);
+  assign reach_distance = reach_epoch - count_next - coarse_t'(REACH_AHEAD)
+      + coarse_t'(REACH_CYCLES);
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin

@@ -2,10 +2,12 @@
 // its inputs it gives the time of gate x of the progression that starts at
 // the first gate of period r + a, for a = -1 to 2 and x = 0 to 3, relative to
 // (count + 12) x 4096 and without the per-input delay. The inputs are the
-// epoch that will be in use then and the pattern that will be seen then. It
-// also places a walker's candidates past its locked period: for the f-th
-// candidate from the boundary, the periods it lies beyond the first one, its
-// gate in the progression and the gates left from it to the end of its period.
+// epoch that will be in use then and the pattern that will be seen then. For
+// the cycle after the one of its outputs' last stage, it also places a
+// walker's candidates past its locked period: for the f-th candidate from the
+// boundary, the periods it lies beyond the first one, its gate in the
+// progression and the gates left from it to the end of its period. The
+// walkers register those places with their own state.
 module abq_gate_table #(
     parameter int unsigned REL_W = 46,
     parameter int unsigned STEP_W = 40
@@ -23,6 +25,8 @@ module abq_gate_table #(
     output logic [3:0][3:0][REL_W-1:0] table_time,
     output logic [STEP_W-1:0] step,
     output logic [STEP_W+1:0] step3,
+
+    // Places for the cycle of use, a cycle ahead
     output logic [3:0][1:0] place_across,
     output logic [3:0][1:0] place_index,
     output logic [3:0] place_first,
@@ -111,7 +115,7 @@ module abq_gate_table #(
 
   // Places of the candidates past a boundary. Only N = 128 and 256 have
   // fewer than four gates a period, so only they cross a second boundary.
-  always_ff @(posedge clk) begin
+  always_comb begin
     for (int from_boundary = 0; from_boundary < 4; from_boundary++) begin
       logic [1:0] across;
       logic [1:0] index;
@@ -129,10 +133,10 @@ module abq_gate_table #(
           index  = 2'(from_boundary);
         end
       endcase
-      place_across[from_boundary] <= across;
-      place_index[from_boundary] <= index;
-      place_first[from_boundary] <= index == '0;
-      place_left[from_boundary] <= 7'(9'd256 >> pitch_d) - 7'(index);
+      place_across[from_boundary] = across;
+      place_index[from_boundary] = index;
+      place_first[from_boundary] = index == '0;
+      place_left[from_boundary] = 7'(9'd256 >> pitch_d) - 7'(index);
     end
   end
 

@@ -26,8 +26,8 @@ module abq_gate_walker #(
     input logic [abq_pkg::GATE_GAP_W:0] start_gap,
     input logic [abq_pkg::GATE_WIDTH_W-1:0] start_width,
 
-    // Epoch in use and the seen set's table, with the place of each
-    // candidate past the locked period
+    // Epoch in use and the seen set's table, and for the next cycle the
+    // place of each candidate past a boundary
     input logic epoch_next,
     input logic [3:0][3:0][REL_W-1:0] table_time,
     input logic [STEP_W-1:0] step,
@@ -95,68 +95,111 @@ module abq_gate_walker #(
   logic [GATE_GAP_W:0] gap_q;
   logic [GATE_WIDTH_W-1:0] width_q;
 
-  // Candidate k is gate k of the locked period while k < remaining, and
-  // otherwise the seen set's gate placed by the table from the boundary on
+  // Place of candidate k: gate k of the locked period while k < remaining,
+  // and otherwise the seen set's gate that the table places from the
+  // boundary on. The places are registered a cycle ahead for every outcome
+  // of the decision, so that the operand muxes start from flops.
+  typedef struct packed {
+    logic locked;
+    logic boundary;
+    logic first;
+    logic stale;
+    logic beyond;
+    logic [1:0] row;
+    logic [1:0] index;
+    logic signed [3:0] period;
+    logic [6:0] left;
+  } place_t;
+
+  function automatic place_t place_of(input logic [1:0] k, input logic [6:0] gates_left,
+                                      input logic signed [3:0] period_next,
+                                      input logic [3:0][1:0] across,
+                                      input logic [3:0][1:0] index,
+                                      input logic [3:0] first_gate,
+                                      input logic [3:0][6:0] left);
+    place_t place;
+    logic [1:0] from_boundary;
+    logic signed [3:0] period;
+    from_boundary = k - gates_left[1:0];
+    period = period_next + 4'(across[from_boundary]);
+    place.locked = 7'(k) < gates_left;
+    place.boundary = 7'(k) == gates_left;
+    place.first = !place.locked && first_gate[from_boundary];
+    place.stale = !place.locked && period < -4'sd1;
+    place.beyond = !place.locked && period > 4'sd2;
+    place.row = 2'(period + 4'sd1);
+    place.index = index[from_boundary];
+    place.period = period;
+    place.left = left[from_boundary];
+    return place;
+  endfunction
+
+  place_t [CANDIDATES-1:0] place_q;
   logic [CANDIDATES-1:0] locked;
-  logic [CANDIDATES-1:0][REL_W-1:0] operand_a;
-  logic [CANDIDATES-1:0][REL_W-1:0] operand_b;
-  logic [CANDIDATES-1:0][REL_W-1:0] next_time;
-  logic [CANDIDATES-1:0][INT_W-1:0] fine_time;
   logic [CANDIDATES-1:0] first;
   logic [CANDIDATES-1:0] stale;
   logic [CANDIDATES-1:0] beyond;
   logic [CANDIDATES-1:0][6:0] left_after;
   logic signed [CANDIDATES-1:0][3:0] period_of;
+
+  always_comb begin
+    for (int k = 0; k < CANDIDATES; k++) begin
+      locked[k] = place_q[k].locked;
+      first[k] = place_q[k].first;
+      stale[k] = place_q[k].stale;
+      beyond[k] = place_q[k].beyond;
+      left_after[k] = place_q[k].left;
+      period_of[k] = place_q[k].period;
+    end
+  end
+
+  // Times of the candidates. A locked candidate adds steps to L0 from flops;
+  // a placed one adds the delay to the whole part of its table entry only,
+  // since the delay has no fraction.
+  logic [CANDIDATES-1:0][REL_W-1:0] next_time;
+  logic [CANDIDATES-1:0][INT_W-1:0] fine_time;
+  logic [CANDIDATES-1:0][INT_W-1:0] prev_candidate;
   logic [CANDIDATES-1:0][GATE_GAP_W:0] cand_gap;
   logic [CANDIDATES-1:0] cand_mask;
+  logic [CANDIDATES-1:0][INT_W-1:0] whole_a;
+  logic [CANDIDATES-1:0][INT_W-1:0] whole_b;
+  logic [CANDIDATES-1:0] fraction_carry;
   class_e [CANDIDATES-1:0] cand_class;
 
   always_comb begin
     for (int k = 0; k < CANDIDATES; k++) begin
-      logic [1:0] from_boundary;
-      logic [1:0] row;
-      logic signed [3:0] period;
-
-      locked[k] = 7'(k) < remaining;
-      from_boundary = 2'(k) - remaining[1:0];
-      period = period_q + 4'(place_across[from_boundary]);
-      row = 2'(period + 4'sd1);
-      period_of[k] = period;
-      stale[k] = !locked[k] && period < -4'sd1;
-      beyond[k] = !locked[k] && period > 4'sd2;
-      first[k] = !locked[k] && place_first[from_boundary];
-      left_after[k] = place_left[from_boundary];
+      logic [REL_W-1:0] steps;
+      logic [REL_W-1:0] locked_time;
+      logic [REL_W-1:0] entry;
+      logic [FRAC_W:0] fraction;
+      case (k)
+        0: steps = '0;
+        1: steps = REL_W'(step_q);
+        2: steps = REL_W'(step_q) << 1;
+        default: steps = REL_W'(step3_q);
+      endcase
+      fraction = {1'b0, time_q[FRAC_W-1:0]} + {1'b0, steps[FRAC_W-1:0]};
+      locked_time = time_q + steps;
+      entry = table_time[place_q[k].row][place_q[k].index];
 
       if (locked[k]) begin
-        operand_a[k] = time_q;
-        case (k)
-          0: operand_b[k] = '0;
-          1: operand_b[k] = REL_W'(step_q);
-          2: operand_b[k] = REL_W'(step_q) << 1;
-          default: operand_b[k] = REL_W'(step3_q);
-        endcase
-        cand_gap[k]  = gap_q;
+        whole_a[k] = time_q[REL_W-1:FRAC_W];
+        whole_b[k] = steps[REL_W-1:FRAC_W];
+        fraction_carry[k] = fraction[FRAC_W];
+        next_time[k] = locked_time - CYCLE_FIXED;
+        cand_gap[k] = gap_q;
         cand_mask[k] = mask_q;
       end else begin
-        operand_a[k] = table_time[row][place_index[from_boundary]];
-        operand_b[k] = REL_W'(signed'(delay)) << FRAC_W;
-        cand_gap[k]  = gap;
+        whole_a[k] = entry[REL_W-1:FRAC_W];
+        whole_b[k] = INT_W'(signed'(delay));
+        fraction_carry[k] = 1'b0;
+        next_time[k] = {entry[REL_W-1:FRAC_W] + INT_W'(signed'(delay)) - CYCLE_FINE,
+                        entry[FRAC_W-1:0]};
+        cand_gap[k] = gap;
         cand_mask[k] = mask;
       end
-    end
-  end
-
-  // Whole fine units of each candidate from the parts and the fraction carry
-  logic [CANDIDATES-1:0] fraction_carry;
-
-  always_comb begin
-    for (int k = 0; k < CANDIDATES; k++) begin
-      logic [FRAC_W:0] fraction;
-      fraction = {1'b0, operand_a[k][FRAC_W-1:0]} + {1'b0, operand_b[k][FRAC_W-1:0]};
-      fraction_carry[k] = fraction[FRAC_W];
-      fine_time[k] = INT_W'(operand_a[k][REL_W-1:FRAC_W]) + INT_W'(operand_b[k][REL_W-1:FRAC_W])
-          + INT_W'(fraction_carry[k]);
-      next_time[k] = operand_a[k] + operand_b[k] - CYCLE_FIXED;
+      fine_time[k] = whole_a[k] + whole_b[k] + INT_W'(fraction_carry[k]);
+      prev_candidate[k] = whole_a[k] + whole_b[k] + INT_W'(fraction_carry[k]) - CYCLE_FINE;
     end
   end
 
@@ -176,22 +219,20 @@ module abq_gate_walker #(
   end
 
   // Gap checks against the previous gate kept and between candidates, each
-  // one add of the operand parts
+  // one add of the whole parts
   logic [HANDLE_MAX-1:0] gap_ok_prev;
   logic [HANDLE_MAX-1:0][HANDLE_MAX-1:0] gap_ok_pair;
 
   always_comb begin
     for (int k = 0; k < HANDLE_MAX; k++) begin
       logic signed [INT_W-1:0] margin;
-      margin = INT_W'(operand_a[k][REL_W-1:FRAC_W]) + INT_W'(operand_b[k][REL_W-1:FRAC_W])
-          + INT_W'(fraction_carry[k]) - INT_W'(signed'(prev_q)) - INT_W'(cand_gap[k]);
+      margin = whole_a[k] + whole_b[k] + INT_W'(fraction_carry[k]) - INT_W'(signed'(prev_q))
+          - INT_W'(cand_gap[k]);
       gap_ok_prev[k] = !margin[INT_W-1];
       for (int j = 0; j < HANDLE_MAX; j++) begin
         logic signed [INT_W-1:0] pair;
-        pair = INT_W'(operand_a[k][REL_W-1:FRAC_W]) + INT_W'(operand_b[k][REL_W-1:FRAC_W])
-            + INT_W'(fraction_carry[k]) - INT_W'(operand_a[j][REL_W-1:FRAC_W])
-            - INT_W'(operand_b[j][REL_W-1:FRAC_W]) - INT_W'(fraction_carry[j])
-            - INT_W'(cand_gap[k]);
+        pair = whole_a[k] + whole_b[k] + INT_W'(fraction_carry[k]) - whole_a[j] - whole_b[j]
+            - INT_W'(fraction_carry[j]) - INT_W'(cand_gap[k]);
         gap_ok_pair[k][j] = j < k && !pair[INT_W-1];
       end
     end
@@ -247,7 +288,7 @@ module abq_gate_walker #(
       end
       if (going) begin
         count_handled = 2'(k + 1);
-        if (!locked[k] && 7'(k) == remaining) begin
+        if (place_q[k].boundary) begin
           boundary_handled = 1'b1;
           if (moved) begin
             phase = 1'b1;
@@ -316,15 +357,50 @@ module abq_gate_walker #(
     return period == PERIOD_LOW ? PERIOD_LOW : period - 4'sd1;
   endfunction
 
-  logic signed [3:0] period_locked;
-  logic signed [CANDIDATES-1:0][3:0] period_at_first;
-  logic signed [CANDIDATES-1:0][3:0] period_inside;
+  // The walker's state after h handled gates, for h = 0 to 3, and the places
+  // of the next cycle's candidates for each of them
+  logic [CANDIDATES-1:0][6:0] remaining_after;
+  logic signed [CANDIDATES-1:0][3:0] period_after;
+  place_t [CANDIDATES-1:0][CANDIDATES-1:0] place_after;
+  place_t [CANDIDATES-1:0] place_start;
+  place_t [CANDIDATES-1:0] place_held;
+  place_t [CANDIDATES-1:0] place_reset;
 
   always_comb begin
-    period_locked = renumbered(period_q, epoch_next);
+    for (int h = 0; h < CANDIDATES; h++) begin
+      if (locked[h]) begin
+        remaining_after[h] = remaining - 7'(h);
+        period_after[h] = renumbered(period_q, epoch_next);
+      end else if (first[h]) begin
+        remaining_after[h] = '0;
+        period_after[h] = renumbered(period_of[h], epoch_next);
+      end else begin
+        remaining_after[h] = left_after[h];
+        period_after[h] = renumbered(period_of[h] + 4'sd1, epoch_next);
+      end
+    end
     for (int k = 0; k < CANDIDATES; k++) begin
-      period_at_first[k] = renumbered(period_of[k], epoch_next);
-      period_inside[k] = renumbered(period_of[k] + 4'sd1, epoch_next);
+      for (int h = 0; h < CANDIDATES; h++) begin
+        place_after[h][k] = place_of(2'(k), remaining_after[h], period_after[h], place_across,
+                                     place_index, place_first, place_left);
+      end
+      place_start[k] = place_of(2'(k), start_remaining, start_period, place_across, place_index,
+                                place_first, place_left);
+      place_held[k] = place_of(2'(k), remaining, period_q, place_across, place_index, place_first,
+                               place_left);
+      place_reset[k] = place_of(2'(k), '0, '0, place_across, place_index, place_first, place_left);
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      place_q <= place_reset;
+    end else if (start) begin
+      place_q <= place_start;
+    end else if (handle) begin
+      place_q <= place_after[count_handled];
+    end else begin
+      place_q <= place_held;
     end
   end
 
@@ -356,20 +432,12 @@ module abq_gate_walker #(
       moved_q <= moved && !boundary_handled;
       skip_q <= phase_next;
       skip_took_q <= phase_took_next;
-      if (7'(h) < remaining) begin
-        remaining <= remaining - 7'(h);
-        period_q <= period_locked;
-      end else if (first[h]) begin
-        remaining <= '0;
-        period_q <= period_at_first[h];
-      end else begin
-        remaining <= left_after[h];
-        period_q <= period_inside[h];
-      end
+      remaining <= remaining_after[h];
+      period_q <= period_after[h];
 
       // The previous gate kept, forgotten once it is too old to matter
       if (any_taken) begin
-        prev_next = fine_time[last_taken] - CYCLE_FINE;
+        prev_next = prev_candidate[last_taken];
         prev_valid <= 1'b1;
       end else begin
         prev_next = INT_W'(signed'(prev_q)) - CYCLE_FINE;
@@ -388,7 +456,7 @@ module abq_gate_walker #(
       step_q <= start_step;
       step3_q <= start_step3;
     end else if (handle) begin
-      if (7'(count_handled) < remaining) begin
+      if (locked[count_handled]) begin
         time_q <= next_time[count_handled];
       end else if (!first[count_handled]) begin
         time_q <= stale[count_handled] ? STALE_TIME : next_time[count_handled];
@@ -403,7 +471,7 @@ module abq_gate_walker #(
   // use it.
   logic commit;
 
-  assign commit = handle && 7'(count_handled) > remaining;
+  assign commit = handle && count_handled != '0 && !locked[2'(count_handled - 1'b1)];
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
