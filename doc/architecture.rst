@@ -513,11 +513,11 @@ after the register changes (s + 8 for a write whose setup phase is
 cycle s) and why an epoch waits 16 cycles before use. All inputs share
 the table, because only the delay differs between their seen sets. The
 table also places the candidates that a walker reads past its locked
-period. For the f-th candidate after the boundary (f = 0 to 3) it
-registers how many boundaries the candidate lies past the first, which
-gate of the progression it is and how many gates are left from it to the
-end of its period. These depend only on the pitch, and only N = 128 and
-256 cross a second boundary among four candidates.
+period. For the f-th candidate after the boundary (f = 0 to 3) it gives,
+a cycle ahead, how many boundaries the candidate lies past the first,
+which gate of the progression it is and how many gates are left from it
+to the end of its period. These depend only on the pitch, and only
+N = 128 and 256 cross a second boundary among four candidates.
 
 A walker holds the next gate of its locked period as one value L0, the
 locked step, the number of gates left in the period, the period number
@@ -528,8 +528,13 @@ L0 plus 0 to 3 steps. Past it, a candidate is the table entry that the
 placement and the period number pick, plus the seen delay. So every
 period past the boundary runs under the set seen in that cycle, as the
 specification asks, and one reading of the table is enough. The walker
-picks its operands with its own registers and the registered placement,
-so the pitch no longer enters its loop.
+registers each candidate's place (locked or not, table row and entry,
+first gate, stale, beyond reach, period number, gates left) a cycle
+ahead, for each of the four outcomes of the decision and for a start,
+and the decision only picks one of them. So the operand muxes start from
+flops and the pitch no longer enters the loop. A placed candidate adds
+the delay to the whole part of its table entry only, because the delay
+has no fraction, and a locked candidate adds its steps to L0 from flops.
 
 The whole part of each candidate comes from one 24-bit add of the
 operand whole parts and the carry of their fractions, and the gap
@@ -538,8 +543,11 @@ checks (against the previous gate kept and between candidates) are
 registers. The decision then walks the three candidates in order, and
 the next L0 is a mux of the candidate sums, which were computed in
 parallel. This loop is the longest path of the unit: clock to output,
-the operand muxes, a 24-bit carry chain, the decision and the
-next-state mux.
+the operand mux, a 24-bit carry chain, the decision and the
+next-state mux. The reach check takes the count from the unit's own
+register of it, which differs from the port only in the cycle of a
+load, when the gates stop anyway, so no path runs from the count port
+through a 48-bit compare.
 
 The unit registers for each input whether its seen set differs from the
 set seen a cycle before. A walker keeps one bit that says such a change

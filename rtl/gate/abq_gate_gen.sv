@@ -5,9 +5,12 @@
 // precompute and the start to have every value ready when a walker needs it.
 // A stop (ENABLE cleared, an epoch restart, a jump of the count, an epoch out
 // of reach) drops the gates already taken, and the next start waits for a
-// fresh epoch.
+// fresh epoch. INPUTS below the number of data inputs builds walkers for the
+// first INPUTS only and ties the other ports to 0, for a layout at a reduced
+// size.
 module abq_gate_gen #(
-    parameter int unsigned COUNT_W = abq_pkg::GATE_COUNT_W
+    parameter int unsigned COUNT_W = abq_pkg::GATE_COUNT_W,
+    parameter int unsigned INPUTS = abq_pkg::NUM_DATA_INPUTS
 ) (
     input logic clk,
     input logic rst_n,
@@ -288,7 +291,7 @@ module abq_gate_gen #(
     end
   end
 
-  for (genvar i = 0; i < NUM_DATA_INPUTS; i++) begin : g_input
+  for (genvar i = 0; i < INPUTS; i++) begin : g_input
     logic start;
     logic [6:0] start_remaining;
     logic [REL_W-1:0] start_time;
@@ -409,6 +412,31 @@ module abq_gate_gen #(
     assign ctl.held[i]  = counts[i][1];
     assign ctl.late[i]  = counts[i][2];
     assign ctl.skipped[i] = counts[i][3];
+  end
+
+  // Inputs left out of a reduced build
+  for (genvar i = INPUTS; i < NUM_DATA_INPUTS; i++) begin : g_unused
+    assign hit_valid[i] = 1'b0;
+    assign hit_coarse[i] = '0;
+    assign start_raw[i] = 1'b0;
+    assign start_valid[i] = 1'b0;
+    assign late_count[i] = '0;
+    assign skip_count[i] = '0;
+    assign handled[i] = '0;
+    assign taken_candidates[i] = '0;
+    assign switched[i] = 1'b0;
+    assign skipping[i] = 1'b0;
+    assign taken_valid[i] = '0;
+    assign gate_valid[i] = '0;
+    assign gate_code[i] = '0;
+    assign gate_width[i] = '0;
+    assign events[i] = '0;
+    assign counts[i] = '0;
+    assign live_counts[i] = '0;
+    assign ctl.gates[i] = '0;
+    assign ctl.held[i] = '0;
+    assign ctl.late[i] = '0;
+    assign ctl.skipped[i] = '0;
   end
 
   // One pulse per cycle with a drop or a stop for reach, two cycles after it
