@@ -498,7 +498,7 @@ Not covered
        and ``mapped``, abq_frame_track ``held_slot``, abq_fsync_track
        ``weight_at``, abq_dma_admit ``reason_for``, abq_dma_pack
        ``pick``, abq_gate_start ``multiple``, abq_gate_walker
-       ``renumbered``)
+       ``renumbered`` and ``place_of``)
      - they run in every test that carries records, but the coverage
        tool counts no block that leaves a function through ``return``,
        so they count as missed
