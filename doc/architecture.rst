@@ -626,9 +626,9 @@ input takes three gates for one cycle, that no identity is emitted
 twice, and the two skip properties, by k-induction of depth 6. The unit
 testbench (dv/gate) checks every port cycle, the status and the four
 counts against a reference model written from the specification, which
-steps through gate identities one by one. It also holds every gate
-taken to the specification's bound on a write (a set seen in the last 40
-cycles).
+steps through gate identities one by one. In ``gate_commit_boundary``
+it also holds every gate taken to the specification's bound on a write
+(a set seen in one of the last 40 cycles).
 
 Sifting
 -------
