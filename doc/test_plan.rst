@@ -163,6 +163,14 @@ Features and tests
        that figure are not whole cycles.
      - none
      - ``top_gate_backlog``
+   * - The same load with RUN = 1. Every detection record must be the
+       record model's word, mapped with the newest logged epoch that is not
+       after the detection, or carry the uncovered mapping of an epoch the
+       slot map may still have held (counted and listed by port cycle).
+       Records lost in the merge must equal OVF_COUNT of each input, the
+       stream keeps time order and DT_DROP matches the model.
+     - none
+     - ``top_gate_backlog_records``
    * - Gate hold-off after detections
      - ``gate_holdoff``
      - ``top_gate_holdoff``

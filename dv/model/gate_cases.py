@@ -430,8 +430,6 @@ def check_widths(log, model, failures):
 
 
 def check(out_dir):
-    print("record stream against the model:")
-    passed = check_stream(out_dir)
     info = runs.read_json(out_dir, "gates_expected.json")
     failures = []
     path = os.path.join(out_dir, "gates.txt")
@@ -440,6 +438,12 @@ def check(out_dir):
         return False
     log = gates.Log(path)
     failures.extend(log.problems[:8])
+    if info["checks"].get("exact_records"):
+        passed = True
+        gate_backlog.check_records(out_dir, log, failures)
+    else:
+        print("record stream against the model:")
+        passed = check_stream(out_dir)
     print("gate stream against the gate model:")
     print("  %d epochs published, %d restarts, %d strobe cycles, %d writes logged" %
           (len(log.publishes), len(log.restarts), len(log.hits), len(log.writes)))
