@@ -274,10 +274,13 @@ an inverted output, and setup slack fell in most units (abq_dma from
   periods past the newest epoch before the servo publishes the next one,
   which the servo checker's a_epoch_in_time forbids, because the slot
   map leaves a detection uncovered once it lies past the reach of the
-  newest epoch (about 1.6 periods). The test keeps RUN = 0, so whether
-  any record was mapped uncovered there is not checked. Every epoch is
-  still published in order, and every gate is emitted as the model
-  predicts or counted in LATE. The specification's
+  newest epoch (about 1.6 periods). Every epoch is still published in
+  order, and every gate is emitted as the model predicts or counted in
+  LATE. `top_gate_backlog_records` runs the same load with RUN = 1 and
+  fails on the same assertion. Its model check, run on the finished
+  simulation, finds all 13,546 records equal to the record model mapped
+  with the logged epochs, none uncovered, and the 5,237 records the merge
+  lost equal to each input's OVF_COUNT. The specification's
   rates (20 ns dead time, 400 M/s at most) never build such a backlog.
   No fix was tried.
 - The 10 ms gate run gates every 64th slot on two inputs (the two delay
