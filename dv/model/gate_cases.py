@@ -1,5 +1,6 @@
 """Top-level gate cases: the record path as usual, plus the gate stream against the gate model."""
 
+import bisect
 import math
 import os
 
@@ -16,19 +17,23 @@ U_PS = 1e12 / 384e6 / 4096
 GATE_GATES0 = 0x860
 GATE_HELD0 = 0x880
 GATE_LATE0 = 0x8A0
+GATE_SKIPPED0 = 0x8C0
 GATE_STAT = 0x804
 DATA_INPUTS = 8
 # Cycles a logged read may start after its mark
 READ_SLACK = 40
 DELAY_MIN = -(1 << 17)
 DELAY_MAX = (1 << 17) - 1
+# Cycles from a write's setup phase after which every gate on the port belongs to its set
+# or to a later one, and the seen delay inside that figure
+TAKE_BOUND = 51
 
 
 def random_writes(seed, plan):
-    """Writes to GATE_CTRL and the GATE_DELAY registers at random cycles, so at random points
-    of the pilot period. Each delay walks in random steps clipped to its limits, because a
-    large decrease never commits while the pitch is small."""
-    rng = np.random.default_rng(seed)
+    """Writes to GATE_CTRL, the GATE_DELAY registers and, where the plan asks, GATE_MIN_GAP at
+    random cycles, so at random points of the pilot period. Each delay walks in random steps
+    clipped to its limits, so that both limits are reached."""
+    rng = np.random.default_rng(seed + int(plan.get("stream", 0)))
     steps = []
     delays = [0] * DATA_INPUTS
     cycle = int(plan["from"])
@@ -39,6 +44,10 @@ def random_writes(seed, plan):
         if cycle >= int(plan["to"]):
             return steps
         steps.append(["wait_cycle", cycle])
+        if "min_gap" in plan and rng.random() < plan["min_gap"]:
+            # Up to the spacing of N = 4, so that no pattern drops a gate for the gap
+            steps.append(["wr", "GATE_MIN_GAP", int(rng.integers(0, plan["gap_max"] + 1))])
+            continue
         if rng.random() < plan.get("control", 0.3):
             pitch = int(rng.integers(2, 9))
             offset = int(rng.integers(0, 256))
@@ -65,8 +74,10 @@ def expand_script(case):
             steps.append(["mark", "gate_snapshot_" + name])
             steps.append(["wr", "STATS_CTRL", 1])
             steps.append(["wait", 60])
-            for kind, base in (("gates", GATE_GATES0), ("held", GATE_HELD0),
-                               ("late", GATE_LATE0)):
+            kinds = [("gates", GATE_GATES0), ("held", GATE_HELD0), ("late", GATE_LATE0)]
+            if "skipped" in step[2:]:
+                kinds.append(("skipped", GATE_SKIPPED0))
+            for kind, base in kinds:
                 for index in range(DATA_INPUTS):
                     steps.append(["rd_log", "0x%x" % (base + 4 * index),
                                   "%s_%s%d" % (name, kind, index)])
@@ -79,6 +90,22 @@ def expand_script(case):
         else:
             steps.append(step)
     return steps, names
+
+
+def place_wait(plan, first):
+    """Wait until lead cycles before the emission cycle of a slot, at a delay, in the first
+    pilot period whose slot 0 is emitted after the given cycle."""
+    period = first["period"]
+    k = 0
+    while True:
+        time = first["time"] + (((256 * k + int(plan["slot"])) * period) >> gates.FRACTION_BITS) \
+            + int(plan.get("delay", 0))
+        zero = first["time"] + ((256 * k * period) >> gates.FRACTION_BITS)
+        cycle = (zero >> 12) - gates.GATE_LEAD - datapath.COUNT_AT_CYCLE_ZERO
+        if cycle > int(plan["after"]):
+            emission = (time >> 12) - gates.GATE_LEAD - datapath.COUNT_AT_CYCLE_ZERO
+            return ["wait_cycle", emission - int(plan.get("lead", 0))]
+        k += 1
 
 
 def generate(case, case_path, out_dir):
@@ -102,9 +129,22 @@ def generate(case, case_path, out_dir):
         return expected
 
     records = case.get("gate_checks", {}).get("records", True)
+    build = None if records else no_records
     datapath.Epochs = Recorded
     try:
-        runs.run_core(case, case_path, out_dir, build=None if records else no_records)
+        # Writes placed against the open-loop epochs need epoch 0 first. The placed
+        # waits change no stimulus, so a first run with plain waits finds the same epoch.
+        placed = case["script"]
+        if any(step[0] == "gate_wait_slot" for step in placed):
+            case["script"] = [["wait_cycle", step[1]["after"]] if step[0] == "gate_wait_slot"
+                              else step for step in placed]
+            runs.run_core(case, case_path, out_dir, build=build)
+            if "time" not in first:
+                raise datapath.CaseError("no open-loop epoch to place the writes against")
+            case["script"] = [place_wait(step[1], first) if step[0] == "gate_wait_slot"
+                              else step for step in placed]
+            first.clear()
+        runs.run_core(case, case_path, out_dir, build=build)
     finally:
         datapath.Epochs = original
 
@@ -226,12 +266,14 @@ def compare_counts(out_dir, log, model, info, failures):
     previous = -1
     for name, take in zip(names, takes):
         start = max([previous] + [r + 1 for r in resets if r < take])
-        for kind in ("gates", "held", "late"):
+        for kind in ("gates", "held", "late", "skipped"):
             for index in range(DATA_INPUTS):
                 want = sum(values[index] for cycle, values in model.counts[kind].items()
                            if start <= cycle < take)
                 label = "%s_%s%d" % (name, kind, index)
                 got = logged.get(label)
+                if got is None and kind == "skipped":
+                    continue
                 if got is None:
                     failures.append("read %s was not logged" % label)
                 elif got != want:
@@ -242,6 +284,9 @@ def compare_counts(out_dir, log, model, info, failures):
                                      logged.get("%s_late%d" % (name, i), -1))
                        for i in range(DATA_INPUTS))
         print("  snapshot %s at cycle %d, gates/held/late per input: %s" % (name, take, row))
+        if "%s_skipped0" % name in logged:
+            print("    skipped per input: %s" % " ".join(
+                str(logged.get("%s_skipped%d" % (name, i), -1)) for i in range(DATA_INPUTS)))
         previous = take
 
 
@@ -381,8 +426,8 @@ def check_expectations(log, model, info, failures):
     for kind, table in model.counts.items():
         for values in table.values():
             totals[kind] = [a + b for a, b in zip(totals[kind], values)]
-    print("  model totals per input: gates %s, held %s, late %s" %
-          (totals["gates"], totals["held"], totals["late"]))
+    print("  model totals per input: gates %s, held %s, late %s, skipped %s" %
+          (totals["gates"], totals["held"], totals["late"], totals["skipped"]))
     if model.reach_stops:
         print("  gates stopped for an epoch out of reach in cycles %s" % model.reach_stops[:8])
     if checks.get("no_gates"):
@@ -394,10 +439,13 @@ def check_expectations(log, model, info, failures):
     for index in checks.get("gated_inputs", []):
         if totals["gates"][index] == 0:
             failures.append("the model emits no gate on input %d" % index)
-    print("  settings committed %d times and refused %d times at a period's first gate" %
-          (len(model.commits), len(model.refusals)))
-    if checks.get("refused") and not model.refusals:
-        failures.append("the case meant a set to be refused, but the model commits every one")
+    print("  switches to a new set at a period's first gate: %d, gates skipped: %d" %
+          (len(model.switches), len(model.skips)))
+    if checks.get("skipped") and not model.skips:
+        failures.append("the case meant gates to be skipped after a switch, but the model "
+                        "skips none")
+    if checks.get("no_skipped") and model.skips:
+        failures.append("the model skips %d gates, the case meant none" % len(model.skips))
     for index in checks.get("gated_inputs", []):
         delays = {g["delay"] for g in model.emitted if g["input"] == index}
         missing = [d for d in checks.get("limit_delays", []) if d not in delays]
@@ -415,6 +463,103 @@ def check_expectations(log, model, info, failures):
         print("  cycles with two gates of one input: %d" % pairs)
         if not pairs:
             failures.append("no cycle with two gates of one input")
+
+
+def seen_changes(model):
+    """Cycles in which the set seen by each input changes, from the logged writes."""
+    changes = {index: [] for index in range(DATA_INPUTS)}
+    registers = model.registers
+    for setup in sorted({w[0] for w in registers.writes}):
+        seen = setup + gates.SEEN_DELAY
+        before = registers.seen(seen - 1)
+        after = registers.seen(seen)
+        for index in range(DATA_INPUTS):
+            if gates.Settings(before, index).key() != gates.Settings(after, index).key():
+                changes[index].append(seen)
+    return changes
+
+
+def check_commits(model, info, failures):
+    """Every gate on the port from TAKE_BOUND cycles after a write's setup phase belongs to a
+    set seen no earlier than that write, and the boundary cases the case asks for occur."""
+    checks = info["checks"]
+    changes = seen_changes(model)
+    late_sets = 0
+    for gate in model.emitted:
+        mine = changes[gate["input"]]
+        position = bisect.bisect_right(mine, gate["cycle"] - TAKE_BOUND + gates.SEEN_DELAY)
+        if position and gate["set_cycle"] < mine[position - 1]:
+            late_sets += 1
+            if late_sets == 1:
+                failures.append("input %d: gate (%d, %d) in cycle %d runs under the set taken "
+                                "in cycle %d, before the set seen from cycle %d" %
+                                (gate["input"], gate["identity"][0], gate["identity"][1],
+                                 gate["cycle"], gate["set_cycle"], mine[position - 1]))
+    longest = 0
+    for switch in model.switches:
+        mine = changes[switch["input"]]
+        position = bisect.bisect_right(mine, switch["cycle"])
+        if position:
+            longest = max(longest, switch["cycle"] - mine[position - 1])
+
+    # Seen changes against the cycles in which the same input handles a first gate
+    handled = {index: set() for index in range(DATA_INPUTS)}
+    for gate in model.first_gates:
+        handled[gate["input"]].add(gate["cycle"])
+    ordered = {index: sorted(cycles) for index, cycles in handled.items()}
+    near = {"in": 0, "before": 0, "after": 0}
+    replaced = 0
+    for index, mine in changes.items():
+        for number, seen in enumerate(mine):
+            near["in"] += seen in handled[index]
+            near["before"] += seen + 1 in handled[index]
+            near["after"] += seen - 1 in handled[index]
+            if number + 1 < len(mine):
+                cycles = ordered[index]
+                first = bisect.bisect_left(cycles, seen)
+                if first == len(cycles) or cycles[first] >= mine[number + 1]:
+                    replaced += 1
+    print("  seen set changes: %d; seen in the cycle of a first gate %d, one cycle before it "
+          "%d, one cycle after it %d; replaced before any boundary %d; longest wait from a "
+          "seen change to its switch %d cycles; gates under a set older than the bound %d" %
+          (sum(len(v) for v in changes.values()), near["in"], near["before"], near["after"],
+           replaced, longest, late_sets))
+    if checks.get("boundary_cycles"):
+        for where, count in near.items():
+            if not count:
+                failures.append("no set change seen %s the cycle of a first gate" % {
+                    "in": "in", "before": "one cycle before", "after": "one cycle after"}[where])
+    if checks.get("replaced") and not replaced:
+        failures.append("no set replaced by a later write before any boundary")
+
+
+def check_skips(model, info, failures):
+    """Skipped gates of the cases that give their number per switch."""
+    expected = info["checks"].get("skips_per_switch")
+    if not expected:
+        return
+    by_switch = {}
+    for skip in model.skips:
+        key = (skip["input"], skip["set_cycle"])
+        by_switch[key] = by_switch.get(key, 0) + 1
+    for label, plan in sorted(expected.items()):
+        first, last = plan["cycles"]
+        switches = [s for s in model.switches if first <= s["cycle"] <= last and
+                    s["input"] in plan["inputs"]]
+        counts = sorted({by_switch.get((s["input"], s["cycle"]), 0) for s in switches})
+        print("  %s: %d switches in cycles %d..%d, skipped per switch %s" %
+              (label, len(switches), first, last, counts))
+        if len(switches) != len(plan["inputs"]):
+            failures.append("%s: %d switches in cycles %d..%d, the case expects one on each of "
+                            "inputs %s" % (label, len(switches), first, last, plan["inputs"]))
+        want = plan["skipped"]
+        if isinstance(want, list):
+            if not counts or counts[0] < want[0] or counts[-1] > want[1]:
+                failures.append("%s: skipped per switch %s, the specification's example gives "
+                                "%d to %d" % (label, counts, want[0], want[1]))
+        elif counts != [want]:
+            failures.append("%s: skipped per switch %s, the specification's example gives %d" %
+                            (label, counts, want))
 
 
 def check_widths(log, model, failures):
@@ -456,6 +601,8 @@ def check(out_dir):
     compare_open_loop(log, info, failures)
     check_grid(out_dir, log, model, info, failures)
     check_expectations(log, model, info, failures)
+    check_commits(model, info, failures)
+    check_skips(model, info, failures)
     if "backlog" in info["checks"]:
         gate_backlog.check(model, info["checks"]["backlog"], failures)
     for line in failures:

@@ -13,7 +13,6 @@ GAP_FLOOR = 2048
 SEEN_DELAY = 8
 HOLDOFF_DELAY = 2
 HANDLED_PER_CYCLE = 3
-TESTS_PER_CYCLE = 2
 REACH = 1024
 DATA_INPUTS = 8
 
@@ -175,6 +174,7 @@ class Input:
         self.j = 0
         self.fixed = None
         self.committed = None
+        self.skipping = False
         self.waited = False
         self.previous = None
         self.pending = []
@@ -198,10 +198,10 @@ class Model:
         self.emitted = []
         self.dropped = []
         self.notes = []
-        self.counts = {"gates": {}, "held": {}, "late": {}}
+        self.counts = {"gates": {}, "held": {}, "late": {}, "skipped": {}}
         self.width_changes = []
-        self.commits = []
-        self.refusals = []
+        self.switches = []
+        self.skips = []
         self.first_gates = []
         self.reach_stops = []
 
@@ -392,16 +392,16 @@ class Model:
                 item.waited = True
                 return None
         else:
-            r, settings = item.fixed
+            r, settings, _ = item.fixed
         epoch = epochs[r]
         time = gate_time(epoch, item.k, r, settings.slot(item.j), epoch["period"],
                          settings.delay)
         return {"time": time, "offset": self.emission(count, time), "r": r,
                 "settings": settings}
 
-    def advance(self, item, gate):
+    def advance(self, item, gate, cycle):
         if item.fixed is None:
-            item.fixed = (gate["r"], gate["settings"])
+            item.fixed = (gate["r"], gate["settings"], cycle)
         item.j += 1
         if item.j >= gate["settings"].gates():
             item.k += 1
@@ -415,64 +415,41 @@ class Model:
         item.j = 0
         item.fixed = None
         item.waited = False
+        item.skipping = False
+        item.previous = None
         item.committed = self.settings(cycle, item.index)
         while True:
             gate = self.candidate(cycle, count, item, epochs, in_use)
             if gate is None or gate["offset"] >= GATE_LOOK:
                 return
-            self.advance(item, gate)
-
-    def takeable(self, item, gate, k_minus_r):
-        """Whether the first gate under the seen set could still be taken. The mask bits do
-        not enter the test."""
-        if gate["offset"] < GATE_LOOK or k_minus_r < -1:
-            return False
-        if item.previous is None:
-            return True
-        return signed(gate["time"] - item.previous, 60) >= gate["settings"].gap
-
-    def first_gate(self, cycle, count, item, epochs, in_use, test):
-        """First gate of a period. At the first two period boundaries an input reaches in a
-        cycle the seen set is tested and, if takeable, committed at once; a third keeps the
-        committed set. Returns the gate, None while the epoch in use is too old, and whether
-        the test was made."""
-        if not test:
-            return self.candidate(cycle, count, item, epochs, in_use, item.committed), False
-        gate = self.candidate(cycle, count, item, epochs, in_use)
-        if gate is None or gate["settings"].key() == item.committed.key():
-            return gate, gate is not None
-        if self.takeable(item, gate, item.k - gate["r"]):
-            self.commits.append({"cycle": cycle, "input": item.index, "k": item.k,
-                                 "settings": gate["settings"].key()})
-            item.committed = gate["settings"]
-            return gate, True
-        old = self.candidate(cycle, count, item, epochs, in_use, item.committed)
-        if old["offset"] <= GATE_LOOK:
-            self.refusals.append({"cycle": cycle, "input": item.index, "k": item.k,
-                                  "settings": gate["settings"].key(), "offset": gate["offset"]})
-        return old, True
+            self.advance(item, gate, cycle)
 
     def handle(self, cycle, count, item, epochs, in_use):
-        tests = 0
         for _ in range(HANDLED_PER_CYCLE):
             first = item.fixed is None
-            if first:
-                gate, test = self.first_gate(cycle, count, item, epochs, in_use,
-                                             tests < TESTS_PER_CYCLE)
-                tests += test
-            else:
-                gate = self.candidate(cycle, count, item, epochs, in_use)
+            gate = self.candidate(cycle, count, item, epochs, in_use)
             if gate is None or gate["offset"] > GATE_LOOK:
                 return
             settings = gate["settings"]
+            identity = (item.k, item.j)
+
+            # Every period runs under the set seen when its first gate is handled, and a
+            # boundary whose set differs from the committed one is a switch
             if first:
+                switch = settings.key() != item.committed.key()
+                if switch:
+                    item.skipping = True
+                    self.switches.append({"cycle": cycle, "input": item.index, "k": item.k,
+                                          "settings": settings.key(),
+                                          "before": item.committed.key()})
+                item.committed = settings
                 self.first_gates.append({"cycle": cycle, "input": item.index, "k": item.k,
                                          "offset": gate["offset"], "waited": item.waited,
                                          "epoch": epochs[gate["r"]], "k_minus_r": item.k -
                                          gate["r"], "time": gate["time"],
-                                         "masked": settings.masked})
-            identity = (item.k, item.j)
-            self.advance(item, gate)
+                                         "masked": settings.masked, "switch": switch})
+            set_cycle = cycle if first else item.fixed[2]
+            self.advance(item, gate, cycle)
             if settings.masked:
                 continue
             time = gate["time"]
@@ -480,16 +457,23 @@ class Model:
                     item.previous is not None and
                     signed(time - item.previous, 60) < settings.gap):
                 cause = "passed" if gate["offset"] < GATE_LOOK else "gap"
-                self.add("late", cycle, item.index)
-                self.dropped.append({"cycle": cycle + gate["offset"], "input": item.index,
-                                     "identity": identity, "time": time, "reason": "late",
-                                     "cause": cause, "handled": cycle})
+                kind = "skipped" if item.skipping else "late"
+                self.add(kind, cycle, item.index)
+                record = {"cycle": cycle + gate["offset"], "input": item.index,
+                          "identity": identity, "time": time, "reason": kind,
+                          "cause": cause, "handled": cycle, "set_cycle": set_cycle}
+                if kind == "skipped":
+                    self.skips.append(record)
+                else:
+                    self.dropped.append(record)
                 continue
+            item.skipping = False
             item.previous = time
             item.pending.append({"cycle": cycle + GATE_LOOK, "input": item.index,
                                  "identity": identity, "time": time, "width": settings.width,
                                  "code": time & 0xFFF, "delay": settings.delay,
-                                 "slot": settings.slot(identity[1]), "pitch": settings.pitch})
+                                 "slot": settings.slot(identity[1]), "pitch": settings.pitch,
+                                 "set_cycle": set_cycle, "settings": settings.key()})
 
     def held(self, item, gate):
         for arrival, bound in item.holds:
