@@ -125,11 +125,13 @@ Features and tests
    * - Gates in closed loop at the delay limits under a merge backlog
      - none
      - ``top_gate_closed_limits``
-   * - Settings that would crowd the gates of the period before, which wait
-       at every boundary (OFFSET 3 to 0 at N = 4, a delay 500 u smaller),
-       a delay 400 u smaller, which commits, the masked route to a large
-       delay change, and a GATE_MIN_GAP above the pitch, which drops every
-       second gate as LATE and sets the GATE_LATE cause
+   * - Settings that crowd the gates of the period before and skip the
+       first gates of the new set (OFFSET 3 to 0 at N = 4, delays 500 u
+       and 5,000 u smaller), a delay 400 u smaller, which skips nothing,
+       masking and unmasking two inputs, and a GATE_MIN_GAP above the
+       pitch, which drops every second gate as LATE once a gate is taken
+       and sets the GATE_LATE cause. GATE_SKIPPED is read in the last
+       snapshot.
      - none
      - ``top_gate_commit_close``
    * - Commits at the first gate of a period: legal changes of pitch,
@@ -148,10 +150,34 @@ Features and tests
        the pilot period, one every 10 to 100 cycles for 37,000 cycles, the
        delays walking in random steps of up to 100,000 u and clipped to
        both limits. Every input must emit gates at both delay limits and
-       some sets must be refused. Every gate, code and width must match
-       the model, no gate is LATE and the GATE_LATE cause stays clear.
+       some gates must be skipped. Every gate, code, width and count,
+       GATE_SKIPPED included, must match the model, no gate is LATE and
+       the GATE_LATE cause stays clear.
      - none
      - ``top_gate_commit_random``
+   * - The same with GATE_MIN_GAP written too (0 to 2,516 u, so no pattern
+       at N = 4 drops a gate for the gap), from its own seed, and three
+       snapshots with GATE_SKIPPED. Besides the above, no gate on the port
+       51 cycles or more after a write's setup phase may belong to a set
+       older than that write, and the run must contain set changes seen in
+       the cycle in which an input handles a first gate, one cycle before
+       it and one cycle after it, and a set replaced by a later write
+       before any boundary.
+     - none
+     - ``top_gate_commit_any``
+   * - The specification's examples of a change of settings, in open loop
+       at the nominal slot period: OFFSET 3 to 0 at N = 4 skips one gate
+       on every input, delay cuts of 468, 1,000 and 3,000 u at N = 4 skip
+       0, 1 and 2 gates, PITCH_LOG2 8 to 2 at OFFSET 128 seen after slot 0
+       of the period has passed skips the leading gates of that period
+       (1 to 63) and at OFFSET 0 skips none, OFFSET 8 to 0 at N = 16 skips
+       at most slot 0, and two writes to one delay within a period leave
+       the first without effect. The writes of the pitch examples are
+       placed against the open-loop epochs. Every switch must skip the
+       stated number, every gate and count must match the model,
+       GATE_SKIPPED is read in five snapshots and no gate is LATE.
+     - none
+     - ``top_gate_skip_examples``
    * - Gates on all eight inputs at N = 4 in closed loop with DEAD_TIME = 2,
        OFFSET 0 and GATE_DELAY at both limits, while bursts of 100 M and
        then 180 M detections/s per input overload the merge. Every gate
