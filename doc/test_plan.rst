@@ -172,10 +172,14 @@ Features and tests
        of the period has passed skips the leading gates of that period
        (1 to 63) and at OFFSET 0 skips none, OFFSET 8 to 0 at N = 16 skips
        at most slot 0, and two writes to one delay within a period leave
-       the first without effect. The writes of the pitch examples are
-       placed against the open-loop epochs. Every switch must skip the
-       stated number, every gate and count must match the model,
-       GATE_SKIPPED is read in five snapshots and no gate is LATE.
+       the first without effect. OFFSET 8 to 0 at N = 16 is then seen in
+       the cycle in which the new slot 0 is handled and one cycle before
+       it (both switch there and skip nothing), one cycle after it (slot 0
+       is skipped) and one cycle after the old first gate is handled (the
+       next period switches). These writes are placed against the
+       open-loop epochs. Every switch must skip the stated number, every
+       gate and count must match the model, GATE_SKIPPED is read in five
+       snapshots and no gate is LATE.
      - none
      - ``top_gate_skip_examples``
    * - Gates on all eight inputs at N = 4 in closed loop with DEAD_TIME = 2,

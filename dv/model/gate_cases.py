@@ -94,17 +94,19 @@ def expand_script(case):
 
 def place_wait(plan, first):
     """Wait until lead cycles before the emission cycle of a slot, at a delay, in the first
-    pilot period whose slot 0 is emitted after the given cycle."""
+    pilot period whose slot 0 is emitted after the given cycle and leaves the wait after it
+    too. The bench starts a write in the cycle its wait ends while the bus is idle."""
     period = first["period"]
+    lead = int(plan.get("lead", 0))
     k = 0
     while True:
         time = first["time"] + (((256 * k + int(plan["slot"])) * period) >> gates.FRACTION_BITS) \
             + int(plan.get("delay", 0))
         zero = first["time"] + ((256 * k * period) >> gates.FRACTION_BITS)
         cycle = (zero >> 12) - gates.GATE_LEAD - datapath.COUNT_AT_CYCLE_ZERO
-        if cycle > int(plan["after"]):
-            emission = (time >> 12) - gates.GATE_LEAD - datapath.COUNT_AT_CYCLE_ZERO
-            return ["wait_cycle", emission - int(plan.get("lead", 0))]
+        emission = (time >> 12) - gates.GATE_LEAD - datapath.COUNT_AT_CYCLE_ZERO
+        if cycle > int(plan["after"]) and emission - lead > int(plan["after"]):
+            return ["wait_cycle", emission - lead]
         k += 1
 
 
@@ -552,6 +554,19 @@ def check_skips(model, info, failures):
         if len(switches) != len(plan["inputs"]):
             failures.append("%s: %d switches in cycles %d..%d, the case expects one on each of "
                             "inputs %s" % (label, len(switches), first, last, plan["inputs"]))
+        if "switch_from_seen" in plan:
+            for switch in switches:
+                seen = [w[0] + gates.SEEN_DELAY for w in model.registers.writes
+                        if first <= w[0] and w[0] + gates.SEEN_DELAY <= switch["cycle"]]
+                want = plan["switch_from_seen"]
+                low, high = want if isinstance(want, list) else (want, want)
+                if not seen or not low <= switch["cycle"] - seen[-1] <= high:
+                    failures.append("%s: input %d switches in cycle %d, %s after the write is "
+                                    "seen, the case expects %d to %d" %
+                                    (label, switch["input"], switch["cycle"],
+                                     switch["cycle"] - seen[-1] if seen else "nothing",
+                                     low, high))
+                    break
         want = plan["skipped"]
         if isinstance(want, list):
             if not counts or counts[0] < want[0] or counts[-1] > want[1]:
