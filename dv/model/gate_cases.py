@@ -467,25 +467,11 @@ def check_expectations(log, model, info, failures):
             failures.append("no cycle with two gates of one input")
 
 
-def seen_changes(model):
-    """Cycles in which the set seen by each input changes, from the logged writes."""
-    changes = {index: [] for index in range(DATA_INPUTS)}
-    registers = model.registers
-    for setup in sorted({w[0] for w in registers.writes}):
-        seen = setup + gates.SEEN_DELAY
-        before = registers.seen(seen - 1)
-        after = registers.seen(seen)
-        for index in range(DATA_INPUTS):
-            if gates.Settings(before, index).key() != gates.Settings(after, index).key():
-                changes[index].append(seen)
-    return changes
-
-
 def check_commits(model, info, failures):
     """Every gate on the port from TAKE_BOUND cycles after a write's setup phase belongs to a
     set seen no earlier than that write, and the boundary cases the case asks for occur."""
     checks = info["checks"]
-    changes = seen_changes(model)
+    changes = model.changes
     late_sets = 0
     for gate in model.emitted:
         mine = changes[gate["input"]]

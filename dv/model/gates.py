@@ -174,7 +174,9 @@ class Input:
         self.j = 0
         self.fixed = None
         self.committed = None
+        self.boundary = None
         self.skipping = False
+        self.taken_since_switch = False
         self.waited = False
         self.previous = None
         self.pending = []
@@ -222,8 +224,21 @@ class Model:
         reset = bisect.bisect_right(self._resets, cycle - SEEN_DELAY)
         return position, reset
 
+    def seen_changes(self):
+        """Cycles in which the set seen by each input changes, from the logged writes."""
+        changes = {index: [] for index in range(DATA_INPUTS)}
+        for setup in sorted({w[0] for w in self.registers.writes}):
+            seen = setup + SEEN_DELAY
+            before = self.registers.seen(seen - 1)
+            after = self.registers.seen(seen)
+            for index in range(DATA_INPUTS):
+                if Settings(before, index).key() != Settings(after, index).key():
+                    changes[index].append(seen)
+        return changes
+
     def run(self):
         log = self.log
+        self.changes = self.seen_changes()
         self._seen_key = None
         self._setups = [w[0] for w in self.registers.writes]
         self._resets = sorted(log.resets)
@@ -416,7 +431,9 @@ class Model:
         item.fixed = None
         item.waited = False
         item.skipping = False
+        item.taken_since_switch = False
         item.previous = None
+        item.boundary = cycle
         item.committed = self.settings(cycle, item.index)
         while True:
             gate = self.candidate(cycle, count, item, epochs, in_use)
@@ -429,16 +446,24 @@ class Model:
             first = item.fixed is None
             gate = self.candidate(cycle, count, item, epochs, in_use)
             if gate is None or gate["offset"] > GATE_LOOK:
+                # Waiting after a gate taken ends the skipping
+                if item.taken_since_switch:
+                    item.skipping = False
                 return
             settings = gate["settings"]
             identity = (item.k, item.j)
 
-            # Every period runs under the set seen when its first gate is handled, and a
-            # boundary whose set differs from the committed one is a switch
+            # Every period runs under the set seen when its first gate is handled. A boundary
+            # is a switch when the seen set changed after the boundary before, up to this
+            # cycle, even if it changed back.
             if first:
-                switch = settings.key() != item.committed.key()
+                mine = self.changes[item.index]
+                switch = bisect.bisect_right(mine, cycle) > bisect.bisect_right(mine,
+                                                                               item.boundary)
+                item.boundary = cycle
                 if switch:
                     item.skipping = True
+                    item.taken_since_switch = False
                     self.switches.append({"cycle": cycle, "input": item.index, "k": item.k,
                                           "settings": settings.key(),
                                           "before": item.committed.key()})
@@ -467,7 +492,7 @@ class Model:
                 else:
                     self.dropped.append(record)
                 continue
-            item.skipping = False
+            item.taken_since_switch = True
             item.previous = time
             item.pending.append({"cycle": cycle + GATE_LOOK, "input": item.index,
                                  "identity": identity, "time": time, "width": settings.width,
