@@ -27,6 +27,7 @@ DELAY_MAX = (1 << 17) - 1
 # Cycles from a write's setup phase after which every gate on the port belongs to its set
 # or to a later one, and the seen delay inside that figure
 TAKE_BOUND = 51
+TAKE_LAST = 46
 
 
 def random_writes(seed, plan):
@@ -483,6 +484,19 @@ def check_commits(model, info, failures):
                                 "in cycle %d, before the set seen from cycle %d" %
                                 (gate["input"], gate["identity"][0], gate["identity"][1],
                                  gate["cycle"], gate["set_cycle"], mine[position - 1]))
+    # Nor is a gate of an older set taken more than TAKE_LAST cycles after the setup phase
+    held = [d for d in model.dropped if d.get("reason") == "held"]
+    for gate in model.emitted + held:
+        mine = changes[gate["input"]]
+        handled = gate["cycle"] - gates.GATE_LOOK
+        position = bisect.bisect_right(mine, handled - TAKE_LAST - 1 + gates.SEEN_DELAY)
+        if position and gate["set_cycle"] < mine[position - 1]:
+            late_sets += 1
+            failures.append("input %d: gate (%d, %d) taken in cycle %d under the set taken in "
+                            "cycle %d, before the set seen from cycle %d" %
+                            (gate["input"], gate["identity"][0], gate["identity"][1], handled,
+                             gate["set_cycle"], mine[position - 1]))
+            break
     longest = 0
     for switch in model.switches:
         mine = changes[switch["input"]]
