@@ -141,9 +141,12 @@ build/test/ (FIGURE lines, or check.log for top-level tests).
 | frame-sync tracking at WINDOW 4 and 16 | no wrong-way or false slip | 20 of 20 steps right at each; no false slip in 2,000 and 4,000 locked frames | `fsync_slip_figure`, `fsync_slip_figure_w16`, `fsync_track_figure`, `fsync_track_figure_w16` |
 | two-slot steps of the frame offset at the top, reset FS_TRACK | corrected within 8 windows, realigned records match the model | +2 and -2 at about the figure light and dense, and a step across the frame boundary: each corrected within 1 to 3 windows, every record and frame start equal to the model | `top_frame_sync_slip2*` |
 | correlator surfaces against `scipy.signal.correlate` | every score equal | equal, acquisition (2,048 scores a round) and frame sync | `acq_scan_surface`, `fsync_surface_*` |
-| gate stream against the reference model: every pitch, offsets, delays of both signs, commits, hold-off, widths, restarts, the count wrap, resets, an epoch out of reach | bit for bit | every gate, code, width and count equal in the 15 top-level gate tests and the 23 unit tests, in both simulators | `top_gate_*`, `gate_*` |
-| OFFSET, PITCH_LOG2 and every GATE_DELAY written at random points of the period, both delay limits | no LATE, bit for bit | 128,474 gate cycles equal to the model, 1,249 sets committed and 3,528 refused at first gates, every input gated at both limits, no LATE, GATE_LATE never set | `top_gate_commit_random` |
+| gate stream against the reference model: every pitch, offsets, delays of both signs, commits, hold-off, widths, restarts, the count wrap, resets, an epoch out of reach | bit for bit | every gate, code, width and count equal in the 15 top-level gate tests and the 23 unit tests, in both simulators, before the new commit rule; with it, every gate, code, width and count, GATE_SKIPPED included, equal in all 18 top-level gate tests in the simulator (the two backlog tests then fail on a servo checker), Verilator not rerun | `top_gate_*`, `gate_*` |
+| OFFSET, PITCH_LOG2 and every GATE_DELAY written at random points of the period, both delay limits | no LATE, bit for bit | 112,119 gate cycles equal to the model, 2,184 switches and 4,933 gates skipped, GATE_SKIPPED equal, every input gated at both limits, no LATE, GATE_LATE never set | `top_gate_commit_random` |
+| the same with GATE_MIN_GAP too, and the bound from each write | no LATE, bit for bit, no gate of an older set on the port from 51 cycles after a write's setup phase or taken after 46 | 137,259 gate cycles equal to the model, 2,206 switches and 5,643 gates skipped, GATE_SKIPPED equal in three snapshots, no LATE, the bound held for all 2,408 set changes; 223, 41 and 60 of them seen in the cycle of a first gate, one cycle before and one after it, and 186 replaced before taking effect | `top_gate_commit_any` |
+| the specification's examples of a change, writes placed against the epochs | the stated skips, no LATE | OFFSET 3 to 0 at N = 4 skips 1 gate on every input; delay cuts of 468, 1,000 and 3,000 u skip 0, 1 and 2; PITCH_LOG2 8 to 2 at OFFSET 128 seen 2 cycles after slot 0 was due skips slots 0 to 76 (20 gates) on every input, and none at OFFSET 0; OFFSET 8 to 0 at N = 16 seen in the cycle of slot 0 and one cycle before skips none, one cycle after skips slot 0; GATE_SKIPPED equal in five snapshots | `top_gate_skip_examples` |
 | gates under the merge's largest backlog (DEAD_TIME 2, all inputs overloaded) | every gate as the model predicts or counted in LATE, LATE from the stated backlog | largest backlog 66 cycles, 35,969 gates in LATE and every other gate equal to the model; first gates at the most negative delay kept below B = 13 and LATE from B = 14, as stated (B = 13 either, since the bound is not a whole cycle); the run then fails on a servo checker (see known issues) | `top_gate_backlog` |
+| records under the same load, RUN = 1 | every record as the record model predicts, or uncovered and counted | 13,546 records equal to the model mapped with the logged epochs, none uncovered, the 5,237 lost in the merge equal to each input's OVF_COUNT; fails on the same servo checker | `top_gate_backlog_records` |
 | records and gates over one run from cold, RUN = 1, acquisition at -2 ppm, gates at N = 16 with delays at both limits | records against the record model, gates against the gate model | lock at 369.1 us, 10,684 records and 827,056 gate cycles equal to the models, no LATE; after lock 1.61 ps RMS (records) and 1.59 ps RMS, 3.62 ps peak over 375,296 gates against the true grid | `top_gate_loop_records` |
 | gates in closed loop at both GATE_DELAY limits with the merge at full detection rate | no LATE, one gate per gated slot | no LATE, every gated slot once, 0.84 ps RMS and 1.90 ps peak against the true grid | `top_gate_closed_limits` |
 | gate error against the true slot grid over 10 ms after lock, 30 ps RMS jitter, 1% missing pilots, BW 1 kHz | 5 ps RMS, 25 ps peak | 1.06 ps RMS, 6.39 ps peak over 786,722 gates in 10.07 ms (every 64th slot, inputs 3 and 4 at the two delay limits), bit for bit against the model, no LATE | `make driver-sequence` (`top_gate_tracking_10ms`, 347 s) |
@@ -280,7 +283,8 @@ an inverted output, and setup slack fell in most units (abq_dma from
   fails on the same assertion. Its model check, run on the finished
   simulation, finds all 13,546 records equal to the record model mapped
   with the logged epochs, none uncovered, and the 5,237 records the merge
-  lost equal to each input's OVF_COUNT. The specification's
+  lost equal to each input's OVF_COUNT. The assertion fires in five
+  stretches after bursts end, and no detection lies in them. The specification's
   rates (20 ns dead time, 400 M/s at most) never build such a backlog.
   No fix was tried.
 - The 10 ms gate run gates every 64th slot on two inputs (the two delay
