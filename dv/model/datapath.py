@@ -296,6 +296,16 @@ class Epochs:
         return saturate((self.period - PERIOD_NOMINAL) >> shift, 24)
 
 
+def in_gate(phase, start, end):
+    """GATE_CFG's window: all of the slot when start equals end, else
+    [start, end), wrapping past the slot's end when end is below start."""
+    if start == end:
+        return True
+    if start < end:
+        return start <= phase < end
+    return phase >= start or phase < end
+
+
 def detection_word(input_id, flags, phase, slot, frame):
     return ((int(input_id) << 60) | (int(flags) << 56) | (int(phase) << 44) | (int(slot) << 28) |
             (int(frame) & 0xFFFFFFF))
@@ -639,14 +649,8 @@ def build(case, delays, hits, script):
                                window_line.value(window[0], window[1], what))
         marker_len, gate_start, gate_end, ap_window = configs[window]
         phase = int(phases[event_index])
-        if gate_start == gate_end:
-            in_gate = True
-        elif gate_start < gate_end:
-            in_gate = gate_start <= phase < gate_end
-        else:
-            in_gate = phase >= gate_start or phase < gate_end
         slot_in_frame = int(in_frame[event_index])
-        flags = ((int(in_gate) << 3) | (int(slot_in_frame < marker_len) << 2) |
+        flags = ((int(in_gate(phase, gate_start, gate_end)) << 3) | (int(slot_in_frame < marker_len) << 2) |
                  (int(gaps[event_index] < ap_window) << 1) | int(not covered[event_index]))
         word = detection_word(inputs_out[event_index], flags, phase, slot_in_frame, frame)
         items.append({"kind": "det", "words": [word], "frame": frame,

@@ -3,6 +3,7 @@
 import bisect
 import os
 
+import datapath
 import gates
 from checker import decode, invariants, read_meta, read_seen
 from loopcheck import read_rows
@@ -126,12 +127,7 @@ def record_word(row, slots, phase, covered, state, settings):
         frame, in_frame = 0, length - 1
     else:
         frame, in_frame = slots // length + 1, slots % length
-    if gate_start == gate_end:
-        in_gate = 1
-    elif gate_start < gate_end:
-        in_gate = int(gate_start <= phase < gate_end)
-    else:
-        in_gate = int(phase >= gate_start or phase < gate_end)
+    in_gate = int(datapath.in_gate(phase, gate_start, gate_end))
     unlocked = int(not covered or state not in (SERVO_OPEN_LOOP, SERVO_LOCKED))
     flags = (in_gate << 3) | (int(in_frame < marker_len) << 2) | (row["afterpulse"] << 1) | \
         unlocked

@@ -6,6 +6,8 @@ import os
 
 import numpy as np
 
+from datapath import in_gate
+
 CODE_FRAME = 0xF
 CODE_DROP = 0xE
 CLOCK_MHZ = 384.0
@@ -71,14 +73,6 @@ def pair_records(rows, records):
     if len(rows) != len(records):
         return pairs, index
     return pairs, None
-
-
-def gate_flag(phase, start, end):
-    if start == end:
-        return 1
-    if start < end:
-        return int(start <= phase < end)
-    return int(phase >= start or phase < end)
 
 
 def check_loop(out_dir, meta, seen, regs, events, invariant_problems):
@@ -173,7 +167,7 @@ def check_loop(out_dir, meta, seen, regs, events, invariant_problems):
         if seen_fields["afterpulse"] != row["afterpulse"]:
             flag_failures.append("%s: afterpulse flag %d, the model has %d" %
                                  (where, seen_fields["afterpulse"], row["afterpulse"]))
-        if seen_fields["gate"] != gate_flag(seen_fields["phase"], gate_start, gate_end):
+        if seen_fields["gate"] != int(in_gate(seen_fields["phase"], gate_start, gate_end)):
             flag_failures.append("%s: in-gate flag %d with phase %d" %
                                  (where, seen_fields["gate"], seen_fields["phase"]))
         if seen_fields["marker"] != int(seen_fields["slot"] < marker_len):

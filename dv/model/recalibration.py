@@ -148,12 +148,7 @@ def generate(case, case_path, out_dir):
             frame, in_frame = (int(v[0]) for v in numbering.frame_and_slot(np.array([slot])))
             if frame != item["frame"]:
                 raise datapath.CaseError("a recalibrated record moves to another frame")
-            if gate_start == gate_end:
-                in_gate = 1
-            elif gate_start < gate_end:
-                in_gate = int(gate_start <= phase < gate_end)
-            else:
-                in_gate = int(phase >= gate_start or phase < gate_end)
+            in_gate = int(datapath.in_gate(phase, gate_start, gate_end))
             flags = (in_gate << 3) | (int(in_frame < marker_len) << 2) | (word >> 56) & 2 | \
                 int(not covered)
             new_word = datapath.detection_word(index, flags, phase, in_frame, frame)

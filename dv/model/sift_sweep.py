@@ -66,17 +66,9 @@ def port_of(case, delays, slot, phase, input_id):
     return int(entry[0])
 
 
-def in_gate(phase, start, end):
-    if start == end:
-        return True
-    if start < end:
-        return start <= phase < end
-    return phase >= start or phase < end
-
-
 def with_gate(item, gate):
     word = item["words"][0]
-    flag = int(in_gate((word >> 44) & 0xFFF, gate & 0xFFF, (gate >> 16) & 0xFFF))
+    flag = int(datapath.in_gate((word >> 44) & 0xFFF, gate & 0xFFF, (gate >> 16) & 0xFFF))
     copy = dict(item)
     copy["words"] = [(word & ~(1 << 59)) | flag << 59]
     return copy
