@@ -135,11 +135,10 @@ module abq_dma_formal
   logic marker_push;
   marker_t marker_value;
   logic [DROP_W-1:0] records_admitted;
-  logic admit_busy;
-  logic axi_busy;
   logic slot_release;
   logic pack_desc_valid;
   burst_t pack_desc;
+  logic run_end;
   logic b_event;
   logic [1:0] b_resp;
   issued_t b_entry;
@@ -181,6 +180,7 @@ module abq_dma_formal
       .pack_hold_load(),
       .pack_desc_valid(pack_desc_valid),
       .pack_desc(pack_desc),
+      .run_end(run_end),
       .marker_push(marker_push),
       .marker_value(marker_value),
       .records_admitted(records_admitted),
@@ -189,7 +189,7 @@ module abq_dma_formal
       .drop_bus(),
       .ring_drop_pulse(),
       .buffer_drop_pulse(),
-      .busy(admit_busy),
+      .busy(),
       .intake()
   );
 
@@ -225,18 +225,18 @@ module abq_dma_formal
       .slot_release(slot_release),
       .outstanding(outstanding),
       .bus_quiet(bus_quiet),
-      .busy(axi_busy)
+      .busy()
   );
 
   abq_dma_report #(
-      .POS_W(POS_W)
+      .POS_W  (POS_W),
+      .CREDITS(CREDITS)
   ) u_report (
       .clk(clk),
       .rst_n(rst_n),
       .b_event(b_event),
       .b_resp(b_resp),
       .b_entry(b_entry),
-      .run(run),
       .ring_base(RING_BASE),
       .size_words(size),
       .wb_enable(wb_enable),
@@ -249,7 +249,8 @@ module abq_dma_formal
       .marker_push(marker_push),
       .marker_value(marker_value),
       .records_admitted(records_admitted),
-      .drained(!admit_busy && !axi_busy),
+      .burst_formed(pack_desc_valid),
+      .run_end(run_end),
       .bus_quiet(bus_quiet),
       .wb_request(wb_request),
       .wb_taken(wb_taken),

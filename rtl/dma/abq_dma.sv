@@ -88,6 +88,7 @@ module abq_dma
   half_sel_e pack_hold_load;
   logic pack_desc_valid;
   burst_t pack_desc;
+  logic run_end;
   logic marker_push;
   marker_t marker_value;
   logic [DROP_W-1:0] records_admitted;
@@ -141,6 +142,7 @@ module abq_dma
       .pack_hold_load(pack_hold_load),
       .pack_desc_valid(pack_desc_valid),
       .pack_desc(pack_desc),
+      .run_end(run_end),
       .marker_push(marker_push),
       .marker_value(marker_value),
       .records_admitted(records_admitted),
@@ -238,14 +240,14 @@ module abq_dma
   logic report_busy;
 
   abq_dma_report #(
-      .POS_W(POS_W)
+      .POS_W  (POS_W),
+      .CREDITS(CREDITS)
   ) u_report (
       .clk(clk),
       .rst_n(rst_n),
       .b_event(b_event),
       .b_resp(b_resp),
       .b_entry(b_entry),
-      .run(rec.run),
       .ring_base(ring_base),
       .size_words(size_words),
       .wb_enable(ctl.wb_enable),
@@ -258,7 +260,8 @@ module abq_dma
       .marker_push(marker_push),
       .marker_value(marker_value),
       .records_admitted(records_admitted),
-      .drained(!admit_busy && !axi_busy),
+      .burst_formed(pack_desc_valid),
+      .run_end(run_end),
       .bus_quiet(bus_quiet),
       .wb_request(wb_request),
       .wb_taken(wb_taken),

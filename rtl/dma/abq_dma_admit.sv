@@ -52,6 +52,7 @@ module abq_dma_admit
     output half_sel_e pack_hold_load,
     output logic pack_desc_valid,
     output burst_t pack_desc,
+    output logic run_end,
 
     // Reporting side
     output logic marker_push,
@@ -126,6 +127,7 @@ module abq_dma_admit
   marker_t marker_state;
   logic [1:0] settle;
   logic signed [FREE_W-1:0] ring_free;
+  logic end_flush;
 
   // Candidate words: drop marker first, then the records in lane order
   logic [1:0] record_count;
@@ -145,7 +147,7 @@ module abq_dma_admit
   assign blocked = halt || jump || (settle != '0);
   assign record_count = in_frame ? 2'd1 : 2'(in_valid[0]) + 2'(in_valid[1]);
   assign second_detection = !in_frame && (&in_valid);
-  assign marker_try = marker_pending && !blocked && (record_count != 2'd0 || run);
+  assign marker_try = marker_pending && !blocked && !end_flush && (record_count != 2'd0 || run);
   assign marker_word = abq_pkg::pack_drop(marker_state.reasons, marker_state.count);
   assign first_record_word = in_valid[0] ? in_word[0] : in_word[1];
 
@@ -317,7 +319,7 @@ module abq_dma_admit
       default: last_word_even = slot_open;
     endcase
     flush = open_next.valid && !block_close && !halt
-        && (!run || (open_burst.valid ? open_age : '0) >= irq_timeout);
+        && (!run || end_flush || (open_burst.valid ? open_age : '0) >= irq_timeout);
     if (flush) begin
       desc = '{
           words: open_next.words,
@@ -331,6 +333,31 @@ module abq_dma_admit
       };
       desc_valid = 1'b1;
       open_next.valid = 1'b0;
+    end
+  end
+
+  // Run ends. The run state falls in the cycle after the run's last record, which is taken in
+  // that cycle, and the open burst is flushed with it. When a block closes in that cycle the
+  // flush waits one cycle, in which the run state may already be up again, so end_flush holds
+  // the flush and any drop marker off. run_end follows it, after the run's last burst has
+  // formed, for a run that wrote at least one word.
+  logic run_before;
+  logic run_fall;
+  logic run_words;
+
+  assign run_fall = run_before && !run;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      run_before <= 1'b0;
+      run_words <= 1'b0;
+      end_flush <= 1'b0;
+      run_end <= 1'b0;
+    end else begin
+      run_before <= run;
+      run_words <= !run_fall && (run_words || take_words != 2'd0);
+      end_flush <= run_fall && (run_words || take_words != 2'd0);
+      run_end <= end_flush;
     end
   end
 

@@ -1,12 +1,14 @@
 // Completion, moderation, pointer writeback and the bus-error state.
 // B responses arrive in AW order, so the completed region grows one burst at a time; RING_WR is
 // moved to its end, less the first word of a frame start whose second word is still out, when
-// IRQ_COUNT words wait or the oldest has waited IRQ_TIMEOUT cycles. A failing B freezes the
-// completed region, collects every other B, discards the buffer and rewinds admission to it.
+// IRQ_COUNT words wait, the oldest has waited IRQ_TIMEOUT cycles, or a run has ended and the B
+// of its last burst is in. A failing B freezes the completed region, collects every other B,
+// discards the buffer and rewinds admission to it.
 module abq_dma_report
   import abq_dma_pkg::*;
 #(
-    parameter int unsigned POS_W = 29
+    parameter int unsigned POS_W   = 29,
+    parameter int unsigned CREDITS = 48
 ) (
     input logic clk,
     input logic rst_n,
@@ -17,7 +19,6 @@ module abq_dma_report
     input issued_t b_entry,
 
     // Configuration
-    input logic run,
     input logic [abq_pkg::AXI_ADDR_W-1:0] ring_base,
     input logic [POS_W-1:0] size_words,
     input logic wb_enable,
@@ -32,7 +33,8 @@ module abq_dma_report
     input logic marker_push,
     input marker_t marker_value,
     input logic [DROP_W-1:0] records_admitted,
-    input logic drained,
+    input logic burst_formed,
+    input logic run_end,
     input logic bus_quiet,
 
     // Pointer writeback
@@ -64,6 +66,9 @@ module abq_dma_report
 
   localparam int unsigned MARKER_PTR_W = $clog2(MARKER_DEPTH);
   localparam int unsigned HALT_CYCLES = 4;
+  localparam int unsigned END_INDEX_W = CREDITS > 1 ? $clog2(CREDITS) : 1;
+  localparam int unsigned END_SLOTS = 2 ** END_INDEX_W;
+  localparam int unsigned END_SEQ_W = END_INDEX_W + 1;
 
   typedef enum logic [1:0] {
     STATE_RUN,
@@ -112,12 +117,62 @@ module abq_dma_report
   // Report decision
   logic count_hit;
   logic age_hit;
+  logic end_due;
   logic report;
 
   assign count_hit = unreported >= POS_W'(irq_count);
   assign age_hit = oldest_age >= AGE_W'(irq_timeout);
   assign report = state == STATE_RUN && !wb_busy && !b_bad && unreported != '0
-      && (count_hit || age_hit || (!run && drained));
+      && (count_hit || age_hit || end_due);
+
+  // Run ends. Bursts are numbered as admission forms them and their Bs return in that order. A
+  // run end marks the newest burst formed, which is the run's last, and falls due when that
+  // burst's B is in, or at once when every burst formed has its B. A due end is met by the
+  // next report, whatever the run state is by then, or dropped when no word waits. In the
+  // error state ends fall due at once and wait for the release like any report.
+  logic [END_SEQ_W-1:0] formed;
+  logic [END_SEQ_W-1:0] answered;
+  logic [END_SEQ_W-1:0] formed_next;
+  logic [END_SEQ_W-1:0] in_flight;
+  logic [END_INDEX_W-1:0] end_index;
+  logic [END_SLOTS-1:0] end_mark;
+  logic end_now;
+  logic end_set;
+  logic end_hit;
+  logic end_taken;
+  logic end_reset;
+
+  assign formed_next = formed + END_SEQ_W'(burst_formed);
+  assign in_flight = formed_next - answered - END_SEQ_W'(b_data);
+  assign end_index = END_INDEX_W'(formed_next - 1'b1);
+  assign end_now = run_end && (state != STATE_RUN || in_flight == '0);
+  assign end_set = run_end && !end_now;
+  assign end_hit = b_data && end_mark[answered[END_INDEX_W-1:0]];
+  assign end_taken = end_due && state == STATE_RUN && (report || unreported == '0);
+  assign end_reset = jump || restart;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n || end_reset) begin
+      formed   <= '0;
+      answered <= '0;
+      end_mark <= '0;
+    end else begin
+      formed <= formed_next;
+      if (b_data) answered <= answered + 1'b1;
+      if (end_set) end_mark[end_index] <= 1'b1;
+      if (end_hit) end_mark[answered[END_INDEX_W-1:0]] <= 1'b0;
+    end
+  end
+
+  // Bursts dropped at a rewind take their marks along, so their runs fall due there
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      end_due <= 1'b0;
+    end else begin
+      end_due <= (end_due && !end_taken) || end_now || end_hit
+          || (end_reset && (end_mark != '0 || end_set));
+    end
+  end
 
   // Drop markers in flight, oldest first
   marker_t marker_mem[MARKER_DEPTH];
@@ -151,7 +206,7 @@ module abq_dma_report
   logic discard;
   logic releasing;
 
-  assign discard = state == STATE_GATHER && marker_count == '0;
+  assign discard   = state == STATE_GATHER && marker_count == '0;
   assign releasing = state == STATE_HALT && halt_count == '0 && (release_pending || error_clear);
 
   always_ff @(posedge clk) begin
@@ -271,9 +326,9 @@ module abq_dma_report
       // The good region before the failing record is reported once the error is cleared, and a
       // writeback that had no AW yet stays requested until then
       if (discard) begin
-        complete_raw <= complete;
+        complete_raw  <= complete;
         split_pending <= 1'b0;
-        records_done <= records_admitted;
+        records_done  <= records_admitted;
       end
     end
   end
