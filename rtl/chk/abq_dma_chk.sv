@@ -1,4 +1,4 @@
-// Checker of the record DMA: AXI write rules and the host ring
+// Checker of the record DMA: AXI write rules, the host ring and the reports at run ends
 module abq_dma_chk #(
     parameter int unsigned MAX_BURSTS = 16,
     parameter int unsigned OFFSET_W   = 32
@@ -19,6 +19,19 @@ module abq_dma_chk #(
     input logic error,
     input logic [abq_pkg::LANES-1:0] rec_valid,
     input logic [4:0] bursts_outstanding,
+
+    // Run ends and their reports
+    input logic rec_run,
+    input logic [1:0] words_taken,
+    input logic b_event,
+    input logic [1:0] b_resp,
+    input logic b_writeback,
+    input logic [abq_dma_pkg::BURST_WORDS_W-1:0] b_words,
+    input logic jump,
+    input logic report,
+    input logic end_due,
+    input logic unreported_zero,
+    input logic wb_busy,
 
     // AXI4 write channels
     input logic [3:0] awid,
@@ -258,6 +271,99 @@ module abq_dma_chk #(
   a_idle_at_release :
   assert property (@(posedge clk) disable iff (!rst_n) $fell(error) |-> !idle);
 
+  // Run ends, counted in words: each fall of the run state after a run that wrote a word waits
+  // until the words answered OKAY reach the words taken up to the fall, and must then be
+  // reported. Runs cut short by a bus error are only owed some report after the release.
+  typedef struct {
+    longint unsigned target;
+    int unsigned ready_age;
+  } run_end_s;
+
+  run_end_s run_ends[$];
+  longint unsigned words_admitted;
+  longint unsigned words_answered;
+  logic run_seen;
+  logic run_wrote;
+  logic lost_owed;
+  logic run_fell;
+  logic head_ready;
+  int unsigned head_age;
+  logic end_report;
+  logic b_bad;
+
+  assign run_fell = run_seen && !rec_run;
+  always_comb begin
+    head_ready = 1'b0;
+    head_age   = 0;
+    if (run_ends.size() != 0) begin
+      head_ready = words_answered >= run_ends[0].target;
+      head_age   = run_ends[0].ready_age;
+    end
+  end
+
+  assign end_report = report && end_due;
+  assign b_bad = b_event && b_resp != 2'b00;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      run_ends.delete();
+      words_admitted <= 0;
+      words_answered <= 0;
+      run_seen <= 1'b0;
+      run_wrote <= 1'b0;
+      lost_owed <= 1'b0;
+    end else begin
+      automatic longint unsigned admitted = words_admitted + longint'(words_taken);
+      automatic longint unsigned answered = words_answered;
+      if (b_event && !b_bad && !b_writeback && !error) answered += longint'(b_words);
+      run_seen  <= rec_run;
+      run_wrote <= !run_fell && (run_wrote || words_taken != '0);
+
+      // Ends met by this cycle's report, or with every answered word already reported
+      if (end_report) begin
+        while (run_ends.size() != 0 && words_answered >= run_ends[0].target) begin
+          void'(run_ends.pop_front());
+        end
+        lost_owed <= 1'b0;
+      end else if (!error && !end_due) begin
+        lost_owed <= 1'b0;
+      end
+      if (!end_report && !error && unreported_zero) begin
+        while (run_ends.size() != 0 && words_answered >= run_ends[0].target
+               && run_ends[0].ready_age >= 2) begin
+          void'(run_ends.pop_front());
+        end
+      end
+      foreach (run_ends[index]) begin
+        if (words_answered >= run_ends[index].target) run_ends[index].ready_age++;
+      end
+
+      if (error && run_ends.size() != 0) begin
+        run_ends.delete();
+        lost_owed <= 1'b1;
+      end
+      if (run_fell && (run_wrote || words_taken != '0)) begin
+        if (error) lost_owed <= 1'b1;
+        else run_ends.push_back('{target: admitted, ready_age: 0});
+      end
+
+      // A rewind or a new ring starts both counts again at the completed position
+      words_admitted <= jump ? answered : admitted;
+      words_answered <= answered;
+    end
+  end
+
+  a_record_in_run :
+  assert property (@(posedge clk) disable iff (!rst_n) rec_valid != '0 |-> rec_run);
+
+  a_end_report_after_run :
+  assert property (@(posedge clk) disable iff (!rst_n) end_report |-> head_ready || lost_owed);
+
+  a_end_reported :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      head_ready && head_age >= 2 && !error && !wb_busy && !b_bad
+      |-> end_report || unreported_zero);
+
 endmodule
 
 bind abq_dma abq_dma_chk #(
@@ -278,6 +384,17 @@ bind abq_dma abq_dma_chk #(
     .error(ctl.error),
     .rec_valid(rec.valid),
     .bursts_outstanding(ctl.bursts_outstanding),
+    .rec_run(rec.run),
+    .words_taken(u_admit.take_words),
+    .b_event(b_event),
+    .b_resp(b_resp),
+    .b_writeback(b_entry.writeback),
+    .b_words(b_entry.burst.words),
+    .jump(jump),
+    .report(u_report.report),
+    .end_due(u_report.end_due),
+    .unreported_zero(u_report.unreported == '0),
+    .wb_busy(u_report.wb_busy),
     .awid(axi.awid),
     .awaddr(axi.awaddr),
     .awlen(axi.awlen),
