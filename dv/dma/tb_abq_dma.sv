@@ -199,6 +199,7 @@ module tb_abq_dma;
   bit straddle_seen;
   bit block_split_seen;
   longint unsigned ring_pulses;
+  logic [31:0] pulse_ring_wr;
   longint unsigned ring_drop_pulses;
   longint unsigned buffer_drop_pulses;
   longint unsigned error_pulses;
@@ -282,7 +283,7 @@ module tb_abq_dma;
       if (taken == 2 && ring_distance(host_rd, stop) > ring_distance(host_rd, limit))
         stop = host_rd;
     end
-    host_rd_reg   <= 32'(host_rd * 8);
+    host_rd_reg <= 32'(host_rd * 8);
   endtask
 
   // Completion model: entries whose burst had an OKAY B, in ring order from RING_WR
@@ -371,6 +372,7 @@ module tb_abq_dma;
     end else begin
       if (ctl.ring_pulse) begin
         ring_pulses++;
+        pulse_ring_wr = ctl.ring_wr;
         if (ctl.error) pulses_in_error++;
         host_wake = 1'b1;
         host_wait = $urandom_range(host_delay_max);
@@ -424,8 +426,13 @@ module tb_abq_dma;
     entry = longint'(ctl.ring_wr) / 8;
     if (!u_mem.complete.exists(entry_addr(entry))) return 1'b0;
     // The first word of a frame start whose second word failed is not reportable
-    if (u_mem.read_word(entry_addr(entry), word) && is_frame_first(word)
-        && !u_mem.complete.exists(entry_addr((entry + 1) % ring_words()))) begin
+    if (u_mem.read_word(
+            entry_addr(entry), word
+        ) && is_frame_first(
+            word
+        ) && !u_mem.complete.exists(
+            entry_addr((entry + 1) % ring_words())
+        )) begin
       return 1'b0;
     end
     return 1'b1;
@@ -482,8 +489,9 @@ module tb_abq_dma;
   always @(negedge clk) begin
     if (idle_checks && rst_n && ctl.error && !ctl.idle
         && cycle > bus_active_cycle + ERROR_IDLE_BOUND) begin
-      idle_violation($sformatf("IDLE clear in the error state %0d cycles after the last B",
-                               cycle - bus_active_cycle));
+      idle_violation(
+          $sformatf(
+          "IDLE clear in the error state %0d cycles after the last B", cycle - bus_active_cycle));
     end
     if (idle_checks && rst_n && ctl.idle && !ctl.error) begin
       if (record_presented) idle_violation("IDLE set in the cycle after a record arrived");
@@ -491,8 +499,9 @@ module tb_abq_dma;
       if (marker_owed && run && run_age >= 4)
         idle_violation("IDLE set with RUN = 1 and the bus-error marker not written");
       if (completed_unreported()) begin
-        idle_violation($sformatf("IDLE set with the word at RING_WR %0d complete and not reported",
-                                 ctl.ring_wr / 8));
+        idle_violation(
+            $sformatf(
+            "IDLE set with the word at RING_WR %0d complete and not reported", ctl.ring_wr / 8));
       end
     end
   end
@@ -611,8 +620,8 @@ module tb_abq_dma;
     if (report_count_checks && reports != ring_pulses)
       fail($sformatf("%0d reports moved RING_WR, %0d RING interrupts", reports, ring_pulses));
     if (wb_enable && ring_pulses != u_mem.watch_responses) begin
-      fail($sformatf("%0d RING interrupts, %0d writeback responses", ring_pulses,
-                     u_mem.watch_responses));
+      fail($sformatf(
+           "%0d RING interrupts, %0d writeback responses", ring_pulses, u_mem.watch_responses));
     end
   endtask
 
@@ -1058,6 +1067,85 @@ module tb_abq_dma;
     finish_traffic();
   endtask
 
+  // RUN = 1 again a few cycles after RUN = 0, before any B of the run is back. Each fall owes
+  // one report once the run's last B is in, with RING_WR at the run's end. With WB_EN clear
+  // nothing holds a report back, so two short runs ended back to back get one report each.
+  task automatic send_run(input int records, input int gap);
+    repeat (records) directed.push_back(make_record($urandom_range(999) < 100));
+    source_on = 1'b1;
+    while (directed.size() != 0 || held_valid) cycles(1);
+    source_on = 1'b0;
+    run = 1'b0;
+    cycles(gap);
+    run = 1'b1;
+  endtask
+
+  task automatic wait_run_report(input longint unsigned pulses_before,
+                                 input longint unsigned run_words, input string what);
+    longint unsigned waited;
+    longint unsigned bound;
+    bound  = longint'(u_mem.b_latency_max) * (wb_enable ? 2 : 1) + 60;
+    waited = 0;
+    while (ring_pulses == pulses_before && waited < bound) begin
+      cycles(1);
+      waited++;
+    end
+    if (ring_pulses == pulses_before) begin
+      fail($sformatf("%s: no report %0d cycles after RUN = 0", what, bound));
+    end else if (longint'(pulse_ring_wr) / 8 != run_words % ring_words()) begin
+      fail($sformatf(
+           "%s: RING_WR %0d at the report, the run ends at %0d",
+           what,
+           pulse_ring_wr / 8,
+           run_words % ring_words()
+           ));
+    end
+  endtask
+
+  task automatic test_run_restart(input bit writeback);
+    longint unsigned pulses_before;
+    longint unsigned first_end;
+    int unsigned falls;
+    configure(8192);
+    wb_enable = writeback;
+    irq_count = '1;
+    irq_timeout = '1;
+    host_delay_max = 4;
+    host_partial = 1'b0;
+    u_mem.b_latency_min = 40;
+    u_mem.b_latency_max = 120;
+    start();
+    lane_permille = 1000;
+    frame_permille = 100;
+    directed_only = 1'b1;
+    falls = 0;
+    cycles(20);
+    for (int round = 0; round < 24; round++) begin
+      pulses_before = ring_pulses;
+      send_run($urandom_range(1, 40), $urandom_range(1, 10));
+      falls++;
+      if (!writeback && round % 3 == 2) begin
+        // A second short run that ends while the first run's bursts still wait for their B
+        first_end = sent_words;
+        send_run($urandom_range(1, 6), $urandom_range(1, 4));
+        falls++;
+        wait_run_report(pulses_before, first_end, $sformatf("round %0d, first run", round));
+        pulses_before = ring_pulses;
+      end
+      wait_run_report(pulses_before, sent_words, $sformatf("round %0d", round));
+      cycles(2 * u_mem.b_latency_max + 20);
+      if (ring_pulses != pulses_before + 1) begin
+        fail($sformatf("round %0d: %0d reports for one RUN = 0", round, ring_pulses - pulses_before
+             ));
+      end
+    end
+    if (ring_pulses != falls)
+      fail($sformatf("%0d reports for %0d RUN = 0 writes", ring_pulses, falls));
+    if (ctl.drop_ring != 0 || ctl.drop_buffer != 0) fail("records dropped");
+    $display("%s: %0d RUN = 0 writes, %0d reports", test_name, falls, ring_pulses);
+    finish_traffic();
+  endtask
+
   // Sustained two words per cycle, then the mean rate, AXI accepting 60 % and 1 us responses
   task automatic test_rate(input int peak_cycles, input int mean_cycles, input bit stall_phase,
                            input bit writeback);
@@ -1152,7 +1240,7 @@ module tb_abq_dma;
     longint unsigned watch_before;
     configure_error(32, 100, 256);
     wb_enable = 1'b1;
-    wb_addr = 40'h0F_0000_2000;
+    wb_addr   = 40'h0F_0000_2000;
     start();
     send_block_words(200);
     wait_error(5000);
@@ -1191,8 +1279,8 @@ module tb_abq_dma;
     if (pulses_in_error != 1)
       fail($sformatf("%0d RING interrupts in the error state, expected 1", pulses_in_error));
     if (ring_pulses != u_mem.watch_responses) begin
-      fail($sformatf("%0d RING interrupts for %0d writeback responses", ring_pulses,
-                     u_mem.watch_responses));
+      fail($sformatf(
+           "%0d RING interrupts for %0d writeback responses", ring_pulses, u_mem.watch_responses));
     end
     clear_error();
     finish_traffic();
@@ -1206,15 +1294,19 @@ module tb_abq_dma;
     longint unsigned reported_wr;
     configure_error(32, 60, 256);
     wb_enable = 1'b1;
-    wb_addr = 40'h0F_0000_2000;
+    wb_addr   = 40'h0F_0000_2000;
     start();
     send_block_words(160);
     while (u_mem.aw_count < 2 && cycle < 5000) cycles(1);
     u_mem.aw_ready_percent = 0;
     wait_error(5000);
     if (u_mem.aw_count != 2 || ctl.ring_wr == 0 || u_mem.watch_responses != 0) begin
-      fail($sformatf("case not reached: %0d AWs, RING_WR %0d, %0d writebacks at the error",
-                     u_mem.aw_count, ctl.ring_wr, u_mem.watch_responses));
+      fail($sformatf(
+           "case not reached: %0d AWs, RING_WR %0d, %0d writebacks at the error",
+           u_mem.aw_count,
+           ctl.ring_wr,
+           u_mem.watch_responses
+           ));
     end
     reported_wr = ctl.ring_wr;
     cycles(100);
@@ -1233,8 +1325,9 @@ module tb_abq_dma;
     if (!disable_wb && u_mem.watch_responses == 0)
       fail("the owed writeback was not written after the release");
     if (disable_wb && (u_mem.watch_responses != 0 || ring_pulses != 1)) begin
-      fail($sformatf("WB_EN cleared: %0d writebacks, %0d RING interrupts", u_mem.watch_responses,
-                     ring_pulses));
+      fail($sformatf(
+           "WB_EN cleared: %0d writebacks, %0d RING interrupts", u_mem.watch_responses, ring_pulses
+           ));
     end
     run = 1'b1;
     finish_traffic();
@@ -1263,7 +1356,7 @@ module tb_abq_dma;
   // Single records reach an idle DMA, with RUN = 1 and just after RUN = 0
   task automatic test_idle_record();
     configure(4096);
-    irq_count = 1;
+    irq_count   = 1;
     irq_timeout = 20;
     start();
     cycles(50);
@@ -1299,7 +1392,8 @@ module tb_abq_dma;
     source_on = 1'b0;
     run = 1'b0;
     wait_idle("error state with RUN = 0");
-    if (!ctl.error || ctl.ring_wr != 0) fail($sformatf("RING_WR %0d in the error state", ctl.ring_wr));
+    if (!ctl.error || ctl.ring_wr != 0)
+      fail($sformatf("RING_WR %0d in the error state", ctl.ring_wr));
     pulses_before = ring_pulses;
     ring_base = ring_base + 40'h10_0000;
     cycles(20);
@@ -1311,16 +1405,21 @@ module tb_abq_dma;
       if (ctl.ring_wr > max_wr) max_wr = ctl.ring_wr;
     end
     if (max_wr != 3 * 256 || ring_pulses != pulses_before + 1) begin
-      fail($sformatf("old ring reported to %0d with %0d interrupts, expected %0d and 1", max_wr,
-                     ring_pulses - pulses_before, 3 * 256));
+      fail($sformatf(
+           "old ring reported to %0d with %0d interrupts, expected %0d and 1",
+           max_wr,
+           ring_pulses - pulses_before,
+           3 * 256
+           ));
     end
     if (ctl.ring_wr != 0 || !ctl.idle) fail("the new ring was not taken after the report");
     run = 1'b1;
     cycles(200);
     run = 1'b0;
     wait_idle("new ring");
-    if (!u_mem.read_word(entry_addr(0), word) || word[63:60] != REC_CODE_DROP
-        || !word[56+DROP_BUS_ERROR]) begin
+    if (!u_mem.read_word(
+            entry_addr(0), word
+        ) || word[63:60] != REC_CODE_DROP || !word[56+DROP_BUS_ERROR]) begin
       fail($sformatf("new ring entry 0 holds %h, expected the bus-error marker", word));
     end
     expected.delete();
@@ -1346,7 +1445,8 @@ module tb_abq_dma;
       cycles(1);
       if (ctl.idle) idle_reads++;
     end
-    if (idle_reads != 500) fail($sformatf("IDLE set in %0d of 500 cycles in the error state", idle_reads));
+    if (idle_reads != 500)
+      fail($sformatf("IDLE set in %0d of 500 cycles in the error state", idle_reads));
     if (ctl.drop_bus == 0) fail("no records dropped in the error state");
     clear_error();
     finish_traffic();
@@ -1387,6 +1487,8 @@ module tb_abq_dma;
       "bus_error_drain": test_bus_error_drain();
       "bus_error_marker": test_bus_error_marker();
       "run_drain": test_run_drain();
+      "run_restart": test_run_restart(1'b0);
+      "run_restart_wb": test_run_restart(1'b1);
       "peak_rate": test_rate(800, 20000, 1'b0, 1'b1);
       "mean_rate": test_rate(0, 60000, 1'b1, 1'b0);
       "reset": test_reset();
