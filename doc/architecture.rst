@@ -798,6 +798,19 @@ writes have all been acknowledged. A bus error stops new bursts, lets
 the outstanding ones finish and resumes at the failing record with a
 drop marker.
 
+The end of a run is tied to the run's last burst, because the run state
+can rise again long before that burst's B returns. Admission flushes the
+open burst when the run state falls and then passes a run-end mark to
+the report unit, which numbers bursts in the order they are formed (the
+order of their Bs) and sets a flag on the newest one. When the B of a
+flagged burst arrives, or at once when no burst is in flight, an end
+falls due and the next report meets it, whatever the run state is then.
+We keep one flag per burst credit (64 for 48 credits), since each run
+with words has a burst of its own and no more bursts than credits are
+ever in flight. Ends that fall due while a writeback is in flight are
+met by one report, which keeps the state bounded when runs are shorter
+than a writeback's round trip.
+
 The ring proof (``formal/dma_ring.sby``) takes admission, the AXI engine
 and the report unit with 32-byte blocks (the block size is a parameter
 of the DMA, 256 bytes by default), 4-bit ring positions, a 4-beat

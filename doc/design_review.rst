@@ -594,3 +594,33 @@ Two smaller points were left to the specification. Sift counts change
 when a group closes, so a snapshot can split them from the STATS_COUNT
 of the same records. And the output queue makes the latency in sifted
 mode variable, so the specification bounds it.
+
+Found in testing
+----------------
+
+This case was found by a top-level test after the RTL was written, not
+by a review. It is listed here in the same form.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 5 33 8 30 24
+
+   * - Id
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - DM1
+     - RUN written 0 and then 1 again 2 to 10 cycles later, before the
+       first run's B responses are back. The DMA flushed the run's words
+       but made its report only while the run state was still low, so
+       the report waited for the next RUN = 0 and two RUN = 0 writes gave
+       one report. RING_WR stood before the first run's words for the
+       whole second run.
+     - medium
+     - The report at the end of a run is tied to the run's last burst.
+       The report unit flags that burst and reports once its B is in,
+       whatever the run state is then. The specification states the
+       rule, the exceptions and the cycle bound.
+     - DMA unit ``dma_run_restart``, ``dma_run_restart_wb``; top-level
+       ``top_run_restart_sweep``; the checker abq_dma_chk

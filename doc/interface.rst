@@ -987,6 +987,30 @@ arrival, so it leaves IDLE set there. With RUN = 0 a drop marker waits for the n
 or for RUN = 1 and leaves IDLE set. When the error state is released,
 IDLE clears in the same cycle as ERROR.
 
+The report at the end of a run belongs to the run's last burst, not to
+the run state at the time of the report. In the cycle in which the run
+state falls at the DMA, the open burst with the run's last word is
+closed (a cycle later when a block closes in that cycle). Once the B of
+the run's last burst is handshaken, the DMA reports every word
+then complete and unreported, also when RUN has been written 1 again
+and the next run's records are already arriving. The report is made in
+the second cycle after that handshake, so RING_WR holds its new value
+from the third cycle, and it is never made before the handshake. When
+every burst of the run already had its B at the fall, the report is
+made in the third cycle after the fall. A pointer writeback in flight
+holds the report back until the second cycle after its own B.
+
+Every RUN = 0 therefore gives exactly one report, after the last word of
+the run is written and with RING_WR past that word, with the following
+exceptions. A run that wrote no word into the ring gives no report, and
+neither does a run whose words were all reported already (by IRQ_COUNT
+or IRQ_TIMEOUT) after its last B. Runs whose last B's return while the
+same writeback is in flight share the one report made after that
+writeback's B. In the error state the report of a run waits for the
+release like any other (see `Bus errors`_), and the runs that end in the
+error state or lose bursts to it share the first report after the
+release.
+
 Registers
 ---------
 

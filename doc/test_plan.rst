@@ -112,6 +112,15 @@ Features and tests
      - ``dma_bus_error_*``, ``dma_random_*``, ``dma_idle_*``
      - ``top_slverr``, ``top_slverr_frame_start``, ``top_wb_slverr``,
        ``top_dma_idle_watch``
+   * - The report at the end of a run, with the run state up again 1 to
+       10 cycles after it fell and B responses 40 to 120 cycles late: one
+       report per RUN = 0, after the run's last B and with RING_WR at the
+       run's end, also for two short runs that both end before any B of
+       the first is back (WB_EN clear), and with WB_EN set. The checker
+       abq_dma_chk counts each run's words and holds every run-end report
+       to the B of its last word and to the bound in the specification
+     - ``dma_run_restart``, ``dma_run_restart_wb``
+     - ``top_run_restart_sweep``
    * - Registers, shadowing, interrupt cause and mask
      - ``csr_*``
      - every top-level test
@@ -390,7 +399,7 @@ Features and tests
        and its own RUN = 0. One offset must decide which run every record belongs to, the
        first run's words must not mix with the second's, and each RUN = 0 must give one
        pointer writeback, the first before the second RUN = 0
-     - ``sift_run_stop``
+     - ``sift_run_stop``, ``dma_run_restart``
      - ``top_run_restart_sweep``
    * - Sifted stream with the ring full, and with a bus error whose error
        state lasts over 64 frames of 256 slots: drop markers, lost words
