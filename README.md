@@ -319,13 +319,6 @@ an inverted output, and setup slack fell in most units (abq_dma from
   it, so groups at a change of state may be kept or dropped. The new
   top-level sifting tests have run in the simulator only, not in
   Verilator.
-- `top_run_restart_sweep` fails (known failure): when RUN is written 1
-  again 2 to 10 cycles after RUN = 0, the DMA flushes the first run's
-  words but reports them, with their pointer writeback, only at the
-  second run's RUN = 0, one report for two RUN = 0 writes. The
-  specification has the DMA drain, report and go idle at every fall of
-  the run state. The words, their order and their runs are as the
-  model predicts.
 - The ring proof (`formal/dma_ring.sby`) fixes the ring from reset, so
   a change of ring is not covered, and it leaves out record data, the
   packer and the buffer banks. Its cover run reaches a full ring and a
