@@ -115,8 +115,8 @@ Features and tests
    * - The report at the end of a run, with the run state up again 1 to
        10 cycles after it fell and B responses 40 to 120 cycles late: one
        report per RUN = 0, after the run's last B and with RING_WR at the
-       run's end, also for two short runs that both end before any B of
-       the first is back (WB_EN clear), and with WB_EN set. The checker
+       run's end, also for two short runs that both end before the first
+       run's last B is back (WB_EN clear), and with WB_EN set. The checker
        abq_dma_chk counts each run's words and holds every run-end report
        to the B of its last word and to the bound in the specification
      - ``dma_run_restart``, ``dma_run_restart_wb``
