@@ -91,8 +91,11 @@ def run_mutant(root, row, out_dir, timeout, threads, waived=False):
     shutil.rmtree(out_dir, ignore_errors=True)
     copy = out_dir / "tree"
     copy.mkdir(parents=True)
+    # Other targets may be running the model at the same time, so Python's
+    # caches, which come and go under temporary names, are not copied
     for folder in ("rtl", "dv"):
-        shutil.copytree(root / folder, copy / folder, symlinks=True)
+        shutil.copytree(root / folder, copy / folder, symlinks=True,
+                        ignore=shutil.ignore_patterns("__pycache__"))
 
     target = copy / row["file"]
     if not target.is_file():
@@ -151,6 +154,12 @@ def main():
         wanted = set(args.only.split(","))
         selected = [row for row in selected if row["unit"] in wanted or row["id"] in wanted]
         skipped = len(rows) - len(selected)
+    # Rows whose test runs on the largest bench start first, as in run_tests.py
+    filelists = {test.name: test.filelist for test in run_tests.parse_lists(root)}
+    sizes = {}
+    for filelist in set(filelists.values()):
+        sizes[filelist] = run_tests.bench_size(root, filelist)
+    selected.sort(key=lambda row: -sizes.get(filelists.get(row["test"]), 0))
     jobs = max(1, min(args.jobs, len(selected) or 1))
     threads = max(1, args.jobs // jobs)
     counts = {}

@@ -140,13 +140,34 @@ def run_step(command, log_path, cwd, deadline):
             return None
 
 
-def poppy_command(root, test, threads, status_path):
+def poppy_command(root, test, threads, status_path, cache=None):
     command = ["poppy", "sim", "-F", root / test.filelist, "--top", test.top,
                "--seed", str(test.seed), "--threads", str(threads),
                "--build-threads", str(threads), "--status", status_path, "--status-ended"]
+    if cache:
+        command += ["--cache", cache]
     if test.randinit:
         command += [f"--two-state=random:{test.seed}", "--two-state-module", test.randinit]
     return command
+
+
+def bench_size(root, filelist, seen=None):
+    """Bytes of source that a file list names, nested lists included; the
+    runners start the tests of the largest benches first, since they run longest."""
+    seen = set() if seen is None else seen
+    path = Path(root, filelist).resolve()
+    if path in seen or not path.is_file():
+        return 0
+    seen.add(path)
+    size = 0
+    for raw in path.read_text().splitlines():
+        words = re.sub(r"(//|#).*", "", raw).split()
+        if len(words) == 2 and words[0] in ("-f", "-F"):
+            size += bench_size(path.parent, words[1], seen)
+        elif len(words) == 1 and words[0][0] not in "+-":
+            source = path.parent / words[0]
+            size += source.stat().st_size if source.is_file() else 0
+    return size
 
 
 # Line and branch coverage of the RTL in Verilator runs (make coverage)
@@ -156,9 +177,13 @@ _verilator_lock = threading.Lock()
 _verilator_builds = {}
 
 
+def build_key(test):
+    return f"{test.filelist}|{test.top}|{test.randinit}|{COVERAGE}"
+
+
 def verilator_binary(root, test, out_root, threads, deadline):
     """Build the test's bench once per (filelist, top, randinit) and share it."""
-    key = f"{test.filelist}|{test.top}|{test.randinit}|{COVERAGE}"
+    key = build_key(test)
     with _verilator_lock:
         entry = _verilator_builds.setdefault(key, {"lock": threading.Lock()})
     with entry["lock"]:
@@ -179,8 +204,10 @@ def verilator_binary(root, test, out_root, threads, deadline):
         return entry["result"]
 
 
-def run_one(root, test, out_dir, timeout=DEFAULT_TIMEOUT, sim="poppy", threads=1, out_root=None):
-    """Run one test in out_dir; root is the tree whose rtl/ and dv/ are used."""
+def run_one(root, test, out_dir, timeout=DEFAULT_TIMEOUT, sim="poppy", threads=1, out_root=None,
+            cache=None):
+    """Run one test in out_dir; root is the tree whose rtl/ and dv/ are used.
+    cache is the simulator's compile cache, which is shared by the tests of one tree."""
     start = time.monotonic()
     deadline = start + timeout
 
@@ -225,7 +252,7 @@ def run_one(root, test, out_dir, timeout=DEFAULT_TIMEOUT, sim="poppy", threads=1
     ending = ""
     if sim == "poppy":
         status_path = out_dir / "sim.status"
-        command = poppy_command(root, test, threads, status_path) + plusargs
+        command = poppy_command(root, test, threads, status_path, cache) + plusargs
         code = run_step(command, log_path, out_dir, deadline)
         if code is None:
             return done("timeout", "simulation")
@@ -342,16 +369,61 @@ def main():
         print(f"{test.name:<{width}}  {result:<5}  {outcome.seconds:7.1f}s{detail}", flush=True)
         rows.append(f"{test.name}\t{result}\t{outcome.seconds:.1f}\t{test.origin}")
 
+    # Largest benches first, so the longest tests do not start last. Under
+    # Verilator each bench is built once, all builds ahead of any test, and a
+    # bench's tests are queued as soon as its build ends, so no worker waits
+    # on a build. The simulator shares its compile cache between the tests.
+    sizes = {}
+    for test in tests:
+        if test.filelist not in sizes:
+            sizes[test.filelist] = bench_size(root, test.filelist) if not test.error else 0
+    tests.sort(key=lambda test: -sizes[test.filelist])
+    cache = out_root / "_cache"
+    if args.sim == "poppy":
+        shutil.rmtree(cache, ignore_errors=True)
+        cache.mkdir()
+    benches = {}
+    for test in tests:
+        key = build_key(test) if args.sim == "verilator" and not test.error else ""
+        benches.setdefault(key, []).append(test)
+    build_threads = max(1, args.jobs // 2)
+
+    def build(first):
+        start = time.monotonic()
+        code, build_dir = verilator_binary(root, first, out_root, build_threads,
+                                           start + BUILD_TIMEOUT)
+        result = "built" if code == 0 else "timed out" if code is None else f"failed (exit {code})"
+        print(f"{first.top} ({first.filelist}{', randinit' if first.randinit else ''}) {result} "
+              f"in {time.monotonic() - start:.1f}s", flush=True)
+
     with concurrent.futures.ThreadPoolExecutor(max_workers=jobs) as pool:
-        futures = {pool.submit(run_one, root, test, out_root / test.name, args.timeout,
-                               args.sim, threads, out_root): test for test in tests}
-        for future in concurrent.futures.as_completed(futures):
-            test = futures[future]
-            try:
-                outcome = future.result()
-            except Exception as problem:  # a runner fault fails the test, never passes it
-                outcome = Outcome("error", 0.0, repr(problem))
-            report(test, outcome)
+        futures = {}
+
+        def queue(group):
+            for test in group:
+                futures[pool.submit(run_one, root, test, out_root / test.name, args.timeout,
+                                    args.sim, threads, out_root, cache)] = test
+
+        for key, group in benches.items():
+            if key:
+                futures[pool.submit(build, group[0])] = key
+            else:
+                queue(group)
+        while futures:
+            finished, _ = concurrent.futures.wait(futures, return_when=concurrent.futures.FIRST_COMPLETED)
+            for future in finished:
+                item = futures.pop(future)
+                if isinstance(item, str):
+                    # A failed build is reported by each of its tests
+                    if future.exception() is not None:
+                        print(f"build of {item} raised {future.exception()!r}", flush=True)
+                    queue(benches[item])
+                    continue
+                try:
+                    outcome = future.result()
+                except Exception as problem:  # a runner fault fails the test, never passes it
+                    outcome = Outcome("error", 0.0, repr(problem))
+                report(item, outcome)
 
     (out_root / "results.tsv").write_text("".join(row + "\n" for row in sorted(rows)))
     for name in xpassed:
