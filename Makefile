@@ -72,21 +72,27 @@ elab: check-filelist
 
 PROOFS ?= $(wildcard $(FORMAL_DIR)/*.sby)
 
+# The proofs run side by side; each writes its exit code beside its log, and a
+# proof that wrote none fails.
 formal:
 	@proofs="$(PROOFS)"; \
 	test -n "$$proofs" || { echo "error: no proofs in $(FORMAL_DIR)/"; exit 1; }; \
-	failed=0; \
 	for proof in $$proofs; do \
 	  name=$$(basename $$proof .sby); work=$(abspath $(BUILD)/formal)/$$name; \
 	  rm -rf $$work; mkdir -p $$work; \
-	  (cd $(FORMAL_DIR) && TMPDIR=/tmp sby -f --prefix $$work/run $$name.sby) > $$work/sby.log 2>&1; \
-	  code=$$?; result=PASS; found=0; \
+	  ( (cd $(FORMAL_DIR) && TMPDIR=/tmp sby -f --prefix $$work/run $$name.sby) > $$work/sby.log 2>&1; \
+	    echo $$? > $$work/exit ) & \
+	done; wait; \
+	failed=0; \
+	for proof in $$proofs; do \
+	  name=$$(basename $$proof .sby); work=$(abspath $(BUILD)/formal)/$$name; \
+	  code=$$(cat $$work/exit 2> /dev/null || echo none); result=PASS; found=0; \
 	  for status in $$work/run/status $$work/run_*/status; do \
 	    test -f $$status || continue; found=1; \
 	    read word rest < $$status; test "$$word" = PASS || result=$$word; \
 	  done; \
 	  test $$found = 1 || result=NO_STATUS; \
-	  test $$code = 0 || test $$result != PASS || result=EXIT_$$code; \
+	  test "$$code" = 0 || test $$result != PASS || result=EXIT_$$code; \
 	  echo "$$name: $$result (log $(BUILD)/formal/$$name/sby.log)"; \
 	  test $$result = PASS || failed=1; \
 	done; exit $$failed
