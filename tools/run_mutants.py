@@ -154,12 +154,14 @@ def main():
         wanted = set(args.only.split(","))
         selected = [row for row in selected if row["unit"] in wanted or row["id"] in wanted]
         skipped = len(rows) - len(selected)
-    # Rows whose test runs on the largest bench start first, as in run_tests.py
+    # Waived rows start first, since their equivalence proof follows the test,
+    # then the rows whose test runs on the largest bench, as in run_tests.py
     filelists = {test.name: test.filelist for test in run_tests.parse_lists(root)}
     sizes = {}
     for filelist in set(filelists.values()):
         sizes[filelist] = run_tests.bench_size(root, filelist)
-    selected.sort(key=lambda row: -sizes.get(filelists.get(row["test"]), 0))
+    selected.sort(key=lambda row: (row["id"] not in waivers,
+                                   -sizes.get(filelists.get(row["test"]), 0)))
     jobs = max(1, min(args.jobs, len(selected) or 1))
     threads = max(1, args.jobs // jobs)
     counts = {}
