@@ -41,6 +41,7 @@ class Outcome:
     status: str
     seconds: float
     detail: str = ""
+    cpu: float = 0.0
 
 
 def parse_lists(root, lists=None):
@@ -121,10 +122,18 @@ def last_testbench_line(log_text, sim):
     return ""
 
 
+# CPU seconds of the steps this thread has run, children included; on a
+# shared machine they say more than the wall-clock times
+_cpu = threading.local()
+
+
+def cpu_seconds():
+    return getattr(_cpu, "seconds", 0.0)
+
+
 def run_step(command, log_path, cwd, deadline):
     """Run one command into a log; returns the exit code or None on time-out."""
-    remaining = deadline - time.monotonic()
-    if remaining <= 0:
+    if deadline - time.monotonic() <= 0:
         return None
     with open(log_path, "w") as log:
         log.write("$ " + " ".join(str(word) for word in command) + "\n")
@@ -132,12 +141,20 @@ def run_step(command, log_path, cwd, deadline):
         process = subprocess.Popen([str(word) for word in command], cwd=cwd,
                                    stdout=log, stderr=subprocess.STDOUT,
                                    stdin=subprocess.DEVNULL, start_new_session=True)
-        try:
-            return process.wait(timeout=remaining)
-        except subprocess.TimeoutExpired:
-            os.killpg(process.pid, signal.SIGKILL)
-            process.wait()
-            return None
+        timed_out = False
+        while True:
+            pid, status, usage = os.wait4(process.pid, os.WNOHANG)
+            if pid:
+                break
+            if time.monotonic() >= deadline:
+                os.killpg(process.pid, signal.SIGKILL)
+                pid, status, usage = os.wait4(process.pid, 0)
+                timed_out = True
+                break
+            time.sleep(0.05)
+        process.returncode = os.waitstatus_to_exitcode(status)
+        _cpu.seconds = cpu_seconds() + usage.ru_utime + usage.ru_stime
+        return None if timed_out else process.returncode
 
 
 def poppy_command(root, test, threads, status_path, cache=None):
@@ -210,6 +227,7 @@ def run_one(root, test, out_dir, timeout=DEFAULT_TIMEOUT, sim="poppy", threads=1
     cache is the simulator's compile cache, which is shared by the tests of one tree."""
     start = time.monotonic()
     deadline = start + timeout
+    cpu_start = cpu_seconds()
 
     def done(status, detail=""):
         log_path = Path(out_dir) / "sim.log"
@@ -218,7 +236,7 @@ def run_one(root, test, out_dir, timeout=DEFAULT_TIMEOUT, sim="poppy", threads=1
                 if re.search(r"error|fatal", line, re.IGNORECASE):
                     detail += f" | {line.strip()[:160]}"
                     break
-        return Outcome(status, time.monotonic() - start, detail)
+        return Outcome(status, time.monotonic() - start, detail, cpu_seconds() - cpu_start)
 
     fresh = False
     if test.error:
@@ -352,6 +370,7 @@ def main():
     threads = max(1, args.jobs // jobs)
 
     counts = {"passed": 0, "failed": 0, "xfail": 0}
+    cpu = []
     xpassed = []
     rows = []
     width = max(len(test.name) for test in tests)
@@ -367,7 +386,8 @@ def main():
         counts["passed" if passed else "xfail" if result == "XFAIL" else "failed"] += 1
         detail = "" if passed else f"  {outcome.status}: {outcome.detail}"
         print(f"{test.name:<{width}}  {result:<5}  {outcome.seconds:7.1f}s{detail}", flush=True)
-        rows.append(f"{test.name}\t{result}\t{outcome.seconds:.1f}\t{test.origin}")
+        rows.append(f"{test.name}\t{result}\t{outcome.seconds:.1f}\t{test.origin}\t{outcome.cpu:.1f}")
+        cpu.append(outcome.cpu)
 
     # Largest benches first, so the longest tests do not start last. Under
     # Verilator each bench is built once, all builds ahead of any test, and a
@@ -388,13 +408,16 @@ def main():
         benches.setdefault(key, []).append(test)
     build_threads = max(1, args.jobs // 2)
 
+    build_cpu = []
+
     def build(first):
-        start = time.monotonic()
+        start, cpu_start = time.monotonic(), cpu_seconds()
         code, build_dir = verilator_binary(root, first, out_root, build_threads,
                                            start + BUILD_TIMEOUT)
         result = "built" if code == 0 else "timed out" if code is None else f"failed (exit {code})"
+        build_cpu.append(cpu_seconds() - cpu_start)
         print(f"{first.top} ({first.filelist}{', randinit' if first.randinit else ''}) {result} "
-              f"in {time.monotonic() - start:.1f}s", flush=True)
+              f"in {time.monotonic() - start:.1f}s, {build_cpu[-1]:.1f}s of CPU", flush=True)
 
     with concurrent.futures.ThreadPoolExecutor(max_workers=jobs) as pool:
         futures = {}
@@ -428,6 +451,8 @@ def main():
     (out_root / "results.tsv").write_text("".join(row + "\n" for row in sorted(rows)))
     for name in xpassed:
         print(f"note: {name} passed but is listed in dv/known_failures.txt")
+    print(f"CPU time: {sum(cpu):.0f}s in {len(cpu)} tests (longest {max(cpu, default=0):.0f}s)"
+          + (f", {sum(build_cpu):.0f}s in {len(build_cpu)} builds" if build_cpu else ""))
     summary = f"{counts['passed']} passed, {counts['failed']} failed"
     if counts["xfail"]:
         summary += f", {counts['xfail']} xfail"
