@@ -406,12 +406,14 @@ def main():
     for test in tests:
         key = build_key(test) if args.sim == "verilator" and not test.error else ""
         benches.setdefault(key, []).append(test)
-    build_threads = max(1, args.jobs // 2)
+    largest = max(sizes.values()) or 1
 
     build_cpu = []
 
     def build(first):
         start, cpu_start = time.monotonic(), cpu_seconds()
+        # The largest bench's build is the longest, so it gets the most jobs
+        build_threads = max(1, round(args.jobs * sizes[first.filelist] / largest))
         code, build_dir = verilator_binary(root, first, out_root, build_threads,
                                            start + BUILD_TIMEOUT)
         result = "built" if code == 0 else "timed out" if code is None else f"failed (exit {code})"
