@@ -11,8 +11,8 @@ import concurrent.futures
 import os
 import re
 import shutil
-import subprocess
 import sys
+import time
 from pathlib import Path
 
 sys.path.insert(0, str(Path(__file__).resolve().parent))
@@ -75,13 +75,11 @@ def prove_equivalent(root, copy, row, out_dir, timeout):
               "equiv_simple -seq 2", "equiv_induct", "equiv_status -assert"]
     script = out_dir / "equiv.ys"
     script.write_text("\n".join(lines) + "\n")
-    try:
-        result = subprocess.run(["yosys", "-q", "-l", str(out_dir / "equiv.log"), str(script)],
-                                cwd=out_dir, stdout=subprocess.DEVNULL, stderr=subprocess.DEVNULL,
-                                timeout=timeout)
-    except subprocess.TimeoutExpired:
+    code = run_tests.run_step(["yosys", "-q", "-l", out_dir / "equiv.log", script],
+                              out_dir / "equiv.out", out_dir, time.monotonic() + timeout)
+    if code is None:
         return False, "equivalence proof timed out"
-    if result.returncode != 0:
+    if code != 0:
         return False, f"equivalence not proved (see {out_dir / 'equiv.log'})"
     return True, "proved equivalent"
 

@@ -138,9 +138,13 @@ def run_step(command, log_path, cwd, deadline):
     with open(log_path, "w") as log:
         log.write("$ " + " ".join(str(word) for word in command) + "\n")
         log.flush()
+        # Each step gets a process group of its own, for the kill on a time-out,
+        # but stays in the runner's session. Linux's autogroup gives every
+        # session an equal share of the CPU, so a session for each step left
+        # the proofs of make formal, which run in CI's session, one step's share.
         process = subprocess.Popen([str(word) for word in command], cwd=cwd,
                                    stdout=log, stderr=subprocess.STDOUT,
-                                   stdin=subprocess.DEVNULL, start_new_session=True)
+                                   stdin=subprocess.DEVNULL, process_group=0)
         timed_out = False
         while True:
             pid, status, usage = os.wait4(process.pid, os.WNOHANG)
