@@ -62,8 +62,12 @@ lint: check-filelist
 	slang --top $(TOP) $(SLANG_FLAGS) -Werror --error-limit 0 -q \
 	  $(addprefix -v ,$(MACRO_MODELS)) -F $(FILELIST)
 
+# CI sets BULK to a lower priority for the many short runs of test and
+# mutants, so that the longest runs of coverage and formal keep their cores.
+BULK ?=
+
 test:
-	$(TEST_RUNNER) --out $(BUILD)/test --jobs $(JOBS) --timeout $(TEST_TIMEOUT) \
+	$(BULK) $(TEST_RUNNER) --out $(BUILD)/test --jobs $(JOBS) --timeout $(TEST_TIMEOUT) \
 	  --sim $(SIM) $(if $(TESTS),--filter '$(TESTS)')
 
 elab: check-filelist
@@ -98,7 +102,7 @@ formal:
 	done; exit $$failed
 
 mutants:
-	$(MUTANT_RUNNER) --out $(BUILD)/mutants --jobs $(JOBS) --timeout $(TEST_TIMEOUT)
+	$(BULK) $(MUTANT_RUNNER) --out $(BUILD)/mutants --jobs $(JOBS) --timeout $(TEST_TIMEOUT)
 
 synth: check-filelist
 	$(synth_command)
