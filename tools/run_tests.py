@@ -138,13 +138,12 @@ def run_step(command, log_path, cwd, deadline):
     with open(log_path, "w") as log:
         log.write("$ " + " ".join(str(word) for word in command) + "\n")
         log.flush()
-        # Each step gets a process group of its own, for the kill on a time-out,
-        # but stays in the runner's session. Linux's autogroup gives every
-        # session an equal share of the CPU, so a session for each step left
-        # the proofs of make formal, which run in CI's session, one step's share.
+        # Each step gets a session of its own, for the kill on a time-out and
+        # because Linux's autogroup shares the CPU between sessions: steps
+        # left in the runner's session would share one slice of it.
         process = subprocess.Popen([str(word) for word in command], cwd=cwd,
                                    stdout=log, stderr=subprocess.STDOUT,
-                                   stdin=subprocess.DEVNULL, process_group=0)
+                                   stdin=subprocess.DEVNULL, start_new_session=True)
         timed_out = False
         while True:
             pid, status, usage = os.wait4(process.pid, os.WNOHANG)
