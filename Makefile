@@ -62,12 +62,8 @@ lint: check-filelist
 	slang --top $(TOP) $(SLANG_FLAGS) -Werror --error-limit 0 -q \
 	  $(addprefix -v ,$(MACRO_MODELS)) -F $(FILELIST)
 
-# CI sets BULK to a lower priority for the many short runs of test and
-# mutants, so that the longest runs of coverage and formal keep their cores.
-BULK ?=
-
 test:
-	$(BULK) $(TEST_RUNNER) --out $(BUILD)/test --jobs $(JOBS) --timeout $(TEST_TIMEOUT) \
+	$(TEST_RUNNER) --out $(BUILD)/test --jobs $(JOBS) --timeout $(TEST_TIMEOUT) \
 	  --sim $(SIM) $(if $(TESTS),--filter '$(TESTS)')
 
 elab: check-filelist
@@ -76,33 +72,40 @@ elab: check-filelist
 
 PROOFS ?= $(wildcard $(FORMAL_DIR)/*.sby)
 
-# The proofs run side by side; each writes its exit code beside its log, and a
-# proof that wrote none fails.
+# Every task of every proof runs side by side, each in a session of its own:
+# Linux's autogroup shares the CPU between sessions, so tasks left in make's
+# session would share one slice of it. Each task writes its exit code beside
+# its log, and a task that wrote none, or no status, fails. A proof without
+# tasks runs as the one task "main".
 formal:
 	@proofs="$(PROOFS)"; \
 	test -n "$$proofs" || { echo "error: no proofs in $(FORMAL_DIR)/"; exit 1; }; \
 	for proof in $$proofs; do \
 	  name=$$(basename $$proof .sby); work=$(abspath $(BUILD)/formal)/$$name; \
 	  rm -rf $$work; mkdir -p $$work; \
-	  ( (cd $(FORMAL_DIR) && TMPDIR=/tmp sby -f --prefix $$work/run $$name.sby) > $$work/sby.log 2>&1; \
-	    echo $$? > $$work/exit ) & \
+	  tasks=$$(cd $(FORMAL_DIR) && sby --dumptasks $$name.sby) && echo $${tasks:-main} > $$work/tasks; \
+	  for task in $$(cat $$work/tasks 2> /dev/null); do \
+	    chosen=$$task; test $$task != main || chosen=; \
+	    ( (cd $(FORMAL_DIR) && TMPDIR=/tmp setsid -w sby -f -d $$work/run_$$task $$name.sby $$chosen) \
+	      > $$work/run_$$task.log 2>&1; echo $$? > $$work/run_$$task.exit ) & \
+	  done; \
 	done; wait; \
 	failed=0; \
 	for proof in $$proofs; do \
 	  name=$$(basename $$proof .sby); work=$(abspath $(BUILD)/formal)/$$name; \
-	  code=$$(cat $$work/exit 2> /dev/null || echo none); result=PASS; found=0; \
-	  for status in $$work/run/status $$work/run_*/status; do \
-	    test -f $$status || continue; found=1; \
-	    read word rest < $$status; test "$$word" = PASS || result=$$word; \
+	  result=PASS; test -s $$work/tasks || result=NO_TASKS; \
+	  for task in $$(cat $$work/tasks 2> /dev/null); do \
+	    code=$$(cat $$work/run_$$task.exit 2> /dev/null || echo none); word=NO_STATUS; \
+	    test -f $$work/run_$$task/status && read word rest < $$work/run_$$task/status; \
+	    if test "$$word" != PASS; then result=$$word; \
+	    elif test "$$code" != 0; then result=EXIT_$$code; fi; \
 	  done; \
-	  test $$found = 1 || result=NO_STATUS; \
-	  test "$$code" = 0 || test $$result != PASS || result=EXIT_$$code; \
-	  echo "$$name: $$result (log $(BUILD)/formal/$$name/sby.log)"; \
+	  echo "$$name: $$result (logs in $(BUILD)/formal/$$name)"; \
 	  test $$result = PASS || failed=1; \
 	done; exit $$failed
 
 mutants:
-	$(BULK) $(MUTANT_RUNNER) --out $(BUILD)/mutants --jobs $(JOBS) --timeout $(TEST_TIMEOUT)
+	$(MUTANT_RUNNER) --out $(BUILD)/mutants --jobs $(JOBS) --timeout $(TEST_TIMEOUT)
 
 synth: check-filelist
 	$(synth_command)
