@@ -131,7 +131,7 @@ def cpu_seconds():
     return getattr(_cpu, "seconds", 0.0)
 
 
-def run_step(command, log_path, cwd, deadline):
+def run_step(command, log_path, cwd, deadline, env=None):
     """Run one command into a log; returns the exit code or None on time-out."""
     if deadline - time.monotonic() <= 0:
         return None
@@ -143,7 +143,7 @@ def run_step(command, log_path, cwd, deadline):
         # left in the runner's session would share one slice of it.
         process = subprocess.Popen([str(word) for word in command], cwd=cwd,
                                    stdout=log, stderr=subprocess.STDOUT,
-                                   stdin=subprocess.DEVNULL, start_new_session=True)
+                                   stdin=subprocess.DEVNULL, start_new_session=True, env=env)
         timed_out = False
         while True:
             pid, status, usage = os.wait4(process.pid, os.WNOHANG)
@@ -219,7 +219,10 @@ def verilator_binary(root, test, out_root, threads, deadline):
                 command += ["--x-assign", "unique", "--x-initial", "unique"]
             if COVERAGE:
                 command += ["--coverage-line", "--coverage-user", root / "tools" / "coverage.vlt"]
-            code = run_step(command, build_dir / "build.log", build_dir, deadline)
+            # Each compile of the build gets a session of its own too, through
+            # the hook that Verilator's make puts before every compiler call
+            code = run_step(command, build_dir / "build.log", build_dir, deadline,
+                            dict(os.environ, OBJCACHE="setsid -w"))
             entry["result"] = (code, build_dir)
         return entry["result"]
 
