@@ -155,6 +155,23 @@ applied at their own slot 0 with a realignment record. Shadowed
 configuration is committed at the same point, so every record of a
 frame sees one configuration.
 
+The record interface also carries marks for the units between the slot
+map and the DMA. The register file pulses config_write (FRAME_CFG,
+GATE_CFG, AP_WINDOW, the SIFT settings) or decoy_write (the decoy
+settings) in the cycle a written value shows, and the frame stage keeps
+one bit that says a write is waiting. The commit that takes the waiting
+write sets rec.reconfig on its frame start. While RUN = 0 the commit runs
+every cycle, so the mark goes out alone in the cycle after the write
+reaches the slot map, with rec.run low and no record. We drop a lone mark
+that meets the rise of RUN in the output register rather than send it
+with the first records of the run, because that run starts with the new
+settings anyway. A second bit is set by the restart of the epochs as it
+passes the frame stage in stream order, and the next frame start placed
+takes it as rec.restart. A frame start placed while RUN = 0 is not sent,
+and its restart mark goes with it. The decoy settings are committed with
+FRAME_CFG exactly like the sifting settings and leave in rec.decoy_cfg,
+which changes inside a run only on a frame start marked reconfig.
+
 Acquisition and the loop
 ------------------------
 
@@ -505,57 +522,64 @@ an epoch more than 1,024 cycles from the count (see below).
 The precompute (abq_gate_table) builds, for the epoch in use and the
 pattern seen in a cycle, the times of gates 0 to 3 of the progression
 that starts at slot OFFSET of periods r - 1 to r + 2, without the
-per-input delay, and the times of slot 0 of the same four periods. That
-takes OFFSET x T_r as two 4 x 32 products, the step N x T_r as a shift,
-and twenty adds, over five stages. Its inputs are the epoch that will be
-in use five cycles later and the settings register one cycle later,
-which is why settings are seen six cycles after the register changes
-(s + 8 for a write whose setup phase is cycle s) and why an epoch waits
-16 cycles before use. All inputs share the table, because only the
-delay differs between their seen sets. The table also hands out T_r of
-the next cycle, once and three times.
+per-input delay. That takes OFFSET x T_r as two 4 x 32 products, the
+step N x T_r as a shift, and sixteen adds, over five stages. Its inputs
+are the epoch that will be in use five cycles later and the settings
+register one cycle later, which is why settings are seen six cycles
+after the register changes (s + 8 for a write whose setup phase is
+cycle s) and why an epoch waits 16 cycles before use. All inputs share
+the table, because only the delay differs between their seen sets. The
+table also places the candidates that a walker reads past its locked
+period. For the f-th candidate after the boundary (f = 0 to 3) it gives,
+a cycle ahead, how many boundaries the candidate lies past the first,
+which gate of the progression it is and how many gates are left from it
+to the end of its period. These depend only on the pitch, and only
+N = 128 and 256 cross a second boundary among four candidates.
 
 A walker holds the next gate of its locked period as one value L0, the
-locked step and the number of gates left in the period, and the period
-number of the next first gate relative to the epoch in use (-8 to 3).
-It also holds its committed set (pitch, offset, mask, gap, delay and
-width), under which its periods run. In each cycle it forms four
-candidates as pairs of operands under three readings. All three start
-with L0 plus 0 to 3 steps while inside the locked period. Past it, the
-committed reading takes slot 0 of each period from the table plus a
-per-input part, the first seen reading takes table entries plus the
-seen delay from the first boundary on, and the second seen reading does
-the same from the committed set's second boundary on (only possible at
-N = 128 and 256), with committed candidates before it. The per-input
-part is OFFSET x T + x N T plus the delay for x = 0 to 3, registered a
-cycle ahead from the committed offset, pitch and delay (or those of a
-start) and the next cycle's T_r with one 8 x 32 product. On a commit
-the walker loads the same part for the seen set instead, which the unit
-computes once for all inputs (its delay added per input), so the
-committed candidates are right in the very next cycle.
+locked step, the number of gates left in the period, the period number
+of the next first gate relative to the epoch in use (-8 to 3), and the
+mask, gap and width of the locked period. In each cycle it forms four
+candidates as pairs of operands. Inside the locked period a candidate is
+L0 plus 0 to 3 steps. Past it, a candidate is the table entry that the
+placement and the period number pick, plus the seen delay. So every
+period past the boundary runs under the set seen in that cycle, as the
+specification asks, and one reading of the table is enough. The walker
+registers each candidate's place (locked or not, table row and entry,
+first gate, stale, beyond reach, period number, gates left) a cycle
+ahead, for each of the four outcomes of the decision and for a start,
+and the decision only picks one of them. So the operand muxes start from
+flops and the pitch no longer enters the loop. A placed candidate adds
+the delay to the whole part of its table entry only, because the delay
+has no fraction, and a locked candidate adds its steps to L0 from flops.
 
 The whole part of each candidate comes from one 24-bit add of the
 operand whole parts and the carry of their fractions, and the gap
 checks (against the previous gate kept and between candidates) are
-24-bit adds of the same parts, for the three readings in parallel, so
-every compare is one add stage from registers. The decision then walks
-the three candidates in order in the committed reading. At each of the
-first two boundaries of that reading it tests the seen set's first gate
-in the matching seen reading (not late, clear of the previous gate by
-the seen gap), and once a test passes it reads that seen reading for
-the rest of the cycle. The next L0 is a mux of the candidate sums, which
-were computed in parallel. This loop is the longest path of the unit:
-clock to output, about five mux levels into the operands, a 24-bit
-carry chain, the decision with the set test and the next-state mux.
+24-bit adds of the same parts, so every compare is one add stage from
+registers. The decision then walks the three candidates in order, and
+the next L0 is a mux of the candidate sums, which were computed in
+parallel. This loop is the longest path of the unit: clock to output,
+the operand mux, a 24-bit carry chain, the decision and the
+next-state mux. The reach check takes the count from the unit's own
+register of it, which differs from the port only in the cycle of a
+load, when the gates stop anyway, so no path runs from the count port
+through a 48-bit compare.
 
-A third boundary in one cycle can only follow a gate more than a pilot
-period late, so two seen readings suffice and the specification says
-so. A set committed while the
-input waits on its first gate stays committed, so a second write that
-is not takeable leaves the input on a gate that is not late. A change
-that moves the pattern earlier than the last kept gate plus the gap
-never passes the test (the same test fails at every boundary), and the
-specification gives firmware a sequence through the mask bit for it.
+The unit registers for each input whether its seen set differs from the
+set seen a cycle before. A walker keeps one bit that says such a change
+came after it last handled a boundary, so a boundary is a switch exactly
+as the specification defines it, also for a set that was changed and
+changed back, and the walker needs no copy of the committed pattern,
+offset or delay to compare with. The skip phase takes two more bits: on
+from a switch, and a gate taken since then. It ends at the first
+candidate that waits once a gate was taken, because the walker has then
+caught up with the count. The phase never changes which gates are taken,
+only whether a refused gate counts as LATE or SKIPPED, so it stays off
+the loop. The rule it replaced took a new set only where its first
+gate could still be taken, which needed the candidates under the
+committed set and under two seen readings, doubled the unit and could
+leave a write waiting for good.
 
 The start (abq_gate_start) runs from seven cycles before the epoch comes
 into use (c0). It first takes the epoch's part of the time left from
@@ -611,34 +635,38 @@ count before it.
 The bound checker (abq_gate_gen_chk) follows each gate's place in its
 input's sequence from the walker to the port, and follows the epoch in
 use from the publishes to check that no gate is taken while it is out
-of reach. ``formal/gate_gen.sby`` proves on one walker and its output
-stage, with the table, both sets, settings, count and hits free, that
-no input takes three gates for one cycle and that no identity is
-emitted twice, by k-induction of depth 6 (about three minutes). The unit
-testbench (dv/gate) checks every port cycle, the status and the counts
-against a reference model written from the specification, which steps
-through gate identities one by one and keeps each input's committed
-set.
+of reach. It also checks that a gate is skipped only at a switch or in
+its skip phase, and that no handled gate counts twice.
+``formal/gate_gen.sby`` proves on one walker and its output stage, with
+the table, the placement, the seen set, count and hits free, that no
+input takes three gates for one cycle, that no identity is emitted
+twice, and the two skip properties, by k-induction of depth 6. The unit
+testbench (dv/gate) checks every port cycle, the status and the four
+counts against a reference model written from the specification, which
+steps through gate identities one by one. In ``gate_commit_boundary``
+it also holds every gate taken to the specification's bound on a write
+(a set seen in one of the last 40 cycles).
 
 Sifting
 -------
 
 abq_sift sits between the slot map and the DMA and has four stages:
-classification, grouping, packing and an output queue. Records of a
-frame that is not sifted skip all of them while the unit holds nothing,
-so the DMA sees the slot map's stream in the same cycle, as it did
-before sifting existed. As soon as anything is held (a kept record in a
-stage, an open group or word, a queued word) every record goes through
-the stages, the records of an unsifted frame as raw records, so nothing
-overtakes what is held. The unit returns to the pass-through once the
-queue has drained.
+classification, grouping, packing and an output queue, and an output
+register behind them. Records of a frame that is not sifted skip the
+stages while the unit holds nothing and go straight to the output
+register, so the DMA sees the slot map's stream one cycle later. As
+soon as anything is held (a kept record in a stage, an open group or
+word, a queued word, an end of run on its way) every record goes
+through the stages, the records of an unsifted frame as raw records, so
+nothing overtakes what is held. The unit returns to the pass-through
+once the queue has drained.
 
 The input stage (abq_sift_classify) looks up each lane's SIFT_MAP nibble
 by input number and sorts the record into raw, kept (with basis and bit)
 or dropped, in the order the specification gives: coverage, DROP flags,
 then the windows. A window test is two 13-bit compares, so the whole
 stage is a short mux and compare path. The stage register also carries
-the frame start, RUN (as the end of a run), MULTI of the cycle and a
+the frame start, the end of a run (the fall of rec.run), MULTI of the cycle and a
 seed reload flag, set when the committed seed mark differs from the one
 seen the cycle before. The record counts (SIFT_FLAG_DROP and the other
 three) leave this register, so they count in the cycle the record
@@ -653,9 +681,10 @@ opened. That is two 16-bit compares and a mux, not a loop. Raw,
 drop-mode and dropped records leave the group alone, so a raw click
 between two clicks of one slot does not split them. Each lane hands on
 at most one token, the event of the group its record closed or its raw
-record. A frame start, or a cycle at the end of a run that brings no raw
-or kept record, closes the group into lane 0. Waiting for such a cycle
-keeps the worst case at two events a cycle. A dropped multi-click makes
+record. A frame start, or the end of a run, closes the group into lane
+0. The end of a run never comes with a record, because rec.run falls
+only in the cycle after the last one, which keeps the worst case at two
+events a cycle. A dropped multi-click makes
 no token, only a count.
 
 The packing stage (abq_sift_pack) takes the two tokens in lane order,
@@ -686,22 +715,51 @@ PDR that the words queued after a cycle's writes and sends never exceed
 four, and a bounded search finds a case with four, so three would not
 do.
 
-Latency in a sifted frame is four cycles for a raw record or a frame
-start (input stage, group stage, the queue's write register, then the
-queue, read in the next cycle), and up to two more while the queue
-drains a burst. At the end of a run the close waits for the first cycle
-with no record, so the last word leaves at most 7 cycles after RUN reads
-0. BUSY is the OR of everything held plus a record at the input that
-will not pass straight through, so the DMA's RUN stays up until the last
-word has left.
+Latency in a sifted frame is five cycles for a raw record or a frame
+start (input stage, group stage, the queue's write register, the queue,
+then the output register), and up to two more while the queue drains a
+burst. The pass-through takes one cycle. Every output is a register, so
+no path crosses the unit from its input to its output, and the unit's
+layout needs no constraint beyond the two port budgets.
 
-The pass-through mux is steered by registers alone: while nothing is
-held the output shows the input's words, and only the valid bits and
-frame_start look at the committed ENABLE. So the path from the slot map
-to the DMA crosses one mux level and a few gates for the valid bits. In
-the unit's own layout such an input-to-output path gets 10% of the
-period on top of the two port budgets (syn/abq_unit.sdc), because both
-ends are registers at the unit borders.
+The run state leaves with the words. While the unit holds nothing,
+out.run is rec.run one cycle late, like the records. Otherwise the end
+of a run travels through the stages as a token beside the records. The
+queue marks the last word written before it (or the newest word left,
+or ends the run at once if nothing is left), pops that word last in its
+cycle, and pops nothing in the cycle after it. out.run falls in that
+gap, so the DMA sees exactly one fall per run, after the run's last
+word, even when RUN is written 1 again before the unit has drained. An
+end that meets the gap of the run before belongs to a run that left no
+word, so the unit shows that run as one cycle high after the gap. The
+last word leaves at most 9 cycles after RUN reads 0.
+
+BUSY is registered: it is set in the cycle after the unit held anything
+or took a record that does not pass straight through, which covers
+everything inside the unit, its output register included. A record at
+the unit's input, or one in the output register that came straight
+through, is not in BUSY, so the register file also holds IDLE clear with
+RUN = 0 while the unit's copy of the input's run state (run_seen, rec.run
+one cycle late) is still 1. That covers the two cycles after RUN falls
+in which the slot map's last record can be at the unit's input or in its
+output register, and after that BUSY and the DMA's own IDLE take over.
+The register file's sift_hold, which kept the DMA's RUN up a cycle past
+BUSY, is gone: the DMA acts on the rec.run it receives.
+
+The decoy tap leaves the packing stage through a register, so it shows a
+group three cycles after the record, frame start or end of run that
+closed it reached the unit. Each lane carries at most one closed group,
+lane 0 first, with its outcome, the class of its first record (every
+member shares the slot, so also its class) and the basis of its event.
+The basis is taken here because a squashed group of mixed bases gets its
+basis from the generator in this stage. A dropped multi-click makes no
+token, so the group stage marks it on its lane for the tap. Frame starts
+and ends of run reach the tap in the cycle of the groups they close.
+Those that pass straight through, in a frame that is not sifted, take a
+two-stage delay line beside the stages, so they come just as late and
+the tap keeps stream order across the two paths. Each record's class also
+rides through the stages and the output queue, so out.slot_class is right
+for raw records and frame starts, and is 0 for sifted words.
 
 At most one squashed event reaches the packer in a cycle, because a
 group that lane 0 opens has one member when lane 1 closes it. The
@@ -719,9 +777,14 @@ counts and their copy, like abq_gate_count.
 The bound checker abq_sift_chk checks in every simulation that the queue
 never overflows, that the write ports fill in order, that the lanes and
 frame starts leave as the DMA expects, that the pass-through changes
-nothing, that the unit is busy while it holds anything, that packing
-neither loses nor duplicates an event and that the queue gives its words
-back in order.
+nothing and takes one cycle, that the unit is busy while it holds
+anything, that records travel only inside a run at both ends, that the
+run state falls at the output only with the queue empty or in the gap
+after a run, that packing
+neither loses nor duplicates an event, that the queue gives its words
+back in order, and that the tap fills lane 0 first, shows every frame
+start and end of run three cycles after the input and carries exactly
+the groups counted, by outcome and by basis.
 
 DMA
 ---

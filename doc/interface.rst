@@ -649,6 +649,16 @@ frame-start record. One that leaves six or more cycles before it gets
 the uncovered mapping with no epoch. The same holds for the first epoch
 after every restart of the epochs.
 
+Above the specification's rates, with a dead time of 2 cycles and bursts
+beyond what two lanes carry, the merge can build a backlog of tens of
+cycles. While it drains, the watermark runs ahead of the count and can
+pass the newest epoch by more than one and a half pilot periods before
+the servo publishes the next one. Records stay exact as long as each
+detection lies within the reach of the epoch it is compared with (its dt
+fits in 18 bits, about 1.6 periods), and a detection beyond that reach is
+mapped uncovered as above. In `top_gate_backlog_records` (`make test`) a
+backlog of 66 cycles left no detection uncovered.
+
 The merge sends two events per cycle while it has eligible ones, and
 tied events are eligible together, so the eight data inputs leave at
 most four cycles before the pilot. Only a hold by the slot map stretches
@@ -734,6 +744,15 @@ values at the next frame start, so every record of the new frame uses
 them and every earlier record the old ones. While RUN = 0 the values
 are taken at once.
 
+The slot map also notes that a commit took a write. Every write to
+FRAME_CFG, GATE_CFG, AP_WINDOW or a shadowed SIFT register with at least
+one byte strobe set counts, also one that writes the value already held.
+The frame start whose commit takes such a write is marked as a change
+of settings, and so is the first frame start after an epoch restart
+(SERVO_CTRL.RESTART or an acquisition hand-off) as a new epoch series.
+The marks travel with the records to the units after the slot map and
+are not visible at the ports.
+
 Frame offsets
 ~~~~~~~~~~~~~
 
@@ -761,6 +780,15 @@ RUN gates the record path. While RUN = 0 the slot map emits no records,
 neither detections nor frame starts, but its numbering and frame number
 run on. The timing path (front ends, calibration, merge, servo) runs
 whenever its inputs are enabled.
+
+The slot map takes RUN into its output register, one cycle after the
+register, and this run state travels with the records through every
+later stage. The sifting unit and the DMA act on that copy, never on the
+register, so each of them sees a run end exactly once per RUN = 0 write,
+after the last record of the run, however the run state was delayed on
+the way. A run with no record still passes as one rise and one fall.
+Past the slot map only the register file's guard of the ring registers
+reads RUN itself.
 
 Records
 -------
@@ -944,13 +972,20 @@ failing one. RING_WR stays before the first word, and after recovery the
 drop marker is written where the first word was, so the host never reads
 a frame-start first word followed by anything but its second word.
 
-RUN = 0 outside the error state stops new records at the slot map,
-drains the buffer, reports and goes idle (DMA_STAT.IDLE). Outside the
-error state IDLE is clear from the cycle after a record reaches the DMA,
-and while the DMA owes a report, a writeback or, with RUN = 1, a drop
-marker. With RUN = 0 a drop marker waits for the next record or for
-RUN = 1 and leaves IDLE set. When the error state is released, IDLE
-clears in the same cycle as ERROR.
+RUN = 0 outside the error state stops new records at the slot map. Once
+the run state that comes with the records falls at the DMA (see `RUN`_),
+the DMA drains the buffer, reports and goes idle (DMA_STAT.IDLE). The
+last record of a run reaches the DMA in the cycle after the first cycle
+in which RUN reads 0 while no frame is sifted, and within 9 cycles of
+it in a sifted frame (see `RUN and idle`_). Outside the error state
+IDLE is clear from the cycle after a record reaches the DMA, and while
+the DMA owes a report, a writeback or, with RUN = 1, a drop marker.
+With RUN = 0 it is also clear while a record of the run is still on its
+way to the DMA, so IDLE is never set while a record of a stopped run can
+still be written. In the error state such a record is dropped on
+arrival, so it leaves IDLE set there. With RUN = 0 a drop marker waits for the next record
+or for RUN = 1 and leaves IDLE set. When the error state is released,
+IDLE clears in the same cycle as ERROR.
 
 Registers
 ---------
@@ -1330,8 +1365,9 @@ error state, and a write to its RESP bits is ignored.
      -
    * - 0x740
      - DMA_STAT
-     - RO. [0] IDLE, set while the DMA is idle and SIFT_STAT.BUSY is
-       clear, [1] ERROR, [8:4] BURSTS_OUTSTANDING, the writes (pointer
+     - RO. [0] IDLE, set while the DMA is idle, SIFT_STAT.BUSY is
+       clear and, with RUN = 0 outside the error state, no record of
+       the run is on its way to the DMA, [1] ERROR, [8:4] BURSTS_OUTSTANDING, the writes (pointer
        writebacks included) counted from the cycle in which their
        AWVALID rises until the cycle after their B handshake. A read
        returns the values of its setup cycle.
@@ -1375,6 +1411,11 @@ error state, and a write to its RESP bits is ignored.
    * - 0x8A0 + 4i
      - GATE_LATE0..7
      - RO, gates of input i dropped in that interval, saturating
+     - 0
+   * - 0x8C0 + 4i
+     - GATE_SKIPPED0..7
+     - RO, gates of input i skipped after a change of settings in that
+       interval, saturating
      - 0
    * - 0x900
      - SIFT_CTRL
@@ -1653,6 +1694,50 @@ frame start. The records in between are still mapped under the old
 offset and belong to no window, so every slip gives exactly one
 realignment.
 
+Every window that tracking judges is also handed on inside the block as
+a verdict, which the decoy counters read. A window that slips is SLIP, a
+bad window is BAD, and any other window is GOOD, so GOOD means no slip
+and S0 x ACCUMULATE >= T. The verdict is valid for one cycle, 6 cycles
+after the cycle in which the record interface carries the frame start
+that closes the window, which is the cycle in which a slip arms its
+offset. It names the window by two full 48-bit frame numbers, taken from
+the frame-start records.
+
+.. list-table:: Frame-sync verdict (abq_fsync_verdict_if)
+   :header-rows: 1
+   :widths: 20 15 65
+
+   * - Field
+     - Bits
+     - Meaning
+   * - valid
+     - 1
+     - one cycle per judged window
+   * - verdict
+     - 2
+     - GOOD (0), BAD (1) or SLIP (2)
+   * - first
+     - 48
+     - number of the window's first frame
+   * - next
+     - 48
+     - number of the frame whose start closed the window
+
+The first window after a realignment starts at the realignment frame
+start, and every later window at the frame start that closed the one
+before, so a window holds frames first to next - 1. For example, at
+WINDOW 32 after a realignment at frame 1,000, the verdicts name frames
+1,000 to 1,032, then 1,032 to 1,064, and so on until a slip or a loss of
+lock. Frame numbers run on while RUN = 0 but no frame start reaches frame
+sync then, so a window across such a stretch spans more than WINDOW frame
+numbers. The records between a slip and its realignment belong to no window
+and get no verdict, and nothing is judged while frame sync is not
+locked. The bad window that drops LOCKED still gets its BAD verdict, in
+the cycle in which LOCKED falls. A window gets no verdict when ENABLE
+reads 0, a setting change starts acquisition over or the reset is
+asserted in any cycle from its closing frame start to the cycle before
+its verdict is due.
+
 A histogram update that frame sync cannot apply is lost, never applied
 late. Every lost update adds one to FS_HIST_DROP and sets the HIST_DROP
 cause. Up to two updates can be lost in a cycle and they are counted one
@@ -1775,30 +1860,31 @@ its setup phase in cycle s is seen from cycle s + 8.
 
 Each input handles its gates in order of (k, j), at most three in a
 cycle. In cycle c the next gate of input i, with emission cycle e, is
-handled as follows:
+looked at as follows:
 
 - e after c + 4 (GATE_LOOK): the input waits for a later cycle.
 - e before c + 4: the gate is dropped and counted in LATE.
 - e = c + 4, but T is less than max(GATE_MIN_GAP, 2,048) fine units
-  after the time of the input's previous gate that was not dropped: the
+  after the time of the input's previous gate that was taken: the
   gate is dropped and counted in LATE.
 - e = c + 4 otherwise: the gate is taken and is emitted in cycle e,
   unless the hold-off below holds it.
 
-After a dropped or taken gate the next gate is looked at in the same
-cycle, up to three gates. Because the effective minimum gap is at least
-half a cycle, at most two gates are ever taken for one cycle. Every gate
-(k, j) is emitted at most once, and never in any cycle but its own
-emission cycle.
+Right after a change of settings a gate that would be dropped is
+skipped instead and counted in SKIPPED, not in LATE (see `Changing the
+settings`_). A gate is handled in the cycle in which it is dropped,
+skipped or taken, and waiting does not handle it. After a handled gate
+the next gate is looked at in the same cycle, up to three gates. Because
+the effective minimum gap is at least half a cycle, at most two gates
+are ever taken for one cycle. Every gate (k, j) is emitted at most once,
+and never in any cycle but its own emission cycle.
 
 All gates of one pilot period of one input are computed from one epoch
-and one set of settings: the epoch in use in the cycle in which the
-period's first gate is handled, and the input's committed set, which
-can move to the set seen in that cycle only there (see `Changing the
-settings`_). While an input waits on the first gate of a period, that
-gate's time is computed anew in every cycle from the epoch of that
-cycle. Once it is handled, a newer epoch or setting only reaches the
-next period. In closed loop the epochs after lock differ from each
+and one set of settings: the epoch in use and the set seen in the cycle
+in which the period's first gate is handled. While an input waits on the
+first gate of a period, that gate's time is computed anew in every cycle
+from the epoch and the set of that cycle. Once it is handled, a newer
+epoch or setting only reaches the next period. In closed loop the epochs after lock differ from each
 other's extrapolation by a small fraction of a picosecond, so a gate
 moves to another cycle only when it lies
 that close to a cycle boundary, and it is then dropped as LATE if it
@@ -1904,83 +1990,104 @@ Changing the settings
 ~~~~~~~~~~~~~~~~~~~~~
 
 PITCH_LOG2, OFFSET, the input mask, GATE_MIN_GAP, GATE_DELAY and
-GATE_WIDTH are shadowed. Each input i runs every pilot period under one
-committed set of them (PITCH_LOG2, OFFSET, MASK bit i, GATE_MIN_GAP,
-GATE_DELAY[i] and GATE_WIDTH[i], taken together). At a start the
-committed set is the set seen in c0. The set seen in a cycle (s + 8
-for a write with its setup phase in cycle s) replaces the committed set
-only at the first gate of a pilot period, and only if that gate is
-still takeable under the seen set. In every cycle c in which input i
-handles the first gate of period k (waits on it, drops it or takes it):
+GATE_WIDTH are shadowed. The set of input i is N, OFFSET modulo N, MASK
+bit i, the effective gap max(GATE_MIN_GAP, 2,048), GATE_DELAY[i] and
+GATE_WIDTH[i], taken together, with PITCH_LOG2 limited to 2 to 8 as the
+register table says. Every pilot period of input i runs under the set
+seen in the cycle in which the input handles the period's first gate,
+and that set becomes the input's committed set there. So a new set
+takes effect at the input's next period boundary whose first gate has
+not been handled when the set is seen. It is never refused and never
+waits for a later boundary, and inputs with different delays change in
+different cycles. At a start the committed set is the set seen in c0,
+and a start is no switch (below).
 
-- G_new is gate (k, 0) under the seen set and G_old is gate (k, 0)
-  under the committed set, both from the epoch in use in c.
-- G_new is takeable when its emission cycle is not before c + 4 and its
-  time is at least max(GATE_MIN_GAP, 2,048) fine units after the
-  input's previous gate that was not dropped, if there is one, with
-  GATE_MIN_GAP of the seen set. A gate taken earlier in cycle c counts
-  as that previous gate. If the gate would need k - r below -1 it is not
-  takeable, and if it would need k - r above 2 the input waits without
-  a test.
-- If G_new is takeable, the seen set becomes the committed set in cycle
-  c, and G_new is the input's next gate. It waits while its emission
-  cycle is after c + 4 and is taken in the cycle it is due.
-- Otherwise G_old is the next gate and is handled as in `Which epoch a
-  gate uses`_. Once it is dropped or taken, the whole period runs under
-  the committed set, and the seen set is tried again at the first gate
-  of the next period.
+A write with its setup phase in cycle s is seen from cycle s + 8. If
+input i is then waiting on the first gate of a period, that period runs
+under the new set. Otherwise the input handled the first gate of its
+current period in cycle s + 7 or earlier, so that gate is due in cycle
+s + 11 at the latest, and the rest of the period spans at most 252
+slots. That is 38.7 cycles at the nominal slot period, and the last
+gate of the period is due at most 39 cycles after the first for every
+slot period below 633.9 u. So no gate of the old set is taken after
+cycle s + 46, and every gate of input i on the port from cycle s + 51
+on belongs to the new set or to one written later. A write seen in the
+very cycle in which the first gate is handled reaches that period, and
+one seen a cycle later reaches the next. A second write seen before the
+boundary's first gate is handled replaces the first, which then never
+takes effect.
 
-So while an input waits on a first gate, a takeable set is committed
-at once, and a later write whose set is not takeable leaves the input
-waiting on the gate of the set committed before it, which is not late.
-The mask bits do not enter the test. When the seen set equals the
-committed set, G_new and G_old are the same gate, and a first gate too
-close to the last gate of its own pattern is dropped as before.
-
-An input reaches several period boundaries in one cycle only at N = 128
-or 256, and it tests the seen set at the first two of them until it
-takes it. For example, with one gate a period at slot 252 under the
-committed set and a seen set at N = 4 and OFFSET 0, slot 252 of period
-k and slot 0 of period k + 1 can fall in one cycle, and both are taken.
-A third boundary in one cycle follows a gate more than 35 cycles past
-its emission cycle, and its period runs under the committed set without
-a test.
+A new set can put the first gates of its first period in the past, or
+closer than the gap to the last gate of the old set. A period boundary
+is a switch when the set seen by input i changed in any field in a
+cycle after the one in which the input handled the first gate of the
+period before (after c0 for the first boundary after a start), up to
+and including the cycle in which the boundary's own first gate is
+handled. A set that was changed and changed back makes a switch as
+well, because the input may have waited on a gate of the other set
+meanwhile. From a switch until the input has taken a gate and then
+waits (the next gate's emission cycle is after c + 4, or its first gate
+would need k - r above 2), every gate that `Which epoch a gate uses`_
+would drop (emission cycle before c + 4, closer than the new set's
+effective gap to the previous gate that was taken, or k - r below -1)
+is skipped instead. A skipped gate is not emitted, counts in SKIPPED
+and never in LATE, and does not set the GATE_LATE cause. Once the input
+waits after a gate taken, it has caught up with the count and the
+normal rules hold again. The skipping normally ends in the first period
+under the new set, and only a GATE_DELAY cut by more than about a pilot
+period (256 slots less the gap) skips into the period after it. While
+the new set has the input's MASK bit clear its gates are neither taken
+nor counted, and the set that sets the bit again is a switch of its
+own. An input reaches several period boundaries in one cycle only at
+N = 128 or 256, and all of them run under the set seen in that cycle,
+so only the first can be a switch.
 
 So one pilot period of one input never mixes two patterns, delays, gaps
-or widths, no gate identity (k, j) is handled twice, and inputs with
-different delays change in different cycles. A change never counts
-LATE by itself. LATE then counts only timing faults: an emission cycle
-already passed (an epoch that moved, or the merge backlog below), the
-minimum gap within a pattern, and, as no count, an epoch out of reach.
+or widths, and no gate identity (k, j) is handled twice. A change of
+settings never counts LATE by itself. LATE counts only timing faults: an
+emission cycle already passed under an unchanged set (an epoch that
+moved, or the merge backlog of `Which epoch a gate uses`_) and the
+minimum gap within one pattern, and, as no count, an epoch out of reach.
 Firmware that changes several of these registers together writes them
-within a few cycles of each other, well away from the boundaries it
-cares about. GATE_HOLDOFF is taken by each hit as it reaches the unit,
-and ENABLE acts as above.
+within a few cycles of each other, and a period that falls between the
+writes runs under the sets seen so far. GATE_HOLDOFF is taken by each
+hit as it reaches the unit, and ENABLE acts as above.
 
-For example, take N = 16, OFFSET 8 and GATE_DELAY 0 on input 2. Slot
-248 of period k - 1 is taken in cycle 1,000 (emission cycle 1,004), and
-the input then waits on slot 8 of period k, 16 slots (10,066 u) later.
-A write of OFFSET = 0 is seen from cycle 1,002, and G_new, slot 0 of
-period k, lies 8 slots (5,033 u) after slot 248 with emission cycle
-1,005. In cycle 1,002 that is before c + 4 = 1,006, so G_new is not
-takeable and period k runs at slots 8, 24, ... 248 under the old set.
-At the next boundary G_new, slot 0 of period k + 1, is again 8 slots
-after the last gate kept, and this time it is takeable when the input
-reaches it, so period k + 1 runs at slots 0, 16, ... 240. No gate is
-dropped.
+The examples below use the nominal slot period (629.1 u), GATE_DELAY
+0 and GATE_MIN_GAP 0 (effective gap 2,048 u), unless they say
+otherwise.
 
-A set that moves the first gate of a period earlier than the last kept
-gate of the period before plus the gap is never takeable, because the
-same holds at every boundary, so it is not taken while the gates run.
-For example, at N = 4 a change of OFFSET from 3 to 0 puts slot 0 of
-period k one slot (629 u) after slot 255 of period k - 1, and a
-GATE_DELAY smaller by more than 468 u does the same. Firmware makes
-such a change with ENABLE clear, or in three steps, each seen for more
-than a pilot period: it clears the input's MASK bit with the old
-pattern, which is takeable because its first gates keep their place,
-then writes the new pattern, which is takeable because gates of a
-masked period are never previous gates, and then sets the MASK bit
-again.
+- OFFSET 3 to 0 at N = 4. The last gate of period k - 1 under the old
+  set is slot 255. Under the new set slot 0 of period k lies one slot
+  (629 u) after it and is skipped, and slot 4 lies five slots (3,146 u)
+  after it and is taken. Exactly one gate is skipped, and period k runs
+  at slots 4, 8, ... 252.
+- GATE_DELAY cut by 1,000 u at N = 4 and OFFSET 0. The last gate of
+  period k - 1 is slot 252. Slot 0 of period k now lies four slots less
+  1,000 u (1,517 u) after it and is skipped, and slot 4 lies 4,033 u
+  after it and is taken, so exactly one gate is skipped. A cut of up to
+  468 u skips nothing. A cut of 3,000 u skips slot 0 (483 u before the
+  last old gate) and slot 4 (2,033 u after it), and takes slot 8.
+- PITCH_LOG2 8 to 2 in mid-period, with OFFSET 128, so that the new
+  OFFSET is 128 modulo 4 = 0. Say a gate at slot 0 of period k would
+  be due in cycle 1,000 with code 0. The input waits on slot 128 of period k (due in
+  cycle 1,019), and the new set is seen from cycle 1,010, so period k
+  runs at N = 4 from slot 0. The input goes through its gates at three
+  a cycle and skips every gate whose emission cycle is before c + 4
+  when it reaches it: slots 0 to 192 (49 gates) in cycles 1,010 to
+  1,026. In cycle 1,026 it takes slots 196 and 200 (both due in 1,030).
+  In cycle 1,027 it takes slots 204 and 208 and waits on slot 212, so
+  the skipping ends there. With OFFSET 0
+  the input would instead have been waiting on slot 0 of period k + 1,
+  which keeps its place at N = 4, and nothing would be skipped.
+- OFFSET 8 to 0 at N = 16, one cycle too late for the first gate. Slot
+  248 of period k - 1 is taken in cycle 1,000 (emission cycle 1,004),
+  and the input waits on slot 8 of period k. Under the new set slot 0
+  of period k lies 8 slots (5,033 u) after slot 248, with emission cycle
+  1,005. If the write is seen from cycle 1,001, slot 0 is due there and
+  taken, and period k runs at slots 0, 16, ... 240. If it is seen from
+  cycle 1,002, slot 0 is already past and skipped, and period k runs at
+  slots 16, 32, ... 240.
 
 A masked input (its GATE_CTRL.MASK bit clear) still steps through its
 gates, but emits none and counts none. A gate of a masked period never
@@ -2011,18 +2118,19 @@ than that hold nothing.
 Counters and the interrupt
 ~~~~~~~~~~~~~~~~~~~~~~~~~~
 
-Each data input has three counts, GATES for emitted gates, HELD and
-LATE. They belong to the stats snapshot: a gate counts in the interval
-of the cycle in which it is on the port (GATES), would have been on the
-port (HELD) or is dropped (LATE), and the registers GATE_GATES0..7,
-GATE_HELD0..7 and GATE_LATE0..7 show the counts of the last snapshot's
-interval together with the other snapshot counts. The counts saturate at
+Each data input has four counts, GATES for emitted gates, HELD, LATE
+and SKIPPED. They belong to the stats snapshot: a gate counts in the
+interval of the cycle in which it is on the port (GATES), would have
+been on the port (HELD), is dropped (LATE) or is skipped (SKIPPED), and
+the registers GATE_GATES0..7, GATE_HELD0..7, GATE_LATE0..7 and
+GATE_SKIPPED0..7 show the counts of the last snapshot's interval
+together with the other snapshot counts. The counts saturate at
 2^32 - 1. At N = 4 and +25 ppm an input is gated 625 M times a second,
 so GATE_GATES stays exact for snapshot intervals up to 6.8 s.
 
 Every dropped gate sets the GATE_LATE cause (bit 16) within 4 cycles, so
 firmware learns of a delay setting that does not fit or of an epoch that
-jumped. A stop for an epoch out of reach sets the cause in the same way
+jumped. A skipped gate never sets it. A stop for an epoch out of reach sets the cause in the same way
 without a count.
 
 Sifting
@@ -2041,9 +2149,10 @@ host.
 Sifting is disabled after reset. A frame is sifted when SIFT_CTRL.ENABLE
 is set in the settings committed for it. In a frame that is not sifted
 every record passes unchanged, and while nothing is held from a sifted
-frame it reaches the DMA in the same cycle as it would without the
-sifting unit. So with sifting disabled the stream, its timing and every
-register behave as in the block without sifting.
+frame it reaches the DMA one cycle after the slot map sends it, through
+the sifting unit's output register. So with sifting disabled the stream
+and every register behave as in release 1.0, with every record one
+cycle later at the DMA.
 
 Normal operation
 ~~~~~~~~~~~~~~~~
@@ -2118,6 +2227,13 @@ counted in SIFT_SQUASHED. A squashed event takes its bit from the
 generator below. Where the members share one basis the event keeps that
 basis, and where they do not the basis is random too. The event's slot
 is the slot in frame of the group's first record.
+
+Every closed group also goes to the decoy counters, in stream order among
+the frame starts and ends of run, with its outcome (event, squashed
+multi-click or dropped multi-click), the decoy class of its first record
+and a basis. The basis is that of the event, random for a squashed group
+of mixed bases, and that of the first record for a dropped multi-click.
+The groups that a frame start or the end of a run closes come before it.
 
 The random bits come from a 32-bit xorshift generator with state x. A
 squashed group steps it once, in stream order, by
@@ -2205,17 +2321,28 @@ frame start still use the old sequence.
 RUN and idle
 ~~~~~~~~~~~~
 
-When RUN is written 0 the slot map stops sending records, and the
-sifting unit closes its group and word and sends the last word. The
-DMA sees RUN fall only once the sifting unit holds nothing, so the last
-word is written before the DMA's RUN = 0 flush. While the sifting unit
-holds a record, a group, an open word or a word still to leave,
-SIFT_STAT.BUSY is set, and DMA_STAT.IDLE and STATUS.DMA_IDLE read 0, so
-a ring written after IDLE never receives a word of the old run. The last
-word leaves the sifting unit within 7 cycles of the cycle in which RUN
-reads 0. BUSY can stay set for up to two cycles after a group that closes
-with nothing to send, a dropped multi-click, because the unit still holds
-it while it closes.
+When RUN is written 0 the slot map stops sending records, and its run
+state falls in the second cycle in which RUN reads 0. That cycle is the
+end of the run at the sifting unit's input, which then closes its group
+and word and sends the last word. The unit's own run state falls only
+after that word has left, so the DMA sees the run end after the last
+word and writes it before its RUN = 0 flush. The last word leaves the
+sifting unit within 9 cycles of the first cycle in which RUN reads 0.
+If RUN is written 1 again before then, the unit keeps the two runs
+apart: the new run's words leave after a cycle with the run state low.
+
+SIFT_STAT.BUSY shows what the unit held or took in the cycle before.
+It is set in the cycle after the unit takes a record of a sifted frame
+(a record of an unsifted frame that goes straight through does not
+count) or the end of a run, and while it holds a record, a group, an
+open word, a word still to leave or an end of run on its way. BUSY can
+stay set for up to two cycles after a group that closes with nothing to
+send, a dropped multi-click, because the unit still holds it while it
+closes. DMA_STAT.IDLE and STATUS.DMA_IDLE read 0 while BUSY is set, and
+with RUN = 0 outside the DMA's error state also in the two cycles after
+the run state falls at the unit's input, in which a record of the run can be at its input or in
+its output register. So a ring written after IDLE never receives a word
+of the old run.
 
 Rates, latency and losses
 ~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -2228,8 +2355,25 @@ a word closed by a large delta and the next one closed by a frame start,
 ahead of that frame start) waits in an output queue of 4 words, which
 never overflows, and the DMA takes up to two words a cycle. A frame start
 leaves alone on both lanes, so a single word ahead of it leaves in a
-cycle of its own. In a sifted frame a raw record or a frame start leaves
-4 to 6 cycles after the slot map sends it. An event leaves in its word
+cycle of its own, and the last word of a run leaves last in its cycle,
+with no word in the cycle after it.
+
+The unit's outputs are registered, which adds one fixed cycle in every
+mode:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 60 40
+
+   * - Record
+     - Leaves after the slot map sends it
+   * - a record of an unsifted frame, while the unit holds nothing
+     - 1 cycle
+   * - a raw record or a frame start in a sifted frame, or any record
+       while the unit holds something
+     - 5 to 7 cycles
+
+An event leaves in its word
 at the latest with the frame start after it, so it waits at most one
 frame (26.2 us at LEN = 65,536) plus those cycles.
 
@@ -2270,8 +2414,8 @@ A record counts in the interval of the cycle in which it reaches the
 sifting unit. An event, a multi-click and a word count in the interval
 of the cycle in which its group or word closes, which is two cycles
 after the record, frame start or end of run that closes it reaches the
-unit. The end of a run is the first cycle with RUN = 0 that brings no
-raw or kept record. So a snapshot can split a group's records from its
+unit. The end of a run is the cycle in which the run state at the
+unit's input falls, the second cycle in which RUN reads 0. So a snapshot can split a group's records from its
 event, and the sift counts from the STATS_COUNT of the same records. The counts saturate at 2^32 - 1. None
 grows by more than two in a cycle, so they stay exact for snapshot
 intervals up to 5.5 s.
@@ -2342,9 +2486,8 @@ Where requests meet
    * - a write to a shadowed gate register near the cycle in which an
        input handles the first gate of a period
      - the period runs under the new set when that cycle is s + 8 or
-       later, for the setup cycle s of the write, and the new set's
-       first gate is takeable then. Otherwise the whole period runs
-       under the input's committed set.
+       later, for the setup cycle s of the write, and otherwise the
+       next period does
    * - an epoch out of reach in the cycle in which gates are taken or
        a start is due
      - the gates stop, no gate is taken in that cycle, and the GATE_LATE

@@ -82,6 +82,14 @@ Features and tests
        ``fsync_steps_lock_pilot``, ``fsync_steps_lock_all``,
        ``fsync_hold_figure``
      - none
+   * - Frame-sync verdicts against the window rule: kind, first and
+       closing frame numbers across the 48-bit wrap, 6 cycles after the
+       closing frame start, only after a cycle with LOCKED, none for the
+       frames between a slip and its realignment, the BAD verdict that
+       drops lock, and none when ENABLE falls or the reset comes before
+       the verdict is due (every unit test that tracks also checks them)
+     - ``fsync_verdict``
+     - none
    * - Two-slot steps of the transmitter's offset at the top with FS_TRACK
        at its reset values, +2 and -2 after a pilot-aligned lock. LEN is
        8,192 and MARKER_LEN 256, so a window of 32 frames takes about
@@ -125,20 +133,35 @@ Features and tests
    * - Gates in closed loop at the delay limits under a merge backlog
      - none
      - ``top_gate_closed_limits``
-   * - Settings that would crowd the gates of the period before, which wait
-       at every boundary (OFFSET 3 to 0 at N = 4, a delay 500 u smaller),
-       a delay 400 u smaller, which commits, the masked route to a large
-       delay change, and a GATE_MIN_GAP above the pitch, which drops every
-       second gate as LATE and sets the GATE_LATE cause
+   * - Settings that crowd the gates of the period before and skip the
+       first gates of the new set (OFFSET 3 to 0 at N = 4, delays 500 u
+       and 5,000 u smaller), a delay 400 u smaller, which skips nothing,
+       masking and unmasking two inputs, and a GATE_MIN_GAP above the
+       pitch, which drops every second gate as LATE once a gate is taken
+       and sets the GATE_LATE cause. GATE_SKIPPED is read in the last
+       snapshot.
      - none
      - ``top_gate_commit_close``
-   * - Commits at the first gate of a period: legal changes of pitch,
-       offset and delay at slow and fast write rates, a set refused at
-       every boundary until the input is masked, and a second boundary in
-       one cycle
+   * - Commits at the first gate of a period: changes of pitch, offset
+       and delay at slow and fast write rates with no LATE, a pattern moved
+       earlier than the gap taken within the bound and the same change
+       through a masked period, delay cuts of more than a pilot period at
+       N = 128 and 256 that skip across two boundaries in one cycle, and
+       writes swept one cycle at a time across the boundaries (seen in the
+       cycle of a first gate, one cycle before and one after, and a second
+       write replacing the first), with every gate taken held to the
+       specification's bound
      - ``gate_commit_legal``, ``gate_commit_legal_fast``,
        ``gate_commit_legal_slow``, ``gate_commit_blocked``,
-       ``gate_commit_second``
+       ``gate_commit_second``, ``gate_commit_boundary``
+     - none
+   * - The specification's worked examples: OFFSET 3 to 0 at N = 4 skips
+       exactly one gate, GATE_DELAY cuts of 1,000, 468 and 3,000 u at N = 4
+       skip one, none and two, and PITCH_LOG2 8 to 2 at OFFSET 128 seen in
+       the example's cycle skips 49 gates and puts slots 196 and 200 on the
+       port in the stated cycle with the stated codes
+     - ``gate_example_offset``, ``gate_example_delay``,
+       ``gate_example_pitch``
      - none
    * - An epoch outside the reach of the unit's 46-bit times: the gates
        stop, WAITING is set and the stop counts in LATE
@@ -148,10 +171,38 @@ Features and tests
        the pilot period, one every 10 to 100 cycles for 37,000 cycles, the
        delays walking in random steps of up to 100,000 u and clipped to
        both limits. Every input must emit gates at both delay limits and
-       some sets must be refused. Every gate, code and width must match
-       the model, no gate is LATE and the GATE_LATE cause stays clear.
+       some gates must be skipped. Every gate, code, width and count,
+       GATE_SKIPPED included, must match the model, no gate is LATE and
+       the GATE_LATE cause stays clear.
      - none
      - ``top_gate_commit_random``
+   * - The same with GATE_MIN_GAP written too (0 to 2,516 u, so no pattern
+       at N = 4 drops a gate for the gap), from its own seed, and three
+       snapshots with GATE_SKIPPED. Besides the above, no gate on the port
+       51 cycles or more after a write's setup phase may belong to a set
+       older than that write, and the run must contain set changes seen in
+       the cycle in which an input handles a first gate, one cycle before
+       it and one cycle after it, and a set replaced by a later write
+       before any boundary.
+     - none
+     - ``top_gate_commit_any``
+   * - The specification's examples of a change of settings, in open loop
+       at the nominal slot period: OFFSET 3 to 0 at N = 4 skips one gate
+       on every input, delay cuts of 468, 1,000 and 3,000 u at N = 4 skip
+       0, 1 and 2 gates, PITCH_LOG2 8 to 2 at OFFSET 128 seen after slot 0
+       of the period has passed skips the leading gates of that period
+       (1 to 63) and at OFFSET 0 skips none, OFFSET 8 to 0 at N = 16 skips
+       at most slot 0, and two writes to one delay within a period leave
+       the first without effect. OFFSET 8 to 0 at N = 16 is then seen in
+       the cycle in which the new slot 0 is handled and one cycle before
+       it (both switch there and skip nothing), one cycle after it (slot 0
+       is skipped) and one cycle after the old first gate is handled (the
+       next period switches). These writes are placed against the
+       open-loop epochs. Every switch must skip the stated number, every
+       gate and count must match the model, GATE_SKIPPED is read in five
+       snapshots and no gate is LATE.
+     - none
+     - ``top_gate_skip_examples``
    * - Gates on all eight inputs at N = 4 in closed loop with DEAD_TIME = 2,
        OFFSET 0 and GATE_DELAY at both limits, while bursts of 100 M and
        then 180 M detections/s per input overload the merge. Every gate
@@ -163,6 +214,14 @@ Features and tests
        that figure are not whole cycles.
      - none
      - ``top_gate_backlog``
+   * - The same load with RUN = 1. Every detection record must be the
+       record model's word, mapped with the newest logged epoch that is not
+       after the detection, or carry the uncovered mapping of an epoch the
+       slot map may still have held (counted and listed by port cycle).
+       Records lost in the merge must equal OVF_COUNT of each input, the
+       stream keeps time order and DT_DROP matches the model.
+     - none
+     - ``top_gate_backlog_records``
    * - Gate hold-off after detections
      - ``gate_holdoff``
      - ``top_gate_holdoff``
@@ -173,7 +232,7 @@ Features and tests
      - ``gate_reset_mid``, ``gate_random_init``
      - ``top_gate_reset``, ``top_gate_random_init``
    * - Gate counters saturating at a narrow width
-     - ``gate_saturation``
+     - ``gate_saturation``, ``gate_skipped_saturation``
      - none
    * - Gates on the true slot grid after an acquisition
      - none
@@ -254,6 +313,17 @@ Features and tests
        and windows, some with START >= END
      - none
      - ``top_sift_random``
+   * - Sifting in closed loop from cold: code-density calibration of the data inputs
+       (HITS_LOG2 12), acquisition (SPAN_PPM 3, DWELL_US 25) and lock at BW_HZ 20,000, then
+       RUN = 1 with pulses every 64 slots on the transmitter's grid. A 3 us pilot dropout
+       (holdover) and a 15.6 us one (past HOLDOVER_PILOTS = 64, so coasting, pull-in and a
+       new lock) each run once with DROP.unlocked set and once with it clear. Raw records
+       must land in their grid slots, and the sifted events must be those of the pulses,
+       with every group flagged by the servo state of the frame starts around it dropped
+       or kept as DROP says and the groups at a state change free either way. The snapshot
+       after the run must give the counts of the stream
+     - none
+     - ``top_sift_closed_loop``
    * - Sifting from random initial state, and random streams against
        the unit bench's model
      - ``sift_random*``
@@ -269,6 +339,59 @@ Features and tests
        refused until then, and nothing reaches the new ring
      - ``sift_run_stop``
      - ``top_sift_run_stop``
+   * - The run state on the record path: rec.run is RUN one cycle late at
+       the slot map and falls once per RUN = 0 write, after the last
+       record, at the slot map, the sifting unit's input and output and
+       the DMA's port, with sifting on and off; the output register's
+       exact cycle for every word (one cycle through, five and more in a
+       sifted frame); BUSY and run_seen; IDLE clear with RUN = 0 while a
+       record of the run is at the sifting unit's input, inside it or at
+       the DMA's port, checked in every cycle by abq_record_path_chk
+     - ``slot_run``, ``sift_run_stop``, ``sift_random*``, ``sift_disabled``,
+       ``dma_idle_record``, ``csr_sift``
+     - ``top_sift_run_stop``, ``top_dma_idle_watch`` (the checker)
+   * - Frame marks at the slot map: reconfig on the frame start whose
+       commit takes a write (FRAME_CFG, GATE_CFG, AP_WINDOW, a SIFT setting
+       or the decoy settings, alone, two in one frame, or of the value
+       already held), a lone reconfig with rec.run low for a write taken
+       while RUN = 0 or taken when RUN falls, none when RUN rises in the
+       next cycle, restart on the first frame start after an epoch restart
+       (none when that frame start falls in RUN = 0), and the decoy
+       settings committed with FRAME_CFG; the register file's write pulse
+       in the cycle the value shows, for every register and strobe
+     - ``slot_marks``, ``slot_restart``, ``slot_config``, ``slot_random*``,
+       ``csr_config_write``, ``csr_random``
+     - none
+   * - Decoy tap of the sifting unit: every closed group in stream order
+       with its class, basis and outcome (event, squashed, dropped), the
+       frame starts and ends of run among them, sifted and passed
+       straight through, three cycles after the input, against the unit
+       bench's model; out.slot_class of raw, frame-start and passed
+       records
+     - ``sift_*``
+     - none
+   * - RUN = 0 written at every setup cycle from 30 before to 40 after the port cycle of a
+       run's last record, in runs with sifting off (three raw records), with sifting on and
+       the last record kept at an empty unit (after two raw records), and with sifting on
+       and a group open, 284 runs in all, with DMA_STAT read back to back before and after
+       the write. The write walks over the cycles in which the run's records leave the slot
+       map, enter the sifting unit and reach the DMA, so each record is at each of these
+       points when RUN falls in some run, and one offset must decide which records belong
+       to the run. Reads take two cycles, so the runs with the kept record at an empty unit
+       are made twice, with the reads after the write starting in its second and third
+       cycle. IDLE must stay clear from the first record to the last word's B, never read 1
+       before an AW or B of the run and never clear again, and each run gives one pointer
+       writeback and flushes each ring block once
+     - ``sift_run_stop``
+     - ``top_run_idle_sweep``
+   * - RUN = 0 at every setup cycle from 10 to 40 after the port cycle of a run's last
+       kept record, at an empty sifting unit and with a group open, and RUN = 1 again 2, 6
+       or 10 cycles later, before the sifting unit has drained, with a short second run
+       and its own RUN = 0. One offset must decide which run every record belongs to, the
+       first run's words must not mix with the second's, and each RUN = 0 must give one
+       pointer writeback, the first before the second RUN = 0
+     - ``sift_run_stop``
+     - ``top_run_restart_sweep``
    * - Sifted stream with the ring full, and with a bus error whose error
        state lasts over 64 frames of 256 slots: drop markers, lost words
        counted, every surviving event placed in its frame by the frame rule
@@ -281,6 +404,35 @@ Features and tests
        its registers written
      - ``sift_reset_mid``, ``sift_disabled``, ``csr_sift``
      - ``top_sift_reset``, ``top_sift_disabled``
+   * - Three runs that start in mid-frame, one of them inside a single frame with no frame
+       start, decoded as the host does: RING_WR read before each RUN = 1 marks the run, its
+       first words wait for its first frame start, and FRAME_NUM_LO read after RUN = 0 gives
+       the frame of words that no frame start follows
+     - none
+     - ``top_sift_mid_frame``
+   * - A write of each SIFT register (SIFT_CTRL once for MULTI and DROP and once for
+       ENABLE) and of GATE_CFG (the FRAME_CFG class, seen in the raw records' in-gate flag)
+       at every setup cycle from 40 before to 44 after the port cycle of a frame's first
+       record, 688 writes in all, each followed by a frame without one.
+       One whole number of cycles must decide, for every register and frame, whether the
+       frame or the one after it takes the value
+     - none
+     - ``top_sift_commit_cycle``
+   * - Snapshots at every setup cycle from 30 before to 60 after the first pulse of a
+       pattern that holds a squashed group, the record that closes it, a raw record that
+       closes the word with a group open, a drop-mode and an inconclusive record and the
+       record that closes the group. The SIFT counts and STATS_COUNT of all 91 snapshots
+       must each fit one offset, with group and word counts taken two cycles after the
+       record that closes them
+     - none
+     - ``top_sift_snapshot_open``
+
+The specification places a commit, a snapshot's take and the fall of RUN in a cycle
+inside the block, and it does not say how many cycles these lie from a port cycle. The
+sweep cases (dv/model/sift_sweep.py) therefore place pulses at known port cycles and move
+the write over a range of setup cycles around them. The model predicts the stream, or
+the counts, for every whole number of cycles between the two, and the check prints the
+values that match the block and fails unless one value explains every write of the case.
 
 The gate tests check the gate ports cycle by cycle against the gate model
 in dv/model/gates.py. The testbench logs every cycle with a gate, every
@@ -362,9 +514,13 @@ as hit when any test of the set hits it.
        (down from 0, up from LEN - 1)
      - ``fsync_acquire_*``, ``fsync_noise_*``, ``fsync_lost_relock``,
        ``fsync_slip_plus``, ``fsync_slip_minus``, ``fsync_slip_wrap``
+   * - ``verdict_cg`` (abq_frame_sync)
+     - GOOD, BAD and SLIP verdicts, and the BAD verdict that drops LOCKED
+     - ``fsync_verdict``, ``fsync_lost``
    * - ``input_cycle_cg`` (abq_gate_gen)
      - one and two gates on the port in a cycle for each input, one and
-       two gates held in a cycle, and a cycle with a dropped gate
+       two gates held in a cycle, a cycle with a dropped gate, and one and
+       three gates skipped in a cycle
      - ``gate_*``, ``top_gate_open_pitch``, ``top_gate_holdoff``,
        ``top_gate_commit_close``
    * - ``settings_cg``, ``width_cg`` (abq_gate_gen)
@@ -377,10 +533,11 @@ as hit when any test of the set hits it.
      - a run of gates ended by clearing ENABLE, by an epoch restart and
        by a time-base load
      - ``gate_restart``, ``gate_jump``, ``top_gate_restart``
-   * - ``stop_cg`` (its reach bins), ``boundary_cg`` (abq_gate_gen)
+   * - ``stop_cg`` (its reach bins), ``switch_cg`` (abq_gate_gen)
      - stops for an epoch out of reach, while running and at a start, and
-       a period boundary whose changed settings are taken or kept out
-     - ``gate_reach``, ``gate_commit_*``, ``top_gate_commit_random``
+       a switch with no skip phase open and one while a skip phase is
+       still open
+     - ``gate_reach``, ``gate_commit_*``, ``gate_example_*``
    * - ``queue_cg`` (abq_sift)
      - one to four words pushed in a cycle, the queue empty, at one, two
        and three or four words, one and two words sent, and a frame start
@@ -393,6 +550,12 @@ as hit when any test of the set hits it.
    * - ``path_cg`` (abq_sift)
      - records passed straight through and held back in the pipeline
      - ``sift_disabled``, ``sift_kinds``, ``top_sift_commit``
+   * - ``tap_cg`` (abq_sift)
+     - a group of each outcome (event, squashed, dropped) on each tap
+       lane, a group closed by a frame start and by the end of a run,
+       and a frame start and an end of run passed straight through
+     - ``sift_multi_drop``, ``sift_multi_squash``, ``sift_frames``,
+       ``sift_run_stop``
 
 Frame starts always leave as a pair, first word on lane 0 and second
 word on lane 1, so the other two lane and kind pairs have no bin.
@@ -428,14 +591,17 @@ The proofs run with ``make formal``. Each file gives its size and depth.
      - accumulators saturate rather than wrap
      - both accumulators; k-induction of depth 4
    * - formal/gate_gen.sby
-     - no input of the gate generator takes three gates for one cycle,
-       and no gate is emitted twice or out of order
+     - no input of the gate generator takes three gates for one cycle, no
+       gate is emitted twice or out of order, no handled gate counts twice,
+       and a gate is skipped only at a switch or in its skip phase
      - one walker and its output stage at full width, with the shared
-       precompute, settings, count and hits free; k-induction of depth 6
+       precompute and placement, the seen set, count and hits free;
+       k-induction of depth 6
    * - formal/sift.sby
      - the sifting unit's grouping and packing lose and duplicate no
-       event and keep their order, and its output queue never holds more
-       than four words
+       event and keep their order, every closed group reaches the decoy
+       tap exactly once, a cycle after it closes, and its output queue
+       never holds more than four words
      - group stage, packer and queue at full size with the input stage
        free; order by k-induction of depth 8 over the first 65,533 kept
        records after reset, the queue unbounded (PDR)
@@ -481,7 +647,7 @@ Not covered
        and ``mapped``, abq_frame_track ``held_slot``, abq_fsync_track
        ``weight_at``, abq_dma_admit ``reason_for``, abq_dma_pack
        ``pick``, abq_gate_start ``multiple``, abq_gate_walker
-       ``renumbered``)
+       ``renumbered`` and ``place_of``)
      - they run in every test that carries records, but the coverage
        tool counts no block that leaves a function through ``return``,
        so they count as missed

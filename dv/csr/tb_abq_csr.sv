@@ -55,6 +55,7 @@ module tb_abq_csr;
     PULSE_ERROR_CLEAR,
     PULSE_SNAPSHOT,
     PULSE_RESID,
+    PULSE_CONFIG_WRITE,
     PULSE_COUNT
   } pulse_e;
 
@@ -172,10 +173,10 @@ module tb_abq_csr;
     logic [31:0] count_high_model;
     logic [31:0] frame_high_model;
     int arms_expected;
+    int config_writes_expected;
 
-    // Models of the seed mark and of BUSY as the DMA's RUN holds it
+    // Model of the seed mark
     logic seed_mark_model;
-    logic sift_hold_model;
     logic [7:0] len_m1_values[5] = '{8'h00, 8'h01, 8'h7F, 8'hFE, 8'hFF};
 
     // Pulse sources onto the unit side, by cause bit
@@ -239,7 +240,6 @@ module tb_abq_csr;
       forever begin
         @(posedge bench.clk);
         if (!bench.rst_n && apb.pready) fail("PREADY high while rst_n is low");
-        sift_hold_model = bench.rst_n && sift.busy;
         if (bench.rst_n) begin
           if (tdc.preload_load) pulse_count[PULSE_LOAD]++;
           if (tdc.cal_start) begin
@@ -259,6 +259,7 @@ module tb_abq_csr;
           if (dma.error_clear) pulse_count[PULSE_ERROR_CLEAR]++;
           if (stats.snapshot) pulse_count[PULSE_SNAPSHOT]++;
           if (stats.resid_request) pulse_count[PULSE_RESID]++;
+          if (slot.config_write) pulse_count[PULSE_CONFIG_WRITE]++;
         end
       end
     endtask
@@ -488,6 +489,7 @@ module tb_abq_csr;
         add_reg($sformatf("GATE_GATES%0d", i), 16'h860 + 16'(4 * i), KIND_RO, '0, '0);
         add_reg($sformatf("GATE_HELD%0d", i), 16'h880 + 16'(4 * i), KIND_RO, '0, '0);
         add_reg($sformatf("GATE_LATE%0d", i), 16'h8A0 + 16'(4 * i), KIND_RO, '0, '0);
+        add_reg($sformatf("GATE_SKIPPED%0d", i), 16'h8C0 + 16'(4 * i), KIND_RO, '0, '0);
       end
       add_reg("SIFT_CTRL", 16'h900, KIND_RW, 32'h0000_0700, 32'h0000_0F03);
       add_reg("SIFT_MAP", 16'h904, KIND_RW, 32'h0, 32'hFFFF_FFFF);
@@ -549,7 +551,7 @@ module tb_abq_csr;
         16'h004: image = 32'h0001_0000;
         16'h00C: begin
           image[0] = tdc.tables_ready;
-          image[1] = dma.idle && !sift.busy;
+          image[1] = idle_model();
           image[2] = dma.error;
           image[3] = servo.locked;
           image[4] = fsync.fs_locked;
@@ -597,7 +599,7 @@ module tb_abq_csr;
         16'h734: image = dma.drop_ring;
         16'h738: image = dma.drop_buffer;
         16'h73C: image = dma.drop_bus;
-        16'h740: image = {23'd0, dma.bursts_outstanding, 2'd0, dma.error, dma.idle && !sift.busy};
+        16'h740: image = {23'd0, dma.bursts_outstanding, 2'd0, dma.error, idle_model()};
         16'h6C0: image = stats.slips;
         16'h6C4: image = stats.lock_losses;
         16'h6D0: image = stats.hist_drops;
@@ -613,6 +615,7 @@ module tb_abq_csr;
             if (addr == 16'h860 + 16'(4 * i)) image = gate.gates[i];
             if (addr == 16'h880 + 16'(4 * i)) image = gate.held[i];
             if (addr == 16'h8A0 + 16'(4 * i)) image = gate.late[i];
+            if (addr == 16'h8C0 + 16'(4 * i)) image = gate.skipped[i];
           end
           for (int i = 0; i < 9; i++) begin
             if (addr == 16'h080 + 16'(4 * i)) image = overflow_model[i];
@@ -751,11 +754,19 @@ module tb_abq_csr;
         gate.gates[i] = $urandom;
         gate.held[i]  = $urandom;
         gate.late[i]  = $urandom;
+        gate.skipped[i] = $urandom;
       end
       sift.busy   = 1'($urandom);
       sift.active = 1'($urandom);
+      sift.run_seen = 1'($urandom);
       for (int n = 0; n < SIFT_COUNTERS; n++) sift.counts[n] = $urandom;
     endtask
+
+    // Idle as firmware reads it: the DMA idle, the sifting unit empty and,
+    // with RUN = 0, no record of the run at the sifting unit's input
+    function logic idle_model();
+      return dma.idle && !sift.busy && (mirror[16'h008][0] || dma.error || !sift.run_seen);
+    endfunction
 
     // Every bench task returns just after a falling edge
     task bus_idle();
@@ -856,7 +867,7 @@ module tb_abq_csr;
     function logic write_refused(int index, logic [31:0] wdata, logic [3:0] strobe);
       logic [31:0] merged;
       case (regs[index].kind)
-        KIND_GUARDED: return mirror[16'h008][0] || !dma.idle || sift.busy;
+        KIND_GUARDED: return mirror[16'h008][0] || !idle_model();
         KIND_SKEW: return tdc.input_busy[(regs[index].addr - 16'h040) / 4]
             || merge.pending[(regs[index].addr - 16'h040) / 4];
         KIND_ARM: begin
@@ -880,6 +891,7 @@ module tb_abq_csr;
             regs[index].mask;
         if (regs[index].kind == KIND_ARM && |strobe[1:0]) arms_expected++;
         if (addr == 16'h914 && strobe != 4'h0) seed_mark_model = !seed_mark_model;
+        if (shapes_records(addr) && strobe != 4'h0) config_writes_expected++;
       end
       read_expect(addr, stored_image(index), regs[index].name);
       if (has_interface_image(addr)) begin
@@ -888,6 +900,11 @@ module tb_abq_csr;
       expect_equal({"seed mark after a write of ", regs[index].name}, 32'(slot.sift.seed_mark),
                    32'(seed_mark_model));
     endtask
+
+    // Registers whose writes the slot map marks at its commit
+    function logic shapes_records(logic [APB_ADDR_W-1:0] addr);
+      return addr inside {16'h400, 16'h404, 16'h408, [16'h900 : 16'h914]};
+    endfunction
 
     // Reset, with the bus idle unless told otherwise
     task apply_reset(int cycles);
@@ -970,6 +987,7 @@ module tb_abq_csr;
       apply_reset(3);
       dma.idle  = 1'b1;
       sift.busy = 1'b0;
+      sift.run_seen = 1'b0;
       foreach (regs[i]) begin
         if (!is_stored(regs[i].kind)) continue;
         if (regs[i].addr == 16'h008) continue;
@@ -983,16 +1001,12 @@ module tb_abq_csr;
       write_stored(find_reg(16'h008), 32'hFFFF_FFFF, 4'hE);
       write_stored(find_reg(16'h008), 32'h1, 4'h1);
       expect_equal("RUN to the slot map", 32'(slot.run), 1);
-      expect_equal("RUN to the DMA", 32'(dma.run), 1);
-      expect_equal("RUN to the sifting unit", 32'(sift.run), 1);
 
       // A refused write changes nothing, whatever its strobes
       write_stored(find_reg(16'h700), 32'hFFFF_FFFF, 4'hF);
       write_stored(find_reg(16'h71C), 32'h0000_0001, 4'h1);
       write_stored(find_reg(16'h008), 32'h0, 4'h1);
       expect_equal("RUN to the slot map", 32'(slot.run), 0);
-      expect_equal("RUN to the DMA", 32'(dma.run), 32'(sift_hold_model));
-      expect_equal("RUN to the sifting unit", 32'(sift.run), 0);
 
       // Self-clearing and write-only bits read 0
       write_expect(16'h028, 32'hFFFF_FFFE, 4'hF, 1'b0);
@@ -1365,6 +1379,7 @@ module tb_abq_csr;
       $display("test ring_guard");
       apply_reset(2);
       sift.busy = 1'b0;
+      sift.run_seen = 1'b0;
       for (int case_index = 0; case_index < 4; case_index++) begin
         dma.idle = case_index[0];
         write_stored(find_reg(16'h008), {31'd0, case_index[1]}, 4'hF);
@@ -1872,6 +1887,8 @@ module tb_abq_csr;
       logic slverr;
       $display("test random (%0d transfers)", transfers);
       apply_reset(2);
+      clear_pulse_counts();
+      config_writes_expected = 0;
       for (int n = 0; n < transfers; n++) begin
         index = $urandom_range(0, regs.size() - 1);
         if ($urandom_range(0, 7) == 0) randomize_status();
@@ -1905,6 +1922,37 @@ module tb_abq_csr;
       foreach (regs[i]) begin
         if (is_stored(regs[i].kind)) read_expect(regs[i].addr, stored_image(i), regs[i].name);
       end
+      expect_equal("config write pulses", 32'(pulse_count[PULSE_CONFIG_WRITE]),
+                   32'(config_writes_expected));
+    endtask
+
+    // Config write pulses: one per taken write with a strobe to FRAME_CFG,
+    // GATE_CFG, AP_WINDOW or a SIFT setting, in the cycle its value shows,
+    // the same value included, and none for other registers or refused
+    // writes. The decoy settings stay at their reset values.
+    task test_config_write();
+      $display("test config_write");
+      apply_reset(2);
+      clear_pulse_counts();
+      foreach (regs[i]) begin
+        if (!(regs[i].addr inside {16'h400, 16'h404, 16'h408, 16'h500, 16'h508, 16'h50C, 16'h580,
+                                   [16'h900 : 16'h914]}) || !is_stored(regs[i].kind)) begin
+          continue;
+        end
+        gate_write_timing(i, $urandom, 4'hF);
+        gate_write_timing(i, mirror[regs[i].addr], 4'hF);
+        gate_write_timing(i, $urandom, 4'($urandom));
+        gate_write_timing(i, $urandom, 4'h0);
+      end
+      clear_pulse_counts();
+      write_expect(16'h918, 32'h3, 4'hF, 1'b1);
+      write_expect(16'h940, 32'h0, 4'hF, 1'b1);
+      write_expect(16'h40C, 32'h0, 4'hF, 1'b1);
+      idle(2);
+      expect_equal("config write pulses of refused writes", 32'(pulse_count[PULSE_CONFIG_WRITE]),
+                   0);
+      expect_equal("decoy settings", 32'(slot.decoy), 32'(DECOY_CFG_RESET));
+      expect_equal("decoy write pulse", 32'(slot.decoy_write), 0);
     endtask
 
     // A write with its setup in cycle s shows on the gate interface from
@@ -1931,10 +1979,17 @@ module tb_abq_csr;
       expect_equal({regs[index].name, " PSLVERR"}, 32'(apb.pslverr), 0);
       expect_equal({regs[index].name, " at its interface in cycle s + 1"}, interface_image(addr),
                    old_value);
+      expect_equal({regs[index].name, " config write pulse in cycle s + 1"},
+                   32'(slot.config_write), 0);
       @(negedge bench.clk);
       bus_idle();
       expect_equal({regs[index].name, " at its interface in cycle s + 2"}, interface_image(addr),
                    new_value);
+      expect_equal({regs[index].name, " config write pulse in cycle s + 2"},
+                   32'(slot.config_write), 32'(shapes_records(addr) && strobe != 4'h0));
+      @(negedge bench.clk);
+      expect_equal({regs[index].name, " config write pulse in cycle s + 3"},
+                   32'(slot.config_write), 0);
       mirror[addr] = new_value;
       read_expect(addr, stored_image(index), regs[index].name);
     endtask
@@ -1973,6 +2028,7 @@ module tb_abq_csr;
           read_expect(16'h860 + 16'(4 * i), gate.gates[i], $sformatf("GATE_GATES%0d", i));
           read_expect(16'h880 + 16'(4 * i), gate.held[i], $sformatf("GATE_HELD%0d", i));
           read_expect(16'h8A0 + 16'(4 * i), gate.late[i], $sformatf("GATE_LATE%0d", i));
+          read_expect(16'h8C0 + 16'(4 * i), gate.skipped[i], $sformatf("GATE_SKIPPED%0d", i));
         end
       end
       write_expect(16'h804, 32'h3, 4'hF, 1'b1);
@@ -1980,13 +2036,15 @@ module tb_abq_csr;
       write_expect(16'h89C, 32'h0, 4'h1, 1'b1);
       write_expect(16'h8BC, 32'h0, 4'h8, 1'b1);
       read_expect(16'h8BC, gate.late[7], "GATE_LATE7 after a refused write");
+      write_expect(16'h8DC, 32'h0, 4'hF, 1'b1);
+      read_expect(16'h8DC, gate.skipped[7], "GATE_SKIPPED7 after a refused write");
 
       // Holes in the window
       for (int addr = 'h810; addr < 'h820; addr += 4) begin
         write_expect(APB_ADDR_W'(addr), $urandom, 4'hF, 1'b1);
       end
       write_expect(16'h802, 32'h1, 4'hF, 1'b1);
-      write_expect(16'h8C0, 32'h1, 4'hF, 1'b1);
+      write_expect(16'h8E0, 32'h1, 4'hF, 1'b1);
       read_expect(16'h800, mirror[16'h800], "GATE_CTRL after writes to holes");
 
       // A late pulse sets its cause in the next cycle and raises irq a cycle later
@@ -2011,7 +2069,7 @@ module tb_abq_csr;
     endtask
 
     // Sifting registers: interface timing, the seed mark, status and counts,
-    // RUN to the sifting unit, and BUSY in the DMA's RUN, idle and guard
+    // and BUSY and the record path's run state in idle and the ring guard
     task test_sift();
       logic [31:0] rdata;
       logic slverr;
@@ -2019,6 +2077,7 @@ module tb_abq_csr;
       $display("test sift");
       apply_reset(2);
       sift.busy = 1'b0;
+      sift.run_seen = 1'b0;
       dma.idle  = 1'b1;
       foreach (regs[i]) begin
         if (regs[i].addr < 16'h900 || !is_stored(regs[i].kind)) continue;
@@ -2079,18 +2138,30 @@ module tb_abq_csr;
       write_expect(16'h901, 32'h1, 4'hF, 1'b1);
       read_expect(16'h900, mirror[16'h900], "SIFT_CTRL after writes to holes");
 
-      // DMA_IDLE and DMA_STAT.IDLE need the sifting unit empty
-      for (int combination = 0; combination < 4; combination++) begin
+      // DMA_IDLE and DMA_STAT.IDLE need the DMA idle, the sifting unit empty
+      // and, with RUN = 0, no record of the run at the sifting unit's input
+      for (int combination = 0; combination < 16; combination++) begin
+        if (combination[3] != mirror[16'h008][0]) begin
+          write_stored(find_reg(16'h008), 32'(combination[3]), 4'hF);
+        end
         dma.idle  = combination[0];
         sift.busy = combination[1];
+        sift.run_seen = combination[2];
         read_expect(16'h00C, status_image(16'h00C), "STATUS with BUSY");
         read_expect(16'h740, status_image(16'h740), "DMA_STAT with BUSY");
-        expect_equal($sformatf("DMA_IDLE, idle %0d busy %0d", combination[0], combination[1]),
-                     32'(status_image(16'h00C) >> 1) & 32'h1, 32'(combination == 1));
+        expect_equal($sformatf("DMA_IDLE, idle %0d busy %0d run seen %0d RUN %0d", combination[0],
+                               combination[1], combination[2], combination[3]),
+                     32'(status_image(16'h00C) >> 1) & 32'h1,
+                     32'(combination[1:0] == 2'b01 && (combination[3] || dma.error
+                         || !combination[2])));
       end
+      write_stored(find_reg(16'h008), 32'h0, 4'hF);
+      sift.run_seen = 1'b0;
 
-      // The ring guard refuses a write while the sifting unit is busy
+      // The ring guard refuses a write while the sifting unit is busy, and
+      // while a record of the run can still be at its input
       dma.idle  = 1'b1;
+      dma.error = 1'b0;
       sift.busy = 1'b1;
       idle(2);
       write_stored(find_reg(16'h700), 32'h1234_5600, 4'hF);
@@ -2099,51 +2170,14 @@ module tb_abq_csr;
       write_stored(find_reg(16'h71C), 32'h1, 4'hF);
       expect_equal("WB_EN kept while the sifting unit is busy", 32'(dma.wb_enable), 0);
       sift.busy = 1'b0;
+      sift.run_seen = 1'b1;
+      idle(1);
+      write_stored(find_reg(16'h700), 32'h1234_5600, 4'hF);
+      expect_equal("RING_BASE kept while the run drains", dma.ring_base[31:0], 32'h0000_0000);
+      sift.run_seen = 1'b0;
       idle(1);
       write_stored(find_reg(16'h700), 32'h1234_5600, 4'hF);
       expect_equal("RING_BASE once the sifting unit is empty", dma.ring_base[31:0], 32'h1234_5600);
-
-      // RUN reaches the sifting unit at once, and the DMA sees it fall only in
-      // the cycle after BUSY falls
-      write_stored(find_reg(16'h008), 32'h1, 4'hF);
-      expect_equal("RUN to the sifting unit", 32'(sift.run), 1);
-      expect_equal("RUN to the DMA", 32'(dma.run), 1);
-      sift.busy = 1'b1;
-      write_stored(find_reg(16'h008), 32'h0, 4'hF);
-      expect_equal("RUN to the sifting unit after the clear", 32'(sift.run), 0);
-      for (int cycle = 0; cycle < 6; cycle++) begin
-        expect_equal($sformatf("RUN to the DMA while busy, cycle %0d", cycle), 32'(dma.run), 1);
-        @(negedge bench.clk);
-      end
-      sift.busy = 1'b0;
-      expect_equal("RUN to the DMA in the cycle BUSY falls", 32'(dma.run), 1);
-      @(negedge bench.clk);
-      expect_equal("RUN to the DMA in the cycle after", 32'(dma.run), 0);
-
-      // A single busy cycle holds the DMA's RUN for exactly one cycle
-      sift.busy = 1'b1;
-      @(negedge bench.clk);
-      sift.busy = 1'b0;
-      expect_equal("RUN to the DMA after one busy cycle", 32'(dma.run), 1);
-      @(negedge bench.clk);
-      expect_equal("RUN to the DMA two cycles after it", 32'(dma.run), 0);
-
-      // With the sifting unit idle the DMA sees RUN in the cycle it changes
-      write_expect(16'h008, 32'h1, 4'hF, 1'b0);
-      expect_equal("RUN to the DMA with the sifting unit idle", 32'(dma.run), 1);
-      apb.psel   = 1'b1;
-      apb.pwrite = 1'b1;
-      apb.paddr  = 16'h008;
-      apb.pwdata = 32'h0;
-      apb.pstrb  = 4'hF;
-      @(negedge bench.clk);
-      apb.penable = 1'b1;
-      expect_equal("RUN to the DMA in the access cycle", 32'(dma.run), 1);
-      @(negedge bench.clk);
-      bus_idle();
-      expect_equal("RUN register after the write", 32'(dut.run), 0);
-      expect_equal("RUN to the DMA after the write", 32'(dma.run), 0);
-      mirror[16'h008] = 32'h0;
     endtask
 
     function logic selected(string name);
@@ -2241,6 +2275,7 @@ module tb_abq_csr;
       if (selected("skew_timing")) test_skew_timing();
       if (selected("gate")) test_gate();
       if (selected("sift")) test_sift();
+      if (selected("config_write")) test_config_write();
       if (selected("random")) test_random();
 
       idle(4);

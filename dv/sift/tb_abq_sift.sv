@@ -1,5 +1,6 @@
-// Sifting unit testbench: a slot-map-like record stream in, every output word
-// and every count checked against a reference model of the specification
+// Sifting unit testbench: a slot-map-like record stream in, every output word,
+// every count and the decoy tap checked against a reference model of the
+// specification
 module tb_abq_sift #(
     parameter int unsigned COUNT_W = 32
 );
@@ -7,9 +8,9 @@ module tb_abq_sift #(
 
   localparam int unsigned WATCHDOG_CYCLES = 2000000;
   localparam longint unsigned COUNT_MAX = (64'd1 << COUNT_W) - 1;
-  localparam int LATENCY_MIN = 4;
-  localparam int LATENCY_MAX = 6;
-  localparam int END_OF_RUN_MAX = 7;
+  localparam int LATENCY_MIN = 5;
+  localparam int LATENCY_MAX = 7;
+  localparam int END_OF_RUN_MAX = 9;
 
   logic clk = 1'b0;
   logic rst_n = 1'b0;
@@ -18,6 +19,7 @@ module tb_abq_sift #(
   abq_record_if out_rec ();
   abq_sift_ctl_if ctl ();
   abq_stats_ctl_if snapshot ();
+  abq_decoy_tap_if tap ();
 
   abq_sift #(
       .COUNT_W(COUNT_W)
@@ -27,7 +29,8 @@ module tb_abq_sift #(
       .in      (in_rec),
       .out     (out_rec),
       .ctl     (ctl),
-      .snapshot(snapshot)
+      .snapshot(snapshot),
+      .tap     (tap)
   );
 
   always #1.302 clk = !clk;
@@ -38,9 +41,15 @@ module tb_abq_sift #(
 
   typedef struct {
     record_t word;
+    int slot_class;
     bit frame_first;
     bit timed;
     longint arrival;
+    int run_id;
+    bit passed;
+    bit run_last;
+    longint end_at;
+    longint pop_cycle;
   } expect_t;
 
   expect_t expected[$];
@@ -55,6 +64,29 @@ module tb_abq_sift #(
   bit g_multi;
   bit g_mixed;
   bit g_squash;
+  int g_class;
+
+  // Decoy tap: closed groups with their class, basis and outcome, frame
+  // starts and ends of run, in stream order, each due three cycles after
+  // the input cycle that closed or carried it
+  typedef enum {
+    TAP_ITEM_EVENT,
+    TAP_ITEM_SQUASHED,
+    TAP_ITEM_DROPPED,
+    TAP_ITEM_FRAME_START,
+    TAP_ITEM_RUN_END
+  } tap_item_e;
+
+  typedef struct {
+    tap_item_e item;
+    int slot_class;
+    int basis;
+    longint due;
+  } tap_expect_t;
+
+  tap_expect_t tap_expected[$];
+  longint tap_groups_seen;
+  longint tap_marks_seen;
 
   // Open word
   bit w_open;
@@ -91,7 +123,19 @@ module tb_abq_sift #(
   longint end_of_run_worst;
   longint run_fall_cycle;
   bit run_fall_open;
+  int run_fall_id;
   int queue_high;
+
+  // Run state on the record path: falls at the input and the output, and
+  // the end of a run the unit still holds
+  int input_falls;
+  int output_falls;
+  bit out_run_before;
+  int model_popped;
+  longint gap_cycle;
+  longint end_cycle;
+  longint owed_until;
+  longint owed_check;
 
   function automatic void add_count(longint cycle, int index, int amount);
     if (!count_log.exists(cycle)) begin
@@ -101,8 +145,18 @@ module tb_abq_sift #(
     total_count[index] += amount;
   endfunction
 
+  function automatic void push_tap(tap_item_e item, int slot_class, int basis, longint cycle);
+    tap_expect_t entry;
+    entry.item = item;
+    entry.slot_class = slot_class;
+    entry.basis = basis;
+    entry.due = cycle + 3;
+    tap_expected.push_back(entry);
+  endfunction
+
   function automatic void model_reset();
     expected.delete();
+    tap_expected.delete();
     g_open = 0;
     w_open = 0;
     generator = 32'd1;
@@ -111,6 +165,61 @@ module tb_abq_sift #(
     interval_start = 0;
     for (int k = 0; k < SIFT_COUNTERS; k++) copy_count[k] = 0;
     run_fall_open = 0;
+    input_falls = 0;
+    output_falls = 0;
+    out_run_before = 0;
+    model_popped = 0;
+    gap_cycle = -10;
+    end_cycle = -10;
+    owed_until = -10;
+    owed_check = -10;
+  endfunction
+
+  // Output queue by the specification's rules: a word closed by the input of
+  // cycle t can leave from t + 4, two a cycle, a frame start alone, the last
+  // word of a run last in its cycle, and nothing in the cycle after it
+  function automatic void model_pop(longint cycle);
+    int taken;
+    if (model_popped < expected.size() && expected[model_popped].passed) begin
+      while (model_popped < expected.size() && expected[model_popped].passed) begin
+        expected[model_popped].pop_cycle = cycle;
+        model_popped++;
+      end
+      return;
+    end
+    if (gap_cycle == cycle) return;
+    taken = 0;
+    while (taken < 2 && model_popped < expected.size()
+           && expected[model_popped].arrival + 4 <= cycle) begin
+      expect_t entry;
+      entry = expected[model_popped];
+      if (taken == 1 && entry.frame_first) break;
+      expected[model_popped].pop_cycle = cycle;
+      model_popped++;
+      taken++;
+      if (entry.run_last) begin
+        if (cycle >= entry.end_at + 3) gap_cycle = cycle + 1;
+        break;
+      end
+      if (entry.frame_first) begin
+        expected[model_popped].pop_cycle = cycle;
+        model_popped++;
+        break;
+      end
+    end
+  endfunction
+
+  // End of a run that reaches the unit: the run's last word is marked, and
+  // an end with no word that meets the gap of the run before is shown after
+  // it
+  function automatic void model_end(longint cycle);
+    end_cycle = cycle;
+    if (expected.size() > 0 && expected[expected.size()-1].run_id == input_falls) begin
+      expected[expected.size()-1].run_last = 1;
+      expected[expected.size()-1].end_at = cycle;
+    end else begin
+      owed_check = cycle + 3;
+    end
   endfunction
 
   function automatic bit [31:0] xorshift(bit [31:0] x);
@@ -137,18 +246,25 @@ module tb_abq_sift #(
     return word;
   endfunction
 
-  function automatic void push_word(record_t word, bit frame_first, bit timed, longint arrival);
+  function automatic void push_word(record_t word, int slot_class, bit frame_first, bit timed,
+                                    longint arrival);
     expect_t entry;
     entry.word = word;
+    entry.slot_class = slot_class;
     entry.frame_first = frame_first;
     entry.timed = timed;
     entry.arrival = arrival;
+    entry.run_id = input_falls;
+    entry.passed = bypass_now;
+    entry.run_last = 0;
+    entry.end_at = 0;
+    entry.pop_cycle = -1;
     expected.push_back(entry);
   endfunction
 
   function automatic void close_word(longint cycle);
     if (w_open) begin
-      push_word(sifted_word(), 0, 0, cycle);
+      push_word(sifted_word(), 0, 0, 0, cycle);
       add_count(cycle + 2, SIFT_CNT_WORDS, 1);
       w_open = 0;
     end
@@ -180,6 +296,7 @@ module tb_abq_sift #(
     g_open = 0;
     if (g_multi && !g_squash) begin
       add_count(cycle + 2, SIFT_CNT_MULTI_DROP, 1);
+      push_tap(TAP_ITEM_DROPPED, g_class, g_basis, cycle);
       return;
     end
     basis = g_basis;
@@ -191,6 +308,7 @@ module tb_abq_sift #(
       if (g_mixed) basis = generator[1];
     end
     add_count(cycle + 2, SIFT_CNT_EVENTS0 + 2 * basis + bit_value, 1);
+    push_tap(g_multi ? TAP_ITEM_SQUASHED : TAP_ITEM_EVENT, g_class, basis, cycle);
     add_event(g_slot, g_check, (int'(g_multi) << 2) | (basis << 1) | bit_value, cycle);
   endfunction
 
@@ -201,14 +319,17 @@ module tb_abq_sift #(
   // One cycle of input, in stream order
   function automatic void model_cycle(longint cycle, bit run_now, logic [1:0] valid,
                                       record_t word[2], int mapped[2], bit covered[2],
-                                      bit frame_start, sift_cfg_t cfg);
+                                    int slot_class[2],
+                                    bit frame_start,
+                                    sift_cfg_t cfg);
     bit any_record;
     any_record = 0;
     if (frame_start && valid == 2'b11) begin
       close_group(cycle);
       close_word(cycle);
-      push_word(word[0], 1, !bypass_now, cycle);
-      push_word(word[1], 0, !bypass_now, cycle);
+      push_tap(TAP_ITEM_FRAME_START, 0, 0, cycle);
+      push_word(word[0], slot_class[0], 1, !bypass_now, cycle);
+      push_word(word[1], slot_class[1], 0, !bypass_now, cycle);
       any_record = 1;
     end else begin
       for (int lane = 0; lane < 2; lane++) begin
@@ -224,7 +345,7 @@ module tb_abq_sift #(
             || (cfg.drop.in_marker && word[lane][58]) || (cfg.drop.out_of_gate && !word[lane][59]);
         if (!cfg.enable || setting.kind == SIFT_RAW) begin
           close_word(cycle);
-          push_word(word[lane], 0, !bypass_now, cycle);
+          push_word(word[lane], slot_class[lane], 0, !bypass_now, cycle);
           any_record = 1;
         end else if (setting.kind == SIFT_DROP) begin
           add_count(cycle, SIFT_CNT_MODE_DROP, 1);
@@ -268,6 +389,7 @@ module tb_abq_sift #(
               g_multi = 0;
               g_mixed = 0;
               g_squash = cfg.squash;
+              g_class = slot_class[lane];
             end
           end
         end
@@ -353,6 +475,7 @@ module tb_abq_sift #(
   bit run_now;
   bit run_before;
   int run_off_left;
+  int run_on_age;
   bit take_now;
 
   function automatic sift_window_t random_window();
@@ -478,6 +601,7 @@ module tb_abq_sift #(
 
   logic [1:0] drive_valid;
   record_t drive_word[2];
+  int drive_class[2];
   int drive_mapped[2];
   bit drive_covered[2];
   bit drive_frame_start;
@@ -527,6 +651,25 @@ module tb_abq_sift #(
 
   bit held_before;
   bit bypass_expected;
+  bit bypass_check;
+  bit busy_due;
+  bit busy_check;
+  bit active_due;
+  bit active_check;
+  bit run_seen_model;
+  bit run_seen_check;
+  logic [1:0] in_valid_now;
+  logic [1:0] input_valid_before;
+  bit in_frame_start_now;
+  bit frame_start_before;
+  record_t in_word_now[2];
+  record_t input_word_before[2];
+  logic [SLOT_W-1:0] in_mapped_now[2];
+  logic [SLOT_W-1:0] input_mapped_before[2];
+  bit in_covered_now[2];
+  bit input_covered_before[2];
+  logic [DECOY_CLASS_W-1:0] in_class_now[2];
+  logic [DECOY_CLASS_W-1:0] input_class_before[2];
   logic [1:0] valid_now;
   bit force_take;
   longint last_busy_cycle;
@@ -542,9 +685,11 @@ module tb_abq_sift #(
 
     // RUN: the register, and the slot map's gate one cycle behind
     run_before = run_now;
-    if (stimulus_on && run_now && $urandom_range(0, 9999) < run_stop_percent) begin
+    run_on_age = run_now ? run_on_age + 1 : 0;
+    if (stimulus_on && run_now && run_on_age >= 2 && $urandom_range(0, 9999) < run_stop_percent)
+    begin
       run_now = 0;
-      run_off_left = $urandom_range(2, 40);
+      run_off_left = $urandom_range(1, 40);
     end else if (!run_now && run_off_left > 0) begin
       run_off_left--;
       if ($urandom_range(0, 3) == 0) cfg_now = random_cfg(cfg_now);
@@ -562,20 +707,65 @@ module tb_abq_sift #(
       in_rec.covered[lane] = drive_covered[lane];
     end
     in_rec.sift_cfg = cfg_now;
-    ctl.run = run_now;
+    in_rec.run = run_before;
+    for (int lane = 0; lane < 2; lane++) begin
+      drive_class[lane] = $urandom_range(0, DECOY_CLASSES - 1);
+      in_rec.slot_class[lane] = DECOY_CLASS_W'(drive_class[lane]);
+    end
+    in_rec.restart = 1'b0;
+    in_rec.reconfig = 1'b0;
+    in_rec.decoy_cfg = DECOY_CFG_RESET;
     snapshot.take = take_now;
 
+    // What the output register holds now was sent in the cycle before
+    busy_check = busy_due;
+    active_check = active_due;
+    run_seen_check = run_seen_model;
+    bypass_check = bypass_expected && !in_reset;
+    input_valid_before = in_valid_now;
+    frame_start_before = in_frame_start_now;
+    for (int lane = 0; lane < 2; lane++) begin
+      input_word_before[lane] = in_word_now[lane];
+      input_mapped_before[lane] = in_mapped_now[lane];
+      input_covered_before[lane] = in_covered_now[lane];
+      input_class_before[lane] = in_class_now[lane];
+    end
+    in_valid_now = drive_valid;
+    in_frame_start_now = drive_frame_start;
+    for (int lane = 0; lane < 2; lane++) begin
+      in_word_now[lane] = drive_word[lane];
+      in_mapped_now[lane] = SLOT_W'(drive_mapped[lane]);
+      in_covered_now[lane] = drive_covered[lane];
+      in_class_now[lane] = in_rec.slot_class[lane];
+    end
+
     if (!in_reset) begin
-      held_before = expected.size() > 0 || g_open || w_open;
+      if (owed_check == cycle_number && gap_cycle == cycle_number) owed_until = cycle_number + 2;
+      held_before = model_popped < expected.size() || g_open || w_open
+          || cycle_number <= end_cycle + 3 || cycle_number == gap_cycle || cycle_number <= owed_until;
+      if (debug) begin
+        $display("cycle %0d unpopped %0d g %0d w %0d valid %b run %0d", cycle_number,
+                 expected.size() - model_popped, g_open, w_open, drive_valid, run_before);
+      end
       bypass_expected = !held_before && !cfg_now.enable;
       bypass_now = bypass_expected;
+      busy_due = held_before || (!bypass_expected && (|drive_valid || (run_seen_model && !run_before)));
+      active_due = cfg_now.enable;
       if (!run_now && run_before) begin
         run_fall_cycle = cycle_number;
         run_fall_open  = 1;
+        run_fall_id = input_falls;
       end
-      model_cycle(cycle_number, run_now, drive_valid, drive_word, drive_mapped, drive_covered,
-                  drive_frame_start, cfg_now);
+      model_cycle(cycle_number, run_before, drive_valid, drive_word, drive_mapped, drive_covered,
+            drive_class, drive_frame_start, cfg_now);
+      if (run_seen_model && !run_before) begin
+        if (!bypass_expected) model_end(cycle_number);
+        push_tap(TAP_ITEM_RUN_END, 0, 0, cycle_number);
+        input_falls++;
+      end
+      model_pop(cycle_number);
     end
+    run_seen_model = in_reset ? 1'b0 : run_before;
   end
 
   function automatic void fail(string what);
@@ -586,6 +776,7 @@ module tb_abq_sift #(
   always @(negedge clk) begin
     if (!in_reset && rst_n) begin
       check_output();
+      check_tap();
       check_status();
       for (int k = 0; k < SIFT_COUNTERS; k++) begin
         if (longint'(ctl.counts[k]) != copy_count[k]) begin
@@ -598,17 +789,33 @@ module tb_abq_sift #(
   task automatic check_output();
     if (out_rec.valid[1] && !out_rec.valid[0]) fail("lane 1 valid without lane 0");
     if (out_rec.frame_start && out_rec.valid != 2'b11) fail("frame start without both lanes");
-    if (bypass_expected) begin
+    if (out_rec.valid != '0 && !out_rec.run) fail("a word left with the run state low");
+    if (bypass_check) begin
       bypass_cycles++;
-      if (out_rec.valid !== in_rec.valid || out_rec.frame_start !== in_rec.frame_start)
-        fail("a cycle that is not sifted did not pass straight through");
+      if (out_rec.valid !== input_valid_before || out_rec.frame_start !== frame_start_before)
+        fail("a cycle that is not sifted did not pass through in one cycle");
       for (int lane = 0; lane < 2; lane++) begin
-        if (in_rec.valid[lane] && (out_rec.word[lane] !== in_rec.word[lane]
-            || out_rec.mapped_slot[lane] !== in_rec.mapped_slot[lane]
-            || out_rec.covered[lane] !== in_rec.covered[lane]))
+        if (input_valid_before[lane] && (out_rec.word[lane] !== input_word_before[lane]
+            || out_rec.mapped_slot[lane] !== input_mapped_before[lane]
+            || out_rec.covered[lane] !== input_covered_before[lane]
+            || out_rec.slot_class[lane] !== input_class_before[lane]))
           fail("a record that is not sifted changed on its way through");
       end
     end
+
+    // The run state falls once per end of run at the input, after the run's
+    // last word
+    if (out_run_before && !out_rec.run) begin
+      if (output_falls >= input_falls) fail("the run state fell with no end of run at the input");
+      foreach (expected[index]) begin
+        if (expected[index].run_id <= output_falls) begin
+          fail($sformatf("the run state fell before word %h of its run", expected[index].word));
+          break;
+        end
+      end
+      output_falls++;
+    end
+    out_run_before = out_rec.run;
     for (int lane = 0; lane < 2; lane++) begin
       expect_t entry;
       if (!out_rec.valid[lane]) continue;
@@ -617,8 +824,30 @@ module tb_abq_sift #(
         continue;
       end
       entry = expected.pop_front();
+      if (model_popped == 0) begin
+        fail($sformatf("word %h left before the model's queue let it", entry.word));
+      end else begin
+        model_popped--;
+      end
+      if (entry.pop_cycle + 1 != cycle_number) begin
+        fail($sformatf("word %h left at cycle %0d, the model's queue at %0d", entry.word,
+                       cycle_number, entry.pop_cycle + 1));
+      end
+      if (entry.run_id != output_falls) begin
+        fail($sformatf("word %h of run %0d left after %0d falls of the run state", entry.word,
+                       entry.run_id, output_falls));
+      end
       if (out_rec.word[lane] !== entry.word) begin
         fail($sformatf("lane %0d word %h, model %h", lane, out_rec.word[lane], entry.word));
+      end
+      if (out_rec.slot_class[lane] !== DECOY_CLASS_W'(entry.slot_class)) begin
+        fail($sformatf(
+             "lane %0d word %h left with class %0d, model %0d",
+             lane,
+             entry.word,
+             out_rec.slot_class[lane],
+             entry.slot_class
+             ));
       end
       if (entry.frame_first && !(lane == 0 && out_rec.frame_start)) begin
         fail("frame start not on lane 0 of a frame-start cycle");
@@ -642,18 +871,83 @@ module tb_abq_sift #(
     if (expected.size() > queue_high) queue_high = expected.size();
   endtask
 
+  // The tap in its cycle: the groups on lanes 0 and 1, then a frame start or
+  // the end of a run, each the next the model expects and due now
+  function automatic void tap_next(tap_item_e item, int slot_class, int basis);
+    tap_expect_t entry;
+    if (tap_expected.size() == 0 || tap_expected[0].due > cycle_number) begin
+      fail($sformatf(
+           "tap item %s (class %0d basis %0d) the model does not expect now",
+           item.name(),
+           slot_class,
+           basis
+           ));
+      return;
+    end
+    entry = tap_expected.pop_front();
+    if (entry.due != cycle_number || entry.item != item || entry.slot_class != slot_class
+        || (item <= TAP_ITEM_DROPPED && entry.basis != basis)) begin
+      fail($sformatf(
+           "tap item %s class %0d basis %0d, model %s class %0d basis %0d due at %0d",
+           item.name(),
+           slot_class,
+           basis,
+           entry.item.name(),
+           entry.slot_class,
+           entry.basis,
+           entry.due
+           ));
+    end
+  endfunction
+
+  task automatic check_tap();
+    if (tap.valid[1] && !tap.valid[0]) fail("tap lane 1 valid without lane 0");
+    if (tap.frame_start && tap.run_end) fail("tap frame start and end of run in one cycle");
+    for (int lane = 0; lane < 2; lane++) begin
+      tap_item_e item;
+      if (!tap.valid[lane]) continue;
+      case (tap.kind[lane].name())
+        "TAP_EVENT": item = TAP_ITEM_EVENT;
+        "TAP_SQUASHED": item = TAP_ITEM_SQUASHED;
+        "TAP_DROPPED": item = TAP_ITEM_DROPPED;
+        default: begin
+          fail($sformatf("tap lane %0d kind %0d is no kind", lane, tap.kind[lane]));
+          item = TAP_ITEM_DROPPED;
+        end
+      endcase
+      tap_groups_seen++;
+      tap_next(item, int'(tap.slot_class[lane]), int'(tap.basis[lane]));
+    end
+    if (tap.frame_start) begin
+      tap_marks_seen++;
+      tap_next(TAP_ITEM_FRAME_START, 0, 0);
+    end
+    if (tap.run_end) begin
+      tap_marks_seen++;
+      tap_next(TAP_ITEM_RUN_END, 0, 0);
+    end
+    if (tap_expected.size() > 0 && tap_expected[0].due < cycle_number) begin
+      fail($sformatf(
+           "tap item %s due at %0d never came", tap_expected[0].item.name(), tap_expected[0].due));
+      void'(tap_expected.pop_front());
+    end
+  endtask
+
   task automatic check_status();
     bit busy_expected;
-    busy_expected = held_before || (|in_rec.valid && !bypass_expected);
-    // A group that closes with nothing to send (a dropped multi-click) is
-    // still held by the unit for the two cycles it takes to close it
+    // BUSY shows what the unit held or took in the cycle before. A group
+    // that closes with nothing to send (a dropped multi-click) is still held
+    // for the two cycles it takes to close it.
+    busy_expected = busy_check;
     if (busy_expected) last_busy_cycle = cycle_number;
     if (busy_expected && !ctl.busy) fail("idle while the model holds a record, group or word");
-    if (!busy_expected && ctl.busy && cycle_number - last_busy_cycle > 2) begin
+    if (!busy_expected && ctl.busy && cycle_number - last_busy_cycle > 3) begin
       fail("busy with nothing held");
     end
-    if (ctl.active !== in_rec.sift_cfg.enable) fail("active is not the committed enable");
-    if (run_fall_open && expected.size() == 0 && !g_open && !w_open) begin
+    if (ctl.active !== active_check) fail("active is not the committed enable");
+    if (ctl.run_seen !== run_seen_check) fail("the run state seen is not the input's");
+    if (run_fall_open && input_falls > run_fall_id
+        && (expected.size() == 0 || expected[0].run_id > run_fall_id)) begin
       longint took;
       took = cycle_number - run_fall_cycle;
       if (took > end_of_run_worst) end_of_run_worst = took;
@@ -684,6 +978,12 @@ module tb_abq_sift #(
     run_now = 0;
     run_before = 0;
     run_off_left = 0;
+    run_on_age = 0;
+    in_valid_now = '0;
+    in_frame_start_now = 0;
+    busy_due = 0;
+    active_due = 0;
+    bypass_expected = 0;
     take_now = 0;
     force_take = 0;
     pending.delete();
@@ -733,7 +1033,13 @@ module tb_abq_sift #(
     run_now = 0;
     wait_cycles(40);
     if (expected.size() != 0) fail($sformatf("%0d words never left", expected.size()));
+    if (tap_expected.size() != 0) fail($sformatf("%0d tap items never came", tap_expected.size()));
     if (ctl.busy) fail("busy after the drain");
+    if (output_falls != input_falls) begin
+      fail($sformatf("the run state fell %0d times at the output for %0d ends of run", output_falls,
+                     input_falls));
+    end
+    if (out_rec.run) fail("the run state is still high after the drain");
   endtask
 
   task automatic start_sifting();
@@ -761,7 +1067,11 @@ module tb_abq_sift #(
     in_rec.mapped_slot = '0;
     in_rec.covered = '0;
     in_rec.sift_cfg = '0;
-    ctl.run = 0;
+    in_rec.run = 0;
+    in_rec.slot_class = '0;
+    in_rec.restart = 0;
+    in_rec.reconfig = 0;
+    in_rec.decoy_cfg = DECOY_CFG_RESET;
     snapshot.take = 0;
     for (int k = 0; k < SIFT_COUNTERS; k++) total_count[k] = 0;
     default_knobs();
@@ -936,6 +1246,8 @@ module tb_abq_sift #(
              events_out, raw_out, frames_out, bypass_cycles);
     $display("FIGURE latency %0d to %0d cycles, end of run %0d cycles, model backlog %0d",
              latency_low, latency_high, end_of_run_worst, queue_high);
+    $display("FIGURE tap groups %0d, frame starts and ends of run %0d", tap_groups_seen,
+             tap_marks_seen);
     $display("FIGURE counts events %0d %0d %0d %0d squashed %0d multi_drop %0d flag %0d",
              total_count[0], total_count[1], total_count[2], total_count[3], total_count[4],
              total_count[5], total_count[6]);

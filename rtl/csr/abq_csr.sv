@@ -70,6 +70,7 @@ module abq_csr (
   logic [APB_DATA_W-1:0] sift_rdata;
   logic sift_hit;
   logic sift_error;
+  logic sift_write;
 
   logic table_hit;
   logic table_done;
@@ -146,8 +147,12 @@ module abq_csr (
       || tdc_error || servo_error || slot_error || dma_error || stats_error || gate_error
       || sift_error;
 
-  // The DMA counts as idle only once the sifting unit holds nothing
-  assign dma_idle = dma.idle && !sift.busy;
+  // Idle as firmware reads it: the DMA idle, the sifting unit empty, and with
+  // RUN = 0 no record of the run left at the sifting unit's input or on its
+  // way past it, which its copy of the run state shows for the first two
+  // cycles after RUN falls. The DMA's error state drops such records, so
+  // they leave IDLE set there.
+  assign dma_idle = dma.idle && !sift.busy && (run || dma.error || !sift.run_seen);
 
   // Identity, RUN and STATUS
   always_comb begin
@@ -270,6 +275,7 @@ module abq_csr (
       .hit         (slot_hit),
       .error       (slot_error),
       .run         (run),
+      .sift_write  (sift_write),
       .slot        (slot),
       .fsync       (fsync),
       .fs_hist_drop(fs_hist_drop)
@@ -287,7 +293,7 @@ module abq_csr (
       .hit         (dma_hit),
       .error       (dma_error),
       .run         (run),
-      .sift_busy   (sift.busy),
+      .idle        (dma_idle),
       .dma         (dma)
   );
 
@@ -324,20 +330,23 @@ module abq_csr (
   );
 
   abq_csr_sift u_sift (
-      .clk         (clk),
-      .rst_n       (rst_n),
-      .addr        (apb.paddr),
-      .write       (apb.pwrite),
-      .wdata       (apb.pwdata),
-      .wmask       (wmask),
-      .write_commit(write_commit),
-      .rdata       (sift_rdata),
-      .hit         (sift_hit),
-      .error       (sift_error),
-      .sift        (sift),
-      .settings    (slot.sift)
+      .clk           (clk),
+      .rst_n         (rst_n),
+      .addr          (apb.paddr),
+      .write         (apb.pwrite),
+      .wdata         (apb.pwdata),
+      .wmask         (wmask),
+      .write_commit  (write_commit),
+      .rdata         (sift_rdata),
+      .hit           (sift_hit),
+      .error         (sift_error),
+      .sift          (sift),
+      .settings      (slot.sift),
+      .settings_write(sift_write)
   );
 
-  assign sift.run = run;
+  // No decoy register bank yet: the slot map commits the reset settings
+  assign slot.decoy = DECOY_CFG_RESET;
+  assign slot.decoy_write = 1'b0;
 
 endmodule

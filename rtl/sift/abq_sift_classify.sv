@@ -1,17 +1,19 @@
 // Input stage of the sifting unit. Each lane's detection record is sorted by
 // its input's SIFT_MAP nibble into raw, kept (with basis and bit) or dropped,
 // using the settings committed for its frame, and registered together with
-// the frame start, the end of a run and a seed change. The record counts of
+// the frame start, the end of a run (the first cycle of rec.run = 0) and a
+// seed change. The record counts of
 // the cycle are registered alongside, so they line up with the stats take.
 module abq_sift_classify (
     input logic clk,
     input logic rst_n,
     input logic enter,
-    input logic run,
+    input logic run_end,
     input logic [abq_pkg::LANES-1:0] valid,
     input abq_pkg::record_t [abq_pkg::LANES-1:0] word,
     input logic [abq_pkg::LANES-1:0][abq_pkg::SLOT_W-1:0] mapped_slot,
     input logic [abq_pkg::LANES-1:0] covered,
+    input logic [abq_pkg::LANES-1:0][abq_pkg::DECOY_CLASS_W-1:0] slot_class,
     input logic frame_start,
     input abq_pkg::sift_cfg_t cfg,
     output abq_sift_pkg::classified_t classified,
@@ -29,7 +31,7 @@ module abq_sift_classify (
     next = '0;
     counts_next = '0;
     next.frame_start = enter && frame_start;
-    next.finish = !run;
+    next.run_end = enter && run_end;
     next.squash = cfg.squash;
     next.reload = cfg.seed_mark != mark_seen;
     next.seed = cfg.seed;
@@ -52,6 +54,7 @@ module abq_sift_classify (
       next.lanes[lane].mapped_slot = mapped_slot[lane];
       next.lanes[lane].slot = word[lane][REC_SLOT_LSB+:SLOT_W];
       next.lanes[lane].check = word[lane][REC_FRAME_LSB+:SIFT_CHECK_W];
+      next.lanes[lane].slot_class = slot_class[lane];
       next.lanes[lane].basis = setting.basis;
       next.lanes[lane].bit_value = setting.fixed_bit;
       next.lanes[lane].record_class = CLASS_NONE;
@@ -94,7 +97,7 @@ module abq_sift_classify (
     if (!rst_n) begin
       mark_seen <= 1'b0;
       classified.frame_start <= 1'b0;
-      classified.finish <= 1'b0;
+      classified.run_end <= 1'b0;
       classified.reload <= 1'b0;
       for (int lane = 0; lane < LANES; lane++) begin
         classified.lanes[lane].record_class <= CLASS_NONE;
@@ -103,7 +106,7 @@ module abq_sift_classify (
     end else begin
       mark_seen <= cfg.seed_mark;
       classified.frame_start <= next.frame_start;
-      classified.finish <= next.finish;
+      classified.run_end <= next.run_end;
       classified.reload <= next.reload;
       for (int lane = 0; lane < LANES; lane++) begin
         classified.lanes[lane].record_class <= next.lanes[lane].record_class;
@@ -118,6 +121,7 @@ module abq_sift_classify (
       classified.lanes[lane].mapped_slot <= next.lanes[lane].mapped_slot;
       classified.lanes[lane].slot <= next.lanes[lane].slot;
       classified.lanes[lane].check <= next.lanes[lane].check;
+      classified.lanes[lane].slot_class <= next.lanes[lane].slot_class;
       classified.lanes[lane].word <= next.lanes[lane].word;
     end
   end

@@ -2,7 +2,7 @@
 // group across both lanes and over cycles; the next kept record of another
 // slot, a frame start or the end of a run closes it. Each lane hands on at
 // most one token, the event of the group its record closed or its raw record,
-// and a dropped multi-click makes no token.
+// and a dropped multi-click makes no token, only a mark for the decoy tap.
 module abq_sift_group (
     input logic clk,
     input logic rst_n,
@@ -60,6 +60,7 @@ module abq_sift_group (
         current.squash = classified.squash;
         current.event_data.slot = classified.lanes[lane].slot;
         current.event_data.check = classified.lanes[lane].check;
+        current.event_data.slot_class = classified.lanes[lane].slot_class;
         current.event_data.multi = 1'b0;
         current.event_data.mixed = 1'b0;
         current.event_data.basis = classified.lanes[lane].basis;
@@ -69,9 +70,9 @@ module abq_sift_group (
     grown = current;
   end
 
-  // A frame start closes the group, and so does the end of a run once no
-  // record is left in the stage
-  assign finish_close = classified.frame_start || (!records && classified.finish);
+  // A frame start closes the group, and so does the end of a run, which
+  // comes in a cycle of its own
+  assign finish_close = classified.frame_start || (!records && classified.run_end);
 
   always_comb begin
     next = '0;
@@ -79,6 +80,7 @@ module abq_sift_group (
     next.seed = classified.seed;
     next.frame_start = classified.frame_start;
     next.flush = finish_close && !classified.frame_start;
+    next.run_end = classified.run_end;
     for (int lane = 0; lane < LANES; lane++) begin
       logic close_lane;
       sift_event_t event_data;
@@ -87,15 +89,17 @@ module abq_sift_group (
       event_data = finish_close ? group.event_data : closing[lane];
       squash = finish_close ? group.squash : closing_squash[lane];
       next.tokens[lane].word = classified.lanes[lane].word;
+      next.tokens[lane].slot_class = classified.lanes[lane].slot_class;
+      next.tokens[lane].event_data = event_data;
       if (!finish_close && classified.lanes[lane].record_class == CLASS_RAW) begin
         next.tokens[lane].kind = TOKEN_RAW;
       end
       if (close_lane) begin
         if (event_data.multi && !squash) begin
+          next.tokens[lane].dropped = 1'b1;
           next.closed[SIFT_CNT_MULTI_DROP] += INCREMENT_W'(1);
         end else begin
           next.tokens[lane].kind = TOKEN_EVENT;
-          next.tokens[lane].event_data = event_data;
           if (event_data.multi) begin
             next.closed[SIFT_CNT_SQUASHED] += INCREMENT_W'(1);
           end
@@ -113,19 +117,23 @@ module abq_sift_group (
       group.open <= 1'b0;
       grouped.frame_start <= 1'b0;
       grouped.flush <= 1'b0;
+      grouped.run_end <= 1'b0;
       grouped.reload <= 1'b0;
       grouped.closed <= '0;
       for (int lane = 0; lane < LANES; lane++) begin
         grouped.tokens[lane].kind <= TOKEN_NONE;
+        grouped.tokens[lane].dropped <= 1'b0;
       end
     end else begin
       group.open <= group_next.open;
       grouped.frame_start <= next.frame_start;
       grouped.flush <= next.flush;
+      grouped.run_end <= next.run_end;
       grouped.reload <= next.reload;
       grouped.closed <= next.closed;
       for (int lane = 0; lane < LANES; lane++) begin
         grouped.tokens[lane].kind <= next.tokens[lane].kind;
+        grouped.tokens[lane].dropped <= next.tokens[lane].dropped;
       end
     end
     group.mapped_slot <= group_next.mapped_slot;
@@ -134,6 +142,7 @@ module abq_sift_group (
     grouped.seed <= next.seed;
     for (int lane = 0; lane < LANES; lane++) begin
       grouped.tokens[lane].event_data <= next.tokens[lane].event_data;
+      grouped.tokens[lane].slot_class <= next.tokens[lane].slot_class;
       grouped.tokens[lane].word <= next.tokens[lane].word;
     end
   end

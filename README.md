@@ -59,7 +59,9 @@ with the tests that cover them. Firmware uses
   16-lane correlator that reads only the counted words, pilot-aligned or
   all-offsets acquisition, tracking of offsets -2 to +2 that corrects
   one- and two-slot slips only on a lead that grows with the counts, and
-  reacquisition.
+  reacquisition. Every tracking window's verdict (good, bad or slipping,
+  with its frame numbers) leaves on an internal port for the decoy
+  counters.
 - Statistics: counts, gate efficiency, residual-phase histograms that
   take one bin per cycle for each input, and an atomic snapshot.
   Histogram updates lost to a full queue, in stats or frame sync, are
@@ -141,9 +143,12 @@ build/test/ (FIGURE lines, or check.log for top-level tests).
 | frame-sync tracking at WINDOW 4 and 16 | no wrong-way or false slip | 20 of 20 steps right at each; no false slip in 2,000 and 4,000 locked frames | `fsync_slip_figure`, `fsync_slip_figure_w16`, `fsync_track_figure`, `fsync_track_figure_w16` |
 | two-slot steps of the frame offset at the top, reset FS_TRACK | corrected within 8 windows, realigned records match the model | +2 and -2 at about the figure light and dense, and a step across the frame boundary: each corrected within 1 to 3 windows, every record and frame start equal to the model | `top_frame_sync_slip2*` |
 | correlator surfaces against `scipy.signal.correlate` | every score equal | equal, acquisition (2,048 scores a round) and frame sync | `acq_scan_surface`, `fsync_surface_*` |
-| gate stream against the reference model: every pitch, offsets, delays of both signs, commits, hold-off, widths, restarts, the count wrap, resets, an epoch out of reach | bit for bit | every gate, code, width and count equal in the 15 top-level gate tests and the 23 unit tests, in both simulators | `top_gate_*`, `gate_*` |
-| OFFSET, PITCH_LOG2 and every GATE_DELAY written at random points of the period, both delay limits | no LATE, bit for bit | 128,474 gate cycles equal to the model, 1,249 sets committed and 3,528 refused at first gates, every input gated at both limits, no LATE, GATE_LATE never set | `top_gate_commit_random` |
+| gate stream against the reference model: every pitch, offsets, delays of both signs, commits, hold-off, widths, restarts, the count wrap, resets, an epoch out of reach | bit for bit | every gate, code, width and count equal in the 15 top-level gate tests and the 23 unit tests, in both simulators, before the new commit rule; with it, every gate, code, width and count, GATE_SKIPPED included, equal in all 18 top-level gate tests in the simulator (the two backlog tests then fail on a servo checker), Verilator not rerun | `top_gate_*`, `gate_*` |
+| OFFSET, PITCH_LOG2 and every GATE_DELAY written at random points of the period, both delay limits | no LATE, bit for bit | 112,119 gate cycles equal to the model, 2,184 switches and 4,933 gates skipped, GATE_SKIPPED equal, every input gated at both limits, no LATE, GATE_LATE never set | `top_gate_commit_random` |
+| the same with GATE_MIN_GAP too, and the bound from each write | no LATE, bit for bit, no gate of an older set on the port from 51 cycles after a write's setup phase or taken after 46 | 137,259 gate cycles equal to the model, 2,206 switches and 5,643 gates skipped, GATE_SKIPPED equal in three snapshots, no LATE, the bound held for all 2,408 set changes; 223, 41 and 60 of them seen in the cycle of a first gate, one cycle before and one after it, and 186 replaced before taking effect | `top_gate_commit_any` |
+| the specification's examples of a change, writes placed against the epochs | the stated skips, no LATE | OFFSET 3 to 0 at N = 4 skips 1 gate on every input; delay cuts of 468, 1,000 and 3,000 u skip 0, 1 and 2; PITCH_LOG2 8 to 2 at OFFSET 128 seen 2 cycles after slot 0 was due skips slots 0 to 76 (20 gates) on every input, and none at OFFSET 0; OFFSET 8 to 0 at N = 16 seen in the cycle of slot 0 and one cycle before skips none, one cycle after skips slot 0; GATE_SKIPPED equal in five snapshots | `top_gate_skip_examples` |
 | gates under the merge's largest backlog (DEAD_TIME 2, all inputs overloaded) | every gate as the model predicts or counted in LATE, LATE from the stated backlog | largest backlog 66 cycles, 35,969 gates in LATE and every other gate equal to the model; first gates at the most negative delay kept below B = 13 and LATE from B = 14, as stated (B = 13 either, since the bound is not a whole cycle); the run then fails on a servo checker (see known issues) | `top_gate_backlog` |
+| records under the same load, RUN = 1 | every record as the record model predicts, or uncovered and counted | 13,546 records equal to the model mapped with the logged epochs, none uncovered, the 5,237 lost in the merge equal to each input's OVF_COUNT; fails on the same servo checker | `top_gate_backlog_records` |
 | records and gates over one run from cold, RUN = 1, acquisition at -2 ppm, gates at N = 16 with delays at both limits | records against the record model, gates against the gate model | lock at 369.1 us, 10,684 records and 827,056 gate cycles equal to the models, no LATE; after lock 1.61 ps RMS (records) and 1.59 ps RMS, 3.62 ps peak over 375,296 gates against the true grid | `top_gate_loop_records` |
 | gates in closed loop at both GATE_DELAY limits with the merge at full detection rate | no LATE, one gate per gated slot | no LATE, every gated slot once, 0.84 ps RMS and 1.90 ps peak against the true grid | `top_gate_closed_limits` |
 | gate error against the true slot grid over 10 ms after lock, 30 ps RMS jitter, 1% missing pilots, BW 1 kHz | 5 ps RMS, 25 ps peak | 1.06 ps RMS, 6.39 ps peak over 786,722 gates in 10.07 ms (every 64th slot, inputs 3 and 4 at the two delay limits), bit for bit against the model, no LATE | `make driver-sequence` (`top_gate_tracking_10ms`, 347 s) |
@@ -153,9 +158,11 @@ build/test/ (FIGURE lines, or check.log for top-level tests).
 | the gate generator left disabled | release 1.0 behaviour | ports and counts stay 0 and the records are unchanged; every release test passes unchanged | `top_gate_disabled`, `make test` |
 | sifted stream against the reference model: every mode and bit source, multi-clicks dropped and squashed, slot edges, restarts, slips, commits, deltas, RUN stops, ring full, bus errors, the ring wrap, reset, random initial state | word for word, counts equal | every word, drop marker and SIFT count equal in the 18 top-level sifting tests and the 20 unit tests, in both simulators; a bus error lasting 191 frames of 256 slots and ring-full losses of 97 to 119 frames leave every surviving event in its right frame | `top_sift_*`, `sift_*` |
 | sifting at the throughput load (8 x 40 Mcps Poisson, 20 ns dead time, AXI accepting 60%, B up to 1 us, 2 us stalls, 2 ms) | no event lost, duplicated or out of order, at most 0.3 words per sifted event | 600,577 events, none lost, duplicated or out of order, 0.2503 ring words per event | `top_sift_throughput` |
-| RUN = 0 in mid-word with an IDLE poll and a RING_BASE write at the earliest cycles | the last word in the old ring before IDLE, nothing in the new ring | the last word's B 176 cycles after RUN = 0, IDLE first read 1 eight cycles later in 730 back-to-back reads, the RING_BASE write refused 136 times and taken after the last B, nothing in the new ring | `top_sift_run_stop` |
+| sifting in closed loop from cold: calibration of the data inputs, acquisition, lock at BW_HZ 20,000, then holdovers and lock losses with DROP.unlocked set and clear | raw records in their grid slots, sifted events where the model places them, flagged groups dropped or kept as DROP says, counts equal | lock 127.8 us after START, LOCK_LOSS 2; of 9,308 groups 6,776 kept as required, 2,106 dropped while flagged and 426 at a change of state (327 of them kept); every count equal | `top_sift_closed_loop` |
+| a write of each SIFT register and GATE_CFG, a snapshot, and RUN = 0 at every cycle around pulses at known port cycles | one offset explains every write of a test | commits: 688 writes fit one offset, a write taken by a frame when its setup cycle is at most 22 after the port cycle of the frame's first record; snapshots: 91, the SIFT counts and STATS_COUNT fit one offset, 32 taken with a group or a word open; RUN = 0: 284 runs fit one offset (a record is in the run when RUN = 0 has its setup 24 or more cycles after its port cycle), IDLE first read 1 20 to 83 cycles after RUN = 0 and never before a B of the run, one writeback per run | `top_sift_commit_cycle`, `top_sift_snapshot_open`, `top_run_idle_sweep` |
+| RUN = 0 in mid-word with an IDLE poll and a RING_BASE write at the earliest cycles | the last word in the old ring before IDLE, nothing in the new ring | the last word's B 242 cycles after RUN = 0, IDLE first read 1 four cycles later in 730 back-to-back reads, the RING_BASE write refused 136 times and taken after the last B, nothing in the new ring | `top_sift_run_stop` |
 | sifting left disabled | the release stream word for word | the release stream word for word with a drop-all map written, SIFT counts 0; every release test passes unchanged | `top_sift_disabled`, `make test` |
-| synthesis at 384 MHz, slow corner, 15% (390.6 ps) held back on every path | every register path keeps 390 ps, every port meets its budget | 805,938 cells; by the synthesis estimate register paths run past the margin in the calibration (worst 181.9 ps, a lookup's cycle count, a unit this change did not touch) and the gate generator (139.9 ps, a walker's seen pitch to its gate time), and one port path, `rst_n` to `m_axi_awvalid`, by 87.5 ps (misses, see known issues); by the router's timing of the same netlist every register and port endpoint keeps the margin | `make synth` (about 3 minutes) |
+| synthesis at 384 MHz, slow corner, 15% (390.6 ps) held back on every path | every register path keeps 390 ps, every port meets its budget | 805,198 cells; by the synthesis estimate register paths run past the margin in the gate generator (worst 23.6 ps, a start's period to its slot product) and frame sync's correlator (19.8 ps), and one port path, `rst_n` to `m_axi_bready`, by 23.1 ps (misses, see known issues); by the router's timing of the same netlist every register and port endpoint keeps the margin (worst +200.2 ps) | `make synth` (about 3 minutes) |
 | gate-level test of the synthesized block, from X | passes, control outputs known after reset | `top_smoke` passes, no X on the control outputs | `make gls` (on the netlist of `make synth`) |
 | layout at 384 MHz, unit by unit, slow and fast corners | every net routed, no DRC, no negative setup or hold slack | all thirteen units meet: every net routed, no DRC, worst setup +20.6 ps (abq_gate_gen), worst hold +13.5 ps (abq_stats) | `make pnr` (table below) |
 | each routed unit equal to its RTL | every unit proved | twelve of thirteen proved; abq_gate_gen gave no answer in two attempts (miss, see known issues) | `make equiv` (table below) |
@@ -234,20 +241,26 @@ an inverted output, and setup slack fell in most units (abq_dma from
 
 ## Known issues
 
-- `make synth` misses the 15% margin by its synthesis estimate after
-  two attempts (listed as a miss): a calibration lookup's cycle count by
-  181.9 ps, in a unit that neither feature touched, a gate generator
-  walker path from the seen pitch to its gate time by 139.9 ps, and the
-  port path from `rst_n` to `m_axi_awvalid` by 87.5 ps. The router's
-  timing of the same netlist keeps the margin on every endpoint, and
-  every unit's own layout meets. The estimate grows with the block (the
-  gate generator's commit rule doubled that unit to 157,636 cells) and
-  moved by about 100 ps between runs of nearly the same RTL. The run
-  before the gate generator's last timing change gave -48.6 ps for the
-  gate generator and -38.1 ps for the calibration. The original 22.2 ps
-  miss from the start to a walker is gone. The fix left for the walker
-  path is to hand the walker the seen reading already placed by
-  candidate, so its operand muxes no longer wait on the pitch.
+- `make synth` misses the 15% margin by its synthesis estimate (listed
+  as a miss), by 23.6 ps from a gate generator start's period to its
+  slot product, 23.1 ps on the port path from `rst_n` to
+  `m_axi_bready`, 19.8 ps in frame sync's correlator from a tag sum to a
+  result score and 19.4 ps on a gate generator walker path from the seen
+  pitch to its gate time. The run just before, on the same RTL but for
+  the calibration lookup, gave 181.9 ps on a lookup's cycle count,
+  140.3 ps in the correlator, 139.9 ps on the walker path and 87.5 ps
+  from `rst_n` to `m_axi_awvalid` (+19.4 ps in the last run). The lookup
+  now subtracts only the low 28 bits of the two times and compares the
+  high bits, and it is no longer among the estimate's four worst
+  register paths. The router's timing of the same netlist keeps the
+  margin on every endpoint (worst +200.2 ps), and every unit's own layout
+  meets. The estimate grows with the block and moves by 100 ps or more
+  between runs of nearly the same RTL, as the two runs above show. The
+  fix left for the walker path is to hand the walker the seen reading
+  already placed by candidate, so its operand muxes no longer wait on the
+  pitch. The port paths from `rst_n` come from the outputs that the reset
+  gates in the same cycle (`m_axi_awvalid`, `m_axi_wvalid`,
+  `m_axi_bready`, `pslverr`, `pready`), behind the reset's fan-out tree.
 - A committed gate setting whose first gate would come closer than the
   minimum gap to the last gate of the period before, or is already
   past, is refused at every period boundary while the input is
@@ -274,10 +287,14 @@ an inverted output, and setup slack fell in most units (abq_dma from
   periods past the newest epoch before the servo publishes the next one,
   which the servo checker's a_epoch_in_time forbids, because the slot
   map leaves a detection uncovered once it lies past the reach of the
-  newest epoch (about 1.6 periods). The test keeps RUN = 0, so whether
-  any record was mapped uncovered there is not checked. Every epoch is
-  still published in order, and every gate is emitted as the model
-  predicts or counted in LATE. The specification's
+  newest epoch (about 1.6 periods). Every epoch is still published in
+  order, and every gate is emitted as the model predicts or counted in
+  LATE. `top_gate_backlog_records` runs the same load with RUN = 1 and
+  fails on the same assertion. Its model check, run on the finished
+  simulation, finds all 13,546 records equal to the record model mapped
+  with the logged epochs, none uncovered, and the 5,237 records the merge
+  lost equal to each input's OVF_COUNT. The assertion fires in five
+  stretches after bursts end, and no detection lies in them. The specification's
   rates (20 ns dead time, 400 M/s at most) never build such a backlog.
   No fix was tried.
 - The 10 ms gate run gates every 64th slot on two inputs (the two delay
@@ -292,23 +309,23 @@ an inverted output, and setup slack fell in most units (abq_dma from
 - The sifting unit's own testbench checks against a model its designer
   wrote, so it is no independent check. The top-level sifting tests use
   the reference model written from the specification by verifiers who
-  read no RTL. Those tests run in open loop, where the unlocked flag
-  marks only uncovered records, so the unlocked bit of SIFT_CTRL.DROP is
-  exercised on the unit bench only, and sifting after an acquisition is
-  not run at the top. No top-level test writes a SIFT register in the
-  slot map's commit cycle or takes a snapshot while a group is open. The
-  model's decoder expects a run to start just before a frame boundary,
-  which the cases keep to.
-- When RUN falls in the cycle in which a sifted record reaches the
-  sifting unit while it held nothing before, the DMA sees RUN fall, rise
-  for a cycle and fall again, which costs an extra flush and report;
-  the words and their order are unchanged. In the cycle in which a
-  record reaches an empty sifting unit with RUN already 0, IDLE can read
-  1 for that one cycle, the same race as at the DMA's port in release
-  1.0.
-- The sifting unit's own synthesis estimate puts its pass-through 53 ps
-  short, because the estimate leaves out the constraint line for paths
-  from input to output; its layout meets with that line.
+  read no RTL. The specification gives no cycle count from a record's
+  port cycle to the slot map's output, so the commit cycle, the take of
+  a snapshot and the fall of RUN are pinned to the cycle only by the
+  sweep tests, which measure each against one offset
+  (`top_sift_commit_cycle`, `top_sift_snapshot_open`,
+  `top_run_idle_sweep`). The closed-loop sifting test knows a record's
+  unlocked flag only from the servo states of the frame starts around
+  it, so groups at a change of state may be kept or dropped. The new
+  top-level sifting tests have run in the simulator only, not in
+  Verilator.
+- `top_run_restart_sweep` fails (known failure): when RUN is written 1
+  again 2 to 10 cycles after RUN = 0, the DMA flushes the first run's
+  words but reports them, with their pointer writeback, only at the
+  second run's RUN = 0, one report for two RUN = 0 writes. The
+  specification has the DMA drain, report and go idle at every fall of
+  the run state. The words, their order and their runs are as the
+  model predicts.
 - The ring proof (`formal/dma_ring.sby`) fixes the ring from reset, so
   a change of ring is not covered, and it leaves out record data, the
   packer and the buffer banks. Its cover run reaches a full ring and a
@@ -316,11 +333,7 @@ an inverted output, and setup slack fell in most units (abq_dma from
 - Timing across unit borders is checked by no layout beyond the port
   budgets of syn/abq_unit.sdc (half the period each way, 2% of the
   period for hold on both sides), which leave out clock skew between
-  units. A path from a unit's input straight to its output gets a tenth
-  of the period beyond the two budgets. Only abq_sift has such paths
-  (its pass-through and BUSY), from the slot map's output registers to
-  the DMA, which registers the records as they arrive, and to the
-  register file. Five units (abq_stats, abq_frame_sync, abq_merge,
+  units. Five units (abq_stats, abq_frame_sync, abq_merge,
   abq_pilot_acq, abq_tdc_cal) are past the 40,000 cells at which the
   flow should take them at reduced sizes; they were laid out whole.
   Every equivalence proof compares the RAM macros at their pins only.
