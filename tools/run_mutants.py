@@ -128,6 +128,7 @@ def main():
     parser.add_argument("--only", default="", help="run only the rows of these units or ids (comma-separated)")
     args = parser.parse_args()
 
+    run_tests.kill_steps_on_stop()
     root = Path(args.root).resolve()
     out_root = Path(args.out).resolve()
     folder = root / "dv" / "mutants"
@@ -160,7 +161,10 @@ def main():
         sizes[filelist] = run_tests.bench_size(root, filelist)
     selected.sort(key=lambda row: (row["id"] not in waivers,
                                    -sizes.get(filelists.get(row["test"]), 0)))
-    jobs = max(1, min(args.jobs, len(selected) or 1))
+    if not selected:
+        print("no mutant row selected")
+        return 1
+    jobs = max(1, min(args.jobs, len(selected)))
     threads = max(1, args.jobs // jobs)
     counts = {}
     failed = bool(problems)

@@ -126,38 +126,65 @@ def last_testbench_line(log_text, sim):
 # shared machine they say more than the wall-clock times
 _cpu = threading.local()
 
+# Process groups of the steps that are running, for a stop of the runner
+_groups = set()
+_groups_lock = threading.Lock()
+
 
 def cpu_seconds():
     return getattr(_cpu, "seconds", 0.0)
 
 
-def run_step(command, log_path, cwd, deadline, env=None):
+def run_step(command, log_path, cwd, deadline):
     """Run one command into a log; returns the exit code or None on time-out."""
     if deadline - time.monotonic() <= 0:
         return None
     with open(log_path, "w") as log:
         log.write("$ " + " ".join(str(word) for word in command) + "\n")
         log.flush()
-        # Each step gets a session of its own, for the kill on a time-out and
-        # because Linux's autogroup shares the CPU between sessions: steps
-        # left in the runner's session would share one slice of it.
+        # Each step runs in a process group of its own, which a time-out kills
+        # whole. Nothing below it starts a new group or session.
         process = subprocess.Popen([str(word) for word in command], cwd=cwd,
                                    stdout=log, stderr=subprocess.STDOUT,
-                                   stdin=subprocess.DEVNULL, start_new_session=True, env=env)
+                                   stdin=subprocess.DEVNULL, process_group=0)
+        with _groups_lock:
+            _groups.add(process.pid)
         timed_out = False
         while True:
-            pid, status, usage = os.wait4(process.pid, os.WNOHANG)
-            if pid:
-                break
+            # A group leaves the set as its leader is reaped, so a stop never
+            # signals a group number that may have been reused
+            with _groups_lock:
+                pid, status, usage = os.wait4(process.pid, os.WNOHANG)
+                if pid:
+                    _groups.discard(process.pid)
+                    break
             if time.monotonic() >= deadline:
                 os.killpg(process.pid, signal.SIGKILL)
-                pid, status, usage = os.wait4(process.pid, 0)
+                with _groups_lock:
+                    pid, status, usage = os.wait4(process.pid, 0)
+                    _groups.discard(process.pid)
                 timed_out = True
                 break
             time.sleep(0.05)
         process.returncode = os.waitstatus_to_exitcode(status)
         _cpu.seconds = cpu_seconds() + usage.ru_utime + usage.ru_stime
         return None if timed_out else process.returncode
+
+
+def kill_steps_on_stop():
+    """On SIGTERM, SIGINT or SIGHUP kill every running step's group and exit,
+    since the steps' groups are not the runner's and would go on running."""
+    def stop(signum, frame):
+        with _groups_lock:
+            for group in _groups:
+                try:
+                    os.killpg(group, signal.SIGKILL)
+                except ProcessLookupError:
+                    pass
+            os._exit(128 + signum)
+
+    for signum in (signal.SIGTERM, signal.SIGINT, signal.SIGHUP):
+        signal.signal(signum, stop)
 
 
 def poppy_command(root, test, threads, status_path, cache=None):
@@ -219,10 +246,7 @@ def verilator_binary(root, test, out_root, threads, deadline):
                 command += ["--x-assign", "unique", "--x-initial", "unique"]
             if COVERAGE:
                 command += ["--coverage-line", "--coverage-user", root / "tools" / "coverage.vlt"]
-            # Each compile of the build gets a session of its own too, through
-            # the hook that Verilator's make puts before every compiler call
-            code = run_step(command, build_dir / "build.log", build_dir, deadline,
-                            dict(os.environ, OBJCACHE="setsid -w"))
+            code = run_step(command, build_dir / "build.log", build_dir, deadline)
             entry["result"] = (code, build_dir)
         return entry["result"]
 
@@ -356,6 +380,7 @@ def main():
     parser.add_argument("lists", nargs="*", help="tests.list files (default: dv/*/tests.list)")
     args = parser.parse_args()
 
+    kill_steps_on_stop()
     root = Path(args.root).resolve()
     out_root = Path(args.out).resolve()
     tests = select(parse_lists(root, args.lists), args.filter)
