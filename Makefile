@@ -72,11 +72,12 @@ elab: check-filelist
 
 PROOFS ?= $(wildcard $(FORMAL_DIR)/*.sby)
 
-# Every task of every proof runs side by side, each in a session of its own:
-# Linux's autogroup shares the CPU between sessions, so tasks left in make's
-# session would share one slice of it. Each task writes its exit code beside
-# its log, and a task that wrote none, or no status, fails. A proof without
-# tasks runs as the one task "main".
+# Every task of every proof runs side by side. Each task writes its exit code
+# beside its log, and a task that wrote none, or no status, fails. A proof
+# without tasks runs as the one task "main". A task still running after
+# FORMAL_TIMEOUT seconds is killed with its solvers and fails.
+FORMAL_TIMEOUT ?= 3600
+
 formal:
 	@proofs="$(PROOFS)"; \
 	test -n "$$proofs" || { echo "error: no proofs in $(FORMAL_DIR)/"; exit 1; }; \
@@ -86,7 +87,7 @@ formal:
 	  tasks=$$(cd $(FORMAL_DIR) && sby --dumptasks $$name.sby) && echo $${tasks:-main} > $$work/tasks; \
 	  for task in $$(cat $$work/tasks 2> /dev/null); do \
 	    chosen=$$task; test $$task != main || chosen=; \
-	    ( (cd $(FORMAL_DIR) && TMPDIR=/tmp setsid -w sby -f -d $$work/run_$$task $$name.sby $$chosen) \
+	    ( (cd $(FORMAL_DIR) && TMPDIR=/tmp timeout -s KILL $(FORMAL_TIMEOUT) sby -f -d $$work/run_$$task $$name.sby $$chosen) \
 	      > $$work/run_$$task.log 2>&1; echo $$? > $$work/run_$$task.exit ) & \
 	  done; \
 	done; wait; \
