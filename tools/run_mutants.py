@@ -169,24 +169,36 @@ def main():
     counts = {}
     failed = bool(problems)
 
+    def timed(row):
+        start, cpu_start = time.monotonic(), run_tests.cpu_seconds()
+        try:
+            result, detail = run_mutant(root, row, out_root / row["id"], args.timeout,
+                                        threads, row["id"] in waivers)
+        except Exception as problem:  # a runner fault is never a kill
+            result, detail = "ERROR", repr(problem)
+        return result, detail, time.monotonic() - start, run_tests.cpu_seconds() - cpu_start
+
+    rows_out, cpus = [], []
     with concurrent.futures.ThreadPoolExecutor(max_workers=jobs) as pool:
-        futures = {pool.submit(run_mutant, root, row, out_root / row["id"], args.timeout,
-                               threads, row["id"] in waivers): row for row in selected}
+        futures = {pool.submit(timed, row): row for row in selected}
         for future in concurrent.futures.as_completed(futures):
             row = futures[future]
-            try:
-                result, detail = future.result()
-            except Exception as problem:  # a runner fault is never a kill
-                result, detail = "ERROR", repr(problem)
+            result, detail, seconds, cpu = future.result()
             if result == "EQUIVALENT":
                 result, detail = "WAIVED", f"{detail}: {waivers[row['id']]}"
             if result not in ("KILLED", "WAIVED"):
                 failed = True
             counts[result] = counts.get(result, 0) + 1
             where = f"{row['file']}:{row['line']}"
-            print(f"{row['id']:<6} {result:<8} {row['unit']:<10} {where:<40} {row['test']}"
-                  + (f"  ({detail})" if detail else ""), flush=True)
+            print(f"{row['id']:<6} {result:<8} {row['unit']:<10} {where:<40} {row['test']} "
+                  f"{seconds:.0f}s, {cpu:.0f}s of CPU" + (f"  ({detail})" if detail else ""),
+                  flush=True)
+            rows_out.append(f"{row['id']}\t{result}\t{seconds:.1f}\t{row['test']}\t{cpu:.1f}")
+            cpus.append(cpu)
 
+    out_root.mkdir(parents=True, exist_ok=True)
+    (out_root / "results.tsv").write_text("".join(line + "\n" for line in sorted(rows_out)))
+    print(f"CPU time: {sum(cpus):.0f}s in {len(cpus)} mutants (longest {max(cpus, default=0):.0f}s)")
     order = ("KILLED", "SURVIVED", "WAIVED", "STALE", "BUILD", "TIMEOUT", "ERROR")
     summary = ", ".join(f"{counts.get(key, 0)} {key.lower()}" for key in order if counts.get(key)
                         or key in ("KILLED", "SURVIVED"))
