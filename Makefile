@@ -73,9 +73,10 @@ elab: check-filelist
 PROOFS ?= $(wildcard $(FORMAL_DIR)/*.sby)
 
 # Every task of every proof runs side by side. Each task writes its exit code
-# beside its log, and a task that wrote none, or no status, fails. A proof
-# without tasks runs as the one task "main". A task still running after
-# FORMAL_TIMEOUT seconds is killed with its solvers and fails.
+# and CPU time (the shell's times, solvers included) beside its log, and a
+# task that wrote no exit code, or no status, fails. A proof without tasks
+# runs as the one task "main". A task still running after FORMAL_TIMEOUT
+# seconds is killed with its solvers and fails.
 FORMAL_TIMEOUT ?= 3600
 
 formal:
@@ -88,7 +89,7 @@ formal:
 	  for task in $$(cat $$work/tasks 2> /dev/null); do \
 	    chosen=$$task; test $$task != main || chosen=; \
 	    ( (cd $(FORMAL_DIR) && TMPDIR=/tmp timeout -s KILL $(FORMAL_TIMEOUT) sby -f -d $$work/run_$$task $$name.sby $$chosen) \
-	      > $$work/run_$$task.log 2>&1; echo $$? > $$work/run_$$task.exit ) & \
+	      > $$work/run_$$task.log 2>&1; echo $$? > $$work/run_$$task.exit; times > $$work/run_$$task.cpu ) & \
 	  done; \
 	done; wait; \
 	failed=0; \
@@ -101,7 +102,9 @@ formal:
 	    if test "$$word" != PASS; then result=$$word; \
 	    elif test "$$code" != 0; then result=EXIT_$$code; fi; \
 	  done; \
-	  echo "$$name: $$result (logs in $(BUILD)/formal/$$name)"; \
+	  cpu=$$(awk 'FNR == 2 { for (i = 1; i <= 2; i++) { split($$i, part, "m"); total += part[1] * 60 + part[2] } } \
+	    END { printf "%.0f", total }' $$work/run_*.cpu 2> /dev/null); \
+	  echo "$$name: $$result, $${cpu:-no} CPU seconds (logs in $(BUILD)/formal/$$name)"; \
 	  test $$result = PASS || failed=1; \
 	done; exit $$failed
 
