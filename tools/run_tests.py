@@ -420,10 +420,12 @@ def main():
         rows.append(f"{test.name}\t{result}\t{outcome.seconds:.1f}\t{test.origin}\t{outcome.cpu:.1f}")
         cpu.append(outcome.cpu)
 
-    # Largest benches first, so the longest tests do not start last. Under
-    # Verilator each bench is built once, all builds ahead of any test, and a
-    # bench's tests are queued as soon as its build ends, so no worker waits
-    # on a build. The simulator shares its compile cache between the tests.
+    # One queue, largest bench first, since the top-level tests run longest:
+    # under Verilator a bench's build and then its tests. A free worker takes
+    # the first item in the queue that can start, a test only once its bench
+    # is built, so the top-level tests go ahead of the smaller benches' builds
+    # and no worker waits on a build. The simulator shares its compile cache
+    # between the tests.
     sizes = {}
     for test in tests:
         if test.filelist not in sizes:
@@ -437,6 +439,13 @@ def main():
     for test in tests:
         key = build_key(test) if args.sim == "verilator" and not test.error else ""
         benches.setdefault(key, []).append(test)
+    # ("build", bench key) or (bench key, test)
+    queue = []
+    for key, group in benches.items():
+        if key:
+            queue.append(("build", key))
+        queue += [(key, test) for test in group]
+    built = {""}
     largest = max(sizes.values()) or 1
 
     build_cpu = []
@@ -455,31 +464,37 @@ def main():
     with concurrent.futures.ThreadPoolExecutor(max_workers=jobs) as pool:
         futures = {}
 
-        def queue(group):
-            for test in group:
-                futures[pool.submit(run_one, root, test, out_root / test.name, args.timeout,
-                                    args.sim, threads, out_root, cache)] = test
+        def start_ready():
+            position = 0
+            while len(futures) < jobs and position < len(queue):
+                kind, item = queue[position]
+                if kind == "build":
+                    futures[pool.submit(build, benches[item][0])] = queue.pop(position)
+                elif kind in built:
+                    futures[pool.submit(run_one, root, item, out_root / item.name, args.timeout,
+                                        args.sim, threads, out_root, cache)] = queue.pop(position)
+                else:
+                    position += 1
 
-        for key, group in benches.items():
-            if key:
-                futures[pool.submit(build, group[0])] = key
-            else:
-                queue(group)
+        start_ready()
         while futures:
             finished, _ = concurrent.futures.wait(futures, return_when=concurrent.futures.FIRST_COMPLETED)
             for future in finished:
-                item = futures.pop(future)
-                if isinstance(item, str):
+                kind, item = futures.pop(future)
+                if kind == "build":
                     # A failed build is reported by each of its tests
                     if future.exception() is not None:
                         print(f"build of {item} raised {future.exception()!r}", flush=True)
-                    queue(benches[item])
+                    built.add(item)
                     continue
                 try:
                     outcome = future.result()
                 except Exception as problem:  # a runner fault fails the test, never passes it
                     outcome = Outcome("error", 0.0, repr(problem))
                 report(item, outcome)
+            start_ready()
+        if queue:
+            raise SystemExit(f"{len(queue)} tests were never started")
 
     (out_root / "results.tsv").write_text("".join(row + "\n" for row in sorted(rows)))
     for name in xpassed:
