@@ -7,6 +7,10 @@ FORMAL_DIR := formal
 WAIVERS := rtl/lint/abq.vlt
 NPROC := $(shell nproc)
 JOBS ?= $(NPROC)
+# Workers of each runner, for CI, which runs the targets side by side
+TEST_JOBS ?= $(JOBS)
+COVERAGE_JOBS ?= $(JOBS)
+MUTANT_JOBS ?= $(JOBS)
 TESTS ?=
 TEST_TIMEOUT ?= 600
 
@@ -63,7 +67,7 @@ lint: check-filelist
 	  $(addprefix -v ,$(MACRO_MODELS)) -F $(FILELIST)
 
 test:
-	$(TEST_RUNNER) --out $(BUILD)/test --jobs $(JOBS) --timeout $(TEST_TIMEOUT) \
+	$(TEST_RUNNER) --out $(BUILD)/test --jobs $(TEST_JOBS) --timeout $(TEST_TIMEOUT) \
 	  --sim $(SIM) $(if $(TESTS),--filter '$(TESTS)')
 
 elab: check-filelist
@@ -109,7 +113,7 @@ formal:
 	done; exit $$failed
 
 mutants:
-	$(MUTANT_RUNNER) --out $(BUILD)/mutants --jobs $(JOBS) --timeout $(TEST_TIMEOUT)
+	$(MUTANT_RUNNER) --out $(BUILD)/mutants --jobs $(MUTANT_JOBS) --timeout $(TEST_TIMEOUT)
 
 synth: check-filelist
 	$(synth_command)
