@@ -7,6 +7,10 @@ FORMAL_DIR := formal
 WAIVERS := rtl/lint/abq.vlt
 NPROC := $(shell nproc)
 JOBS ?= $(NPROC)
+# Workers of each runner, for CI, which runs the targets side by side
+TEST_JOBS ?= $(JOBS)
+COVERAGE_JOBS ?= $(JOBS)
+MUTANT_JOBS ?= $(JOBS)
 TESTS ?=
 TEST_TIMEOUT ?= 600
 
@@ -63,7 +67,7 @@ lint: check-filelist
 	  $(addprefix -v ,$(MACRO_MODELS)) -F $(FILELIST)
 
 test:
-	$(TEST_RUNNER) --out $(BUILD)/test --jobs $(JOBS) --timeout $(TEST_TIMEOUT) \
+	$(TEST_RUNNER) --out $(BUILD)/test --jobs $(TEST_JOBS) --timeout $(TEST_TIMEOUT) \
 	  --sim $(SIM) $(if $(TESTS),--filter '$(TESTS)')
 
 elab: check-filelist
@@ -72,27 +76,44 @@ elab: check-filelist
 
 PROOFS ?= $(wildcard $(FORMAL_DIR)/*.sby)
 
+# Every task of every proof runs side by side. Each task writes its exit code
+# and CPU time (the shell's times, solvers included) beside its log, and a
+# task that wrote no exit code, or no status, fails. A proof without tasks
+# runs as the one task "main". A task still running after FORMAL_TIMEOUT
+# seconds is killed with its solvers and fails.
+FORMAL_TIMEOUT ?= 3600
+
 formal:
 	@proofs="$(PROOFS)"; \
 	test -n "$$proofs" || { echo "error: no proofs in $(FORMAL_DIR)/"; exit 1; }; \
-	failed=0; \
 	for proof in $$proofs; do \
 	  name=$$(basename $$proof .sby); work=$(abspath $(BUILD)/formal)/$$name; \
 	  rm -rf $$work; mkdir -p $$work; \
-	  (cd $(FORMAL_DIR) && TMPDIR=/tmp sby -f --prefix $$work/run $$name.sby) > $$work/sby.log 2>&1; \
-	  code=$$?; result=PASS; found=0; \
-	  for status in $$work/run/status $$work/run_*/status; do \
-	    test -f $$status || continue; found=1; \
-	    read word rest < $$status; test "$$word" = PASS || result=$$word; \
+	  tasks=$$(cd $(FORMAL_DIR) && sby --dumptasks $$name.sby) && echo $${tasks:-main} > $$work/tasks; \
+	  for task in $$(cat $$work/tasks 2> /dev/null); do \
+	    chosen=$$task; test $$task != main || chosen=; \
+	    ( (cd $(FORMAL_DIR) && TMPDIR=/tmp timeout -s KILL $(FORMAL_TIMEOUT) sby -f -d $$work/run_$$task $$name.sby $$chosen) \
+	      > $$work/run_$$task.log 2>&1; echo $$? > $$work/run_$$task.exit; times > $$work/run_$$task.cpu ) & \
 	  done; \
-	  test $$found = 1 || result=NO_STATUS; \
-	  test $$code = 0 || test $$result != PASS || result=EXIT_$$code; \
-	  echo "$$name: $$result (log $(BUILD)/formal/$$name/sby.log)"; \
+	done; wait; \
+	failed=0; \
+	for proof in $$proofs; do \
+	  name=$$(basename $$proof .sby); work=$(abspath $(BUILD)/formal)/$$name; \
+	  result=PASS; test -s $$work/tasks || result=NO_TASKS; \
+	  for task in $$(cat $$work/tasks 2> /dev/null); do \
+	    code=$$(cat $$work/run_$$task.exit 2> /dev/null || echo none); word=NO_STATUS; \
+	    test -f $$work/run_$$task/status && read word rest < $$work/run_$$task/status; \
+	    if test "$$word" != PASS; then result=$$word; \
+	    elif test "$$code" != 0; then result=EXIT_$$code; fi; \
+	  done; \
+	  cpu=$$(awk 'FNR == 2 { for (i = 1; i <= 2; i++) { split($$i, part, "m"); total += part[1] * 60 + part[2] } } \
+	    END { printf "%.0f", total }' $$work/run_*.cpu 2> /dev/null); \
+	  echo "$$name: $$result, $${cpu:-no} CPU seconds (logs in $(BUILD)/formal/$$name)"; \
 	  test $$result = PASS || failed=1; \
 	done; exit $$failed
 
 mutants:
-	$(MUTANT_RUNNER) --out $(BUILD)/mutants --jobs $(JOBS) --timeout $(TEST_TIMEOUT)
+	$(MUTANT_RUNNER) --out $(BUILD)/mutants --jobs $(MUTANT_JOBS) --timeout $(TEST_TIMEOUT)
 
 synth: check-filelist
 	$(synth_command)

@@ -11,8 +11,8 @@ import concurrent.futures
 import os
 import re
 import shutil
-import subprocess
 import sys
+import time
 from pathlib import Path
 
 sys.path.insert(0, str(Path(__file__).resolve().parent))
@@ -75,13 +75,11 @@ def prove_equivalent(root, copy, row, out_dir, timeout):
               "equiv_simple -seq 2", "equiv_induct", "equiv_status -assert"]
     script = out_dir / "equiv.ys"
     script.write_text("\n".join(lines) + "\n")
-    try:
-        result = subprocess.run(["yosys", "-q", "-l", str(out_dir / "equiv.log"), str(script)],
-                                cwd=out_dir, stdout=subprocess.DEVNULL, stderr=subprocess.DEVNULL,
-                                timeout=timeout)
-    except subprocess.TimeoutExpired:
+    code = run_tests.run_step(["yosys", "-q", "-l", out_dir / "equiv.log", script],
+                              out_dir / "equiv.out", out_dir, time.monotonic() + timeout)
+    if code is None:
         return False, "equivalence proof timed out"
-    if result.returncode != 0:
+    if code != 0:
         return False, f"equivalence not proved (see {out_dir / 'equiv.log'})"
     return True, "proved equivalent"
 
@@ -91,8 +89,11 @@ def run_mutant(root, row, out_dir, timeout, threads, waived=False):
     shutil.rmtree(out_dir, ignore_errors=True)
     copy = out_dir / "tree"
     copy.mkdir(parents=True)
+    # Other targets may be running the model at the same time, so Python's
+    # caches, which come and go under temporary names, are not copied
     for folder in ("rtl", "dv"):
-        shutil.copytree(root / folder, copy / folder, symlinks=True)
+        shutil.copytree(root / folder, copy / folder, symlinks=True,
+                        ignore=shutil.ignore_patterns("__pycache__"))
 
     target = copy / row["file"]
     if not target.is_file():
@@ -127,6 +128,7 @@ def main():
     parser.add_argument("--only", default="", help="run only the rows of these units or ids (comma-separated)")
     args = parser.parse_args()
 
+    run_tests.kill_steps_on_stop()
     root = Path(args.root).resolve()
     out_root = Path(args.out).resolve()
     folder = root / "dv" / "mutants"
@@ -151,29 +153,52 @@ def main():
         wanted = set(args.only.split(","))
         selected = [row for row in selected if row["unit"] in wanted or row["id"] in wanted]
         skipped = len(rows) - len(selected)
-    jobs = max(1, min(args.jobs, len(selected) or 1))
+    # Waived rows start first, since their equivalence proof follows the test,
+    # then the rows whose test runs on the largest bench, as in run_tests.py
+    filelists = {test.name: test.filelist for test in run_tests.parse_lists(root)}
+    sizes = {}
+    for filelist in set(filelists.values()):
+        sizes[filelist] = run_tests.bench_size(root, filelist)
+    selected.sort(key=lambda row: (row["id"] not in waivers,
+                                   -sizes.get(filelists.get(row["test"]), 0)))
+    if not selected:
+        print("no mutant row selected")
+        return 1
+    jobs = max(1, min(args.jobs, len(selected)))
     threads = max(1, args.jobs // jobs)
     counts = {}
     failed = bool(problems)
 
+    def timed(row):
+        start, cpu_start = time.monotonic(), run_tests.cpu_seconds()
+        try:
+            result, detail = run_mutant(root, row, out_root / row["id"], args.timeout,
+                                        threads, row["id"] in waivers)
+        except Exception as problem:  # a runner fault is never a kill
+            result, detail = "ERROR", repr(problem)
+        return result, detail, time.monotonic() - start, run_tests.cpu_seconds() - cpu_start
+
+    rows_out, cpus = [], []
     with concurrent.futures.ThreadPoolExecutor(max_workers=jobs) as pool:
-        futures = {pool.submit(run_mutant, root, row, out_root / row["id"], args.timeout,
-                               threads, row["id"] in waivers): row for row in selected}
+        futures = {pool.submit(timed, row): row for row in selected}
         for future in concurrent.futures.as_completed(futures):
             row = futures[future]
-            try:
-                result, detail = future.result()
-            except Exception as problem:  # a runner fault is never a kill
-                result, detail = "ERROR", repr(problem)
+            result, detail, seconds, cpu = future.result()
             if result == "EQUIVALENT":
                 result, detail = "WAIVED", f"{detail}: {waivers[row['id']]}"
             if result not in ("KILLED", "WAIVED"):
                 failed = True
             counts[result] = counts.get(result, 0) + 1
             where = f"{row['file']}:{row['line']}"
-            print(f"{row['id']:<6} {result:<8} {row['unit']:<10} {where:<40} {row['test']}"
-                  + (f"  ({detail})" if detail else ""), flush=True)
+            print(f"{row['id']:<6} {result:<8} {row['unit']:<10} {where:<40} {row['test']} "
+                  f"{seconds:.0f}s, {cpu:.0f}s of CPU" + (f"  ({detail})" if detail else ""),
+                  flush=True)
+            rows_out.append(f"{row['id']}\t{result}\t{seconds:.1f}\t{row['test']}\t{cpu:.1f}")
+            cpus.append(cpu)
 
+    out_root.mkdir(parents=True, exist_ok=True)
+    (out_root / "results.tsv").write_text("".join(line + "\n" for line in sorted(rows_out)))
+    print(f"CPU time: {sum(cpus):.0f}s in {len(cpus)} mutants (longest {max(cpus, default=0):.0f}s)")
     order = ("KILLED", "SURVIVED", "WAIVED", "STALE", "BUILD", "TIMEOUT", "ERROR")
     summary = ", ".join(f"{counts.get(key, 0)} {key.lower()}" for key in order if counts.get(key)
                         or key in ("KILLED", "SURVIVED"))

@@ -41,6 +41,7 @@ class Outcome:
     status: str
     seconds: float
     detail: str = ""
+    cpu: float = 0.0
 
 
 def parse_lists(root, lists=None):
@@ -121,32 +122,99 @@ def last_testbench_line(log_text, sim):
     return ""
 
 
+# CPU seconds of the steps this thread has run, children included; on a
+# shared machine they say more than the wall-clock times
+_cpu = threading.local()
+
+# Process groups of the steps that are running, for a stop of the runner
+_groups = set()
+_groups_lock = threading.Lock()
+
+
+def cpu_seconds():
+    return getattr(_cpu, "seconds", 0.0)
+
+
 def run_step(command, log_path, cwd, deadline):
     """Run one command into a log; returns the exit code or None on time-out."""
-    remaining = deadline - time.monotonic()
-    if remaining <= 0:
+    if deadline - time.monotonic() <= 0:
         return None
     with open(log_path, "w") as log:
         log.write("$ " + " ".join(str(word) for word in command) + "\n")
         log.flush()
+        # Each step runs in a process group of its own, which a time-out kills
+        # whole. Nothing below it starts a new group or session.
         process = subprocess.Popen([str(word) for word in command], cwd=cwd,
                                    stdout=log, stderr=subprocess.STDOUT,
-                                   stdin=subprocess.DEVNULL, start_new_session=True)
-        try:
-            return process.wait(timeout=remaining)
-        except subprocess.TimeoutExpired:
-            os.killpg(process.pid, signal.SIGKILL)
-            process.wait()
-            return None
+                                   stdin=subprocess.DEVNULL, process_group=0)
+        with _groups_lock:
+            _groups.add(process.pid)
+        timed_out = False
+        while True:
+            # A group leaves the set as its leader is reaped, so a stop never
+            # signals a group number that may have been reused
+            with _groups_lock:
+                pid, status, usage = os.wait4(process.pid, os.WNOHANG)
+                if pid:
+                    _groups.discard(process.pid)
+                    break
+            if time.monotonic() >= deadline:
+                os.killpg(process.pid, signal.SIGKILL)
+                with _groups_lock:
+                    pid, status, usage = os.wait4(process.pid, 0)
+                    _groups.discard(process.pid)
+                timed_out = True
+                break
+            time.sleep(0.05)
+        process.returncode = os.waitstatus_to_exitcode(status)
+        _cpu.seconds = cpu_seconds() + usage.ru_utime + usage.ru_stime
+        return None if timed_out else process.returncode
 
 
-def poppy_command(root, test, threads, status_path):
+def kill_steps_on_stop():
+    """On SIGTERM, SIGINT or SIGHUP kill every running step's group and exit,
+    since the steps' groups are not the runner's and would go on running."""
+    def stop(signum, frame):
+        with _groups_lock:
+            for group in _groups:
+                try:
+                    os.killpg(group, signal.SIGKILL)
+                except ProcessLookupError:
+                    pass
+            os._exit(128 + signum)
+
+    for signum in (signal.SIGTERM, signal.SIGINT, signal.SIGHUP):
+        signal.signal(signum, stop)
+
+
+def poppy_command(root, test, threads, status_path, cache=None):
     command = ["poppy", "sim", "-F", root / test.filelist, "--top", test.top,
                "--seed", str(test.seed), "--threads", str(threads),
                "--build-threads", str(threads), "--status", status_path, "--status-ended"]
+    if cache:
+        command += ["--cache", cache]
     if test.randinit:
         command += [f"--two-state=random:{test.seed}", "--two-state-module", test.randinit]
     return command
+
+
+def bench_size(root, filelist, seen=None):
+    """Bytes of source that a file list names, nested lists included; the
+    runners start the tests of the largest benches first, since they run longest."""
+    seen = set() if seen is None else seen
+    path = Path(root, filelist).resolve()
+    if path in seen or not path.is_file():
+        return 0
+    seen.add(path)
+    size = 0
+    for raw in path.read_text().splitlines():
+        words = re.sub(r"(//|#).*", "", raw).split()
+        if len(words) == 2 and words[0] in ("-f", "-F"):
+            size += bench_size(path.parent, words[1], seen)
+        elif len(words) == 1 and words[0][0] not in "+-":
+            source = path.parent / words[0]
+            size += source.stat().st_size if source.is_file() else 0
+    return size
 
 
 # Line and branch coverage of the RTL in Verilator runs (make coverage)
@@ -156,9 +224,13 @@ _verilator_lock = threading.Lock()
 _verilator_builds = {}
 
 
+def build_key(test):
+    return f"{test.filelist}|{test.top}|{test.randinit}|{COVERAGE}"
+
+
 def verilator_binary(root, test, out_root, threads, deadline):
     """Build the test's bench once per (filelist, top, randinit) and share it."""
-    key = f"{test.filelist}|{test.top}|{test.randinit}|{COVERAGE}"
+    key = build_key(test)
     with _verilator_lock:
         entry = _verilator_builds.setdefault(key, {"lock": threading.Lock()})
     with entry["lock"]:
@@ -179,10 +251,13 @@ def verilator_binary(root, test, out_root, threads, deadline):
         return entry["result"]
 
 
-def run_one(root, test, out_dir, timeout=DEFAULT_TIMEOUT, sim="poppy", threads=1, out_root=None):
-    """Run one test in out_dir; root is the tree whose rtl/ and dv/ are used."""
+def run_one(root, test, out_dir, timeout=DEFAULT_TIMEOUT, sim="poppy", threads=1, out_root=None,
+            cache=None):
+    """Run one test in out_dir; root is the tree whose rtl/ and dv/ are used.
+    cache is the simulator's compile cache, which is shared by the tests of one tree."""
     start = time.monotonic()
     deadline = start + timeout
+    cpu_start = cpu_seconds()
 
     def done(status, detail=""):
         log_path = Path(out_dir) / "sim.log"
@@ -191,7 +266,7 @@ def run_one(root, test, out_dir, timeout=DEFAULT_TIMEOUT, sim="poppy", threads=1
                 if re.search(r"error|fatal", line, re.IGNORECASE):
                     detail += f" | {line.strip()[:160]}"
                     break
-        return Outcome(status, time.monotonic() - start, detail)
+        return Outcome(status, time.monotonic() - start, detail, cpu_seconds() - cpu_start)
 
     fresh = False
     if test.error:
@@ -225,7 +300,7 @@ def run_one(root, test, out_dir, timeout=DEFAULT_TIMEOUT, sim="poppy", threads=1
     ending = ""
     if sim == "poppy":
         status_path = out_dir / "sim.status"
-        command = poppy_command(root, test, threads, status_path) + plusargs
+        command = poppy_command(root, test, threads, status_path, cache) + plusargs
         code = run_step(command, log_path, out_dir, deadline)
         if code is None:
             return done("timeout", "simulation")
@@ -305,6 +380,7 @@ def main():
     parser.add_argument("lists", nargs="*", help="tests.list files (default: dv/*/tests.list)")
     args = parser.parse_args()
 
+    kill_steps_on_stop()
     root = Path(args.root).resolve()
     out_root = Path(args.out).resolve()
     tests = select(parse_lists(root, args.lists), args.filter)
@@ -325,6 +401,7 @@ def main():
     threads = max(1, args.jobs // jobs)
 
     counts = {"passed": 0, "failed": 0, "xfail": 0}
+    cpu = []
     xpassed = []
     rows = []
     width = max(len(test.name) for test in tests)
@@ -340,22 +417,90 @@ def main():
         counts["passed" if passed else "xfail" if result == "XFAIL" else "failed"] += 1
         detail = "" if passed else f"  {outcome.status}: {outcome.detail}"
         print(f"{test.name:<{width}}  {result:<5}  {outcome.seconds:7.1f}s{detail}", flush=True)
-        rows.append(f"{test.name}\t{result}\t{outcome.seconds:.1f}\t{test.origin}")
+        rows.append(f"{test.name}\t{result}\t{outcome.seconds:.1f}\t{test.origin}\t{outcome.cpu:.1f}")
+        cpu.append(outcome.cpu)
+
+    # One queue, largest bench first, since the top-level tests run longest:
+    # under Verilator a bench's build and then its tests. A free worker takes
+    # the first item in the queue that can start, a test only once its bench
+    # is built, so the top-level tests go ahead of the smaller benches' builds
+    # and no worker waits on a build. The simulator shares its compile cache
+    # between the tests.
+    sizes = {}
+    for test in tests:
+        if test.filelist not in sizes:
+            sizes[test.filelist] = bench_size(root, test.filelist) if not test.error else 0
+    tests.sort(key=lambda test: -sizes[test.filelist])
+    cache = out_root / "_cache"
+    if args.sim == "poppy":
+        shutil.rmtree(cache, ignore_errors=True)
+        cache.mkdir()
+    benches = {}
+    for test in tests:
+        key = build_key(test) if args.sim == "verilator" and not test.error else ""
+        benches.setdefault(key, []).append(test)
+    # ("build", bench key) or (bench key, test)
+    queue = []
+    for key, group in benches.items():
+        if key:
+            queue.append(("build", key))
+        queue += [(key, test) for test in group]
+    built = {""}
+    largest = max(sizes.values()) or 1
+
+    build_cpu = []
+
+    def build(first):
+        start, cpu_start = time.monotonic(), cpu_seconds()
+        # The largest bench's build is the longest, so it gets the most jobs
+        build_threads = max(1, round(args.jobs * sizes[first.filelist] / largest))
+        code, build_dir = verilator_binary(root, first, out_root, build_threads,
+                                           start + BUILD_TIMEOUT)
+        result = "built" if code == 0 else "timed out" if code is None else f"failed (exit {code})"
+        build_cpu.append(cpu_seconds() - cpu_start)
+        print(f"{first.top} ({first.filelist}{', randinit' if first.randinit else ''}) {result} "
+              f"in {time.monotonic() - start:.1f}s, {build_cpu[-1]:.1f}s of CPU", flush=True)
 
     with concurrent.futures.ThreadPoolExecutor(max_workers=jobs) as pool:
-        futures = {pool.submit(run_one, root, test, out_root / test.name, args.timeout,
-                               args.sim, threads, out_root): test for test in tests}
-        for future in concurrent.futures.as_completed(futures):
-            test = futures[future]
-            try:
-                outcome = future.result()
-            except Exception as problem:  # a runner fault fails the test, never passes it
-                outcome = Outcome("error", 0.0, repr(problem))
-            report(test, outcome)
+        futures = {}
+
+        def start_ready():
+            position = 0
+            while len(futures) < jobs and position < len(queue):
+                kind, item = queue[position]
+                if kind == "build":
+                    futures[pool.submit(build, benches[item][0])] = queue.pop(position)
+                elif kind in built:
+                    futures[pool.submit(run_one, root, item, out_root / item.name, args.timeout,
+                                        args.sim, threads, out_root, cache)] = queue.pop(position)
+                else:
+                    position += 1
+
+        start_ready()
+        while futures:
+            finished, _ = concurrent.futures.wait(futures, return_when=concurrent.futures.FIRST_COMPLETED)
+            for future in finished:
+                kind, item = futures.pop(future)
+                if kind == "build":
+                    # A failed build is reported by each of its tests
+                    if future.exception() is not None:
+                        print(f"build of {item} raised {future.exception()!r}", flush=True)
+                    built.add(item)
+                    continue
+                try:
+                    outcome = future.result()
+                except Exception as problem:  # a runner fault fails the test, never passes it
+                    outcome = Outcome("error", 0.0, repr(problem))
+                report(item, outcome)
+            start_ready()
+        if queue:
+            raise SystemExit(f"{len(queue)} tests were never started")
 
     (out_root / "results.tsv").write_text("".join(row + "\n" for row in sorted(rows)))
     for name in xpassed:
         print(f"note: {name} passed but is listed in dv/known_failures.txt")
+    print(f"CPU time: {sum(cpu):.0f}s in {len(cpu)} tests (longest {max(cpu, default=0):.0f}s)"
+          + (f", {sum(build_cpu):.0f}s in {len(build_cpu)} builds" if build_cpu else ""))
     summary = f"{counts['passed']} passed, {counts['failed']} failed"
     if counts["xfail"]:
         summary += f", {counts['xfail']} xfail"
