@@ -962,8 +962,8 @@ cleared by writing 1. Bits not listed read 0 and ignore writes. PSTRB
 applies per byte, also to the W1C bits, and a command bit acts only when
 its byte strobe is set. An unmapped or misaligned address gets PSLVERR.
 PREADY is high in the first cycle in which PENABLE is high, so a
-transfer takes two cycles, except for TBL_DATA, which waits for the
-table, and RESID_DATA, which waits until the frozen histogram bank has
+transfer takes two cycles, except for TBL_DATA and DECOY_TBL_DATA,
+which wait for their tables, and RESID_DATA, which waits until the frozen histogram bank has
 drained (see Statistics). A transfer that the requester holds through a
 reset is served
 after it with one wait state, so PREADY rises in the second cycle after
@@ -1000,11 +1000,11 @@ error state, and a write to its RESP bits is ignored.
      -
    * - 0x010
      - IRQ_CAUSE
-     - W1C, [16:0] causes (see `Interrupts`_)
+     - W1C, [18:0] causes (see `Interrupts`_)
      - 0
    * - 0x014
      - IRQ_MASK
-     - [16:0] enables
+     - [18:0] enables
      - 0
    * - 0x018
      - CH_EN
@@ -1415,6 +1415,55 @@ error state, and a write to its RESP bits is ignored.
        SIFT_FLAG_DROP, 7 SIFT_UNCOVERED, 8 SIFT_INCONCLUSIVE, 9
        SIFT_MODE_DROP, 10 SIFT_WORDS
      - 0
+   * - 0xA00
+     - DECOY_CTRL
+     - shadowed: [0] ENABLE, [1] QUALIFY
+     - 0, 1
+   * - 0xA04
+     - DECOY_CFG
+     - shadowed [15:0] FRAMES, accepted frames per window (0 acts as 1)
+     - 1
+   * - 0xA08
+     - DECOY_STAT
+     - RO. [0] HELD, a result is held, [1] OPEN, the open window holds
+       an accepted frame, [2] COUNTING, ENABLE is committed for the
+       records entering the unit (TBL_DATA is refused)
+     - 0
+   * - 0xA0C
+     - DECOY_RELEASE
+     - [0] RELEASE (SC), frees the held result
+     -
+   * - 0xA10
+     - DECOY_TBL_ADDR
+     - [11:0] ADDR, word of the class table
+     - 0
+   * - 0xA14
+     - DECOY_TBL_DATA
+     - entries 16 ADDR to 16 ADDR + 15, entry 16 ADDR + j in bits
+       2j+1:2j. A served access steps ADDR (4,095 wraps to 0). An access
+       while ENABLE is set or COUNTING reads 1 gets PSLVERR and changes
+       nothing.
+     -
+   * - 0xA18
+     - DECOY_FRAMES
+     - RO, frames of the result
+     - 0
+   * - 0xA1C
+     - DECOY_FIRST_LO
+     - RO, number of the result's first frame [31:0]
+     - 0
+   * - 0xA20
+     - DECOY_FIRST_HI
+     - RO, [15:0] number of the result's first frame [47:32]
+     - 0
+   * - 0xA24
+     - DECOY_OVERRUN
+     - RO, windows lost while a result was held, saturating
+     - 0
+   * - 0xA40 + 4n
+     - DECOY_COUNT0..16
+     - RO, count n of the result (see `Decoy counts`_)
+     - 0
 
 Commands act within 16 cycles of the write that gives them. That covers
 the SC bits, OFFSET_ARM, RING_RD and the clear of DMA_ERR, and a read in
@@ -1499,6 +1548,12 @@ is registered, so it follows the registers by one cycle.
      - GATE_LATE
      - the gate generator dropped a gate (GATE_LATE0..7) or stopped for
        an epoch out of reach
+   * - 17
+     - DECOY_DONE
+     - a decoy window became the result
+   * - 18
+     - DECOY_OVERRUN
+     - a decoy window was lost because a result was held
 
 Frame sync
 ----------
@@ -2276,6 +2331,276 @@ event, and the sift counts from the STATS_COUNT of the same records. The counts 
 grows by more than two in a cycle, so they stay exact for snapshot
 intervals up to 5.5 s.
 
+Decoy-state counters
+--------------------
+
+A decoy-state transmitter sends each slot at one of up to four
+intensities, and the security analysis needs, per intensity class, how
+many detections, sifted events and multi-clicks came from slots of that
+class over a known run of frames. The decoy unit sits on the record
+path between the slot map and the sifting unit. It looks up the class
+of every detection record by the record's slot in frame, passes the
+record on with its class, and counts per class over windows of whole,
+accepted frames. A closed window becomes a result that is held until
+firmware releases it. The block does not know which class is signal or
+decoy.
+
+The counters are disabled after reset. With DECOY_CTRL.ENABLE clear the
+stream that reaches the DMA is the same word for word as without the
+unit, and only later by the unit's two cycles.
+
+Class table
+~~~~~~~~~~~
+
+The class table has 65,536 entries of 2 bits. Entry s holds the class
+of slot s of every frame, and only the entries below the committed LEN
+are used. Firmware reaches it through DECOY_TBL_ADDR, a word address
+0 to 4,095, and DECOY_TBL_DATA, which holds the 16 entries 16a to
+16a + 15 of word a, entry 16a + j in bits 2j + 1:2j. Every TBL_DATA
+access that is served steps ADDR by one, and 4,095 wraps to 0. The
+table is not reset, so firmware writes every entry below LEN before it
+sets ENABLE, and after a reset the contents are only what the RAM kept.
+
+A TBL_DATA access is served only while DECOY_CTRL.ENABLE as written is
+0 and no counted frame is open, which means that the ENABLE committed
+for the records now entering the unit is 0 (DECOY_STAT.COUNTING reads
+it). At any other time the access gets PSLVERR, the table is unchanged
+and ADDR does not step. A served access waits for the table: PREADY
+rises in the fourth cycle of the transfer, after both copies of the
+table are written or the read data is back. A table write therefore
+always lands before an ENABLE write that follows it. A write to
+DECOY_TBL_ADDR is taken at any time.
+
+While ENABLE is committed for a frame, every detection record of that
+frame gets the class of its slot in frame. In other frames no lookup is
+made and the class is 0.
+
+Whole frames
+~~~~~~~~~~~~
+
+Counting works on frames as the slot map numbers them (see `Frames`_).
+Frame f is opened by the frame-start record with frame number f and
+closed by the next frame start, which carries f + 1, or by the end of
+the run. Records before the first frame start of a run belong to no
+frame and are not counted.
+
+Frame f is whole when all of the following hold, and otherwise it is
+discarded with everything counted in it:
+
+- ENABLE was committed for it, at its opening frame start.
+- It was closed by a frame start within the same run, not by the end
+  of the run. A RUN = 0 pulse of any length inside a frame therefore
+  discards it.
+- The closing frame start carries neither the realign flag nor the
+  mark of an epoch restart. The slot map marks the first frame start
+  after SERVO_CTRL.RESTART or an acquisition hand-off, so the frame in
+  which the epochs restarted is never whole.
+- Neither its opening nor its closing frame start carries the unlocked
+  flag, and none of its detection records does. Uncovered records carry
+  the unlocked flag (see `Slot mapping`_), so a frame with an uncovered
+  record is not whole either.
+- None of its 17 counts below reached 65,535.
+
+A frame of 65,536 slots lasts about 10,070 cycles and holds at most
+about 20,200 records, so the count limit is only reached with a long
+open-loop slot period.
+
+Decoy counts
+~~~~~~~~~~~~
+
+Each frame gets 17 counts, in this order:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 16 26 58
+
+   * - n
+     - Count
+     - Counts
+   * - 0 to 3
+     - DETECT0..3
+     - covered detection records of data inputs with class n, whatever
+       their flags and sifting mode
+   * - 4 to 7
+     - EVENT_B0_0..3
+     - sifted events of basis 0 whose group has class n - 4, squashed
+       multi-clicks included
+   * - 8 to 11
+     - EVENT_B1_0..3
+     - sifted events of basis 1 whose group has class n - 8, squashed
+       multi-clicks included
+   * - 12 to 15
+     - MULTI0..3
+     - multi-click groups of class n - 12, squashed or dropped
+   * - 16
+     - UNCOVERED
+     - detection records of data inputs that no epoch covers
+
+A group's class is that of its first record, and every record of a
+group shares its slot. A group belongs to the frame of its records,
+also when the frame start after them closes it. So a squashed
+multi-click of class 2 and basis 1 adds one to EVENT_B1_2 and one to
+MULTI2, and two records of class 0 in one cycle add two to DETECT0. In
+a frame that is not sifted the EVENT and MULTI counts are 0. Because an
+uncovered record makes its frame not whole, UNCOVERED reads 0 in every
+result. The counts are taken before the DMA, so ring and buffer drops,
+bus errors and merge overflows do not change them, and they are exact
+for the records that the slot map made.
+
+Qualification by frame sync
+~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+With DECOY_CTRL.QUALIFY clear (committed for the frame) every whole
+frame is accepted on its own. Firmware then vouches for the numbering,
+for example with offsets armed through OFFSET_ARM and frame sync off.
+
+With QUALIFY set, the reset value, frames are accepted only by
+tracking windows. Frame sync judges each of its tracking windows as
+good, bad or slipping and names the window's first frame and the frame
+that closes it (see `Frame sync`_). A tracking window is accepted when
+its verdict is good and the unit saw every frame from its first up to
+the one before the closing frame whole, in one stretch since the last
+verdict, discard or end of run. All its frames then join the decoy
+window at once. A bad or slipping verdict discards the tracking
+window's frames. So do a discarded frame inside it, the end of the
+run, and a frame start with a configuration change inside it. Frames
+that no verdict names are discarded too, which covers frames while
+frame sync is not locked and the frames between a slip and its
+realignment. The unit discards them when the next verdict names a
+window that does not start with them, or when a 256th frame would join
+a stretch that no verdict has taken, since no tracking window exceeds
+255 frames. With QUALIFY set and frame sync disabled, no frame is ever
+accepted.
+
+A tracking window is judged as a whole. When the transmitter's pattern
+steps by a slot inside a tracking window that frame sync still judges
+good, every frame of that window is accepted, and the frames after the
+step are counted against a table that is one slot off. The windows
+after it are bad or slip, and are discarded, until frame sync has
+corrected the offset. A result can therefore hold up to WINDOW - 1
+frames counted after such a step.
+
+The verdict for a window closed by the frame start that the slot map
+sends in cycle k must reach the unit by cycle k + 8. Frame sync's fixed
+verdict latency is shorter. If two verdicts arrive before the first is
+used, the first is lost and its frames are discarded. That needs a
+tracking window of one frame lasting fewer than 8 cycles, which the
+slot grid never gives.
+
+Windows and results
+~~~~~~~~~~~~~~~~~~~
+
+Accepted frames are added to the open decoy window. The window's counts
+are 32 bits and saturate at 2^32 - 1. It also keeps the number of its
+first frame and the number of its frames. A window holds a contiguous
+run of frames FIRST to FIRST + FRAMES - 1, because everything that
+discards a frame also closes the window. The window closes when
+
+- it holds DECOY_CFG.FRAMES frames or more (0 acts as 1). With QUALIFY
+  set it closes at the first accepted tracking window that takes it
+  there, so it can hold up to 254 frames more than FRAMES.
+- a frame or a tracking window is discarded. The window closes with the
+  frames accepted before them.
+- the run ends, after the groups that the sifting unit closes at the
+  end of the run.
+- a frame start carries a configuration change: its commit took a write
+  to FRAME_CFG, GATE_CFG, AP_WINDOW, any SIFT register, DECOY_CTRL or
+  DECOY_CFG, even of the value held. With QUALIFY clear the frame that
+  this frame start closes still joins the window first. With QUALIFY
+  set, a tracking window that ends at this frame start is judged first
+  and the frames of the one in progress are discarded.
+
+A DECOY_CTRL or DECOY_CFG write taken at once while RUN = 0 would
+close an open window the same way, but the end of the run has already
+closed it, so no window is open while RUN = 0.
+
+A window that closes with no frames gives no result. Otherwise it
+becomes the result, with its 17 counts in DECOY_COUNT0..16, its
+FRAMES and its FIRST, and DECOY_STAT.HELD is set and the DECOY_DONE
+cause raised. The result registers keep their values until the next
+result replaces them. Counting goes on into the next window meanwhile.
+A window that closes while HELD is set is lost, adds one to
+DECOY_OVERRUN (saturating) and raises the DECOY_OVERRUN cause, and
+the held result stays.
+
+Firmware reads the result and then writes 1 to DECOY_RELEASE.RELEASE,
+which clears HELD. The release acts in the cycle after the write's
+access cycle. The registers keep the released values, so a read in the
+cycle of a release, or after it, returns the released result. A release
+while HELD is clear does nothing. A window is loaded in its closing
+cycle, and a release that acts in that cycle frees the held result
+first, so the closing window becomes the new result and no overrun is
+counted.
+
+Latency
+~~~~~~~
+
+Every record, frame start, committed setting and mark of the record
+path, and its run state, leaves the decoy unit exactly 2 cycles after
+the slot map sends it. The latencies of the sifting unit count from
+there, so a record reaches the sifting unit in cycle k + 2 when the slot
+map sends it in cycle k, and the DMA sees it after the sifting unit's
+own latency on top. SIFT_STAT.BUSY, DMA_STAT.IDLE and STATUS.DMA_IDLE
+count a record in the decoy unit as held by the sifting unit.
+
+Take a window closed by the frame start that the slot map sends in
+cycle k. Its closing cycle is k + 10. From cycle k + 11 DECOY_STAT and
+the result registers show the result, and from cycle k + 12 IRQ_CAUSE
+shows DECOY_DONE (or DECOY_OVERRUN), so ``irq`` rises in cycle k + 13
+when the cause is enabled. For a window closed by the end of a run, k
+is the cycle in which the run state at the slot map's output falls, the
+cycle after the run's last record. A discarded frame or tracking window
+closes the window in the same cycles after the frame start or run end
+that discards it.
+
+Settings and reset
+~~~~~~~~~~~~~~~~~~
+
+DECOY_CTRL and DECOY_CFG are shadowed and committed at the frame start
+with FRAME_CFG (see `Configuration commit`_), and taken at once while
+RUN = 0. A frame is counted under one set of them, and its commit marks
+the frame start as a configuration change.
+
+Reset clears every count, the tracking window, the decoy window, the
+held result, the result registers, DECOY_OVERRUN and the settings. The
+table keeps what the RAM keeps. An APB access in the first cycle after
+reset is served, and a TBL_DATA access is then accepted, because ENABLE
+is 0.
+
+Worked examples
+~~~~~~~~~~~~~~~
+
+Three frames with a slip in the second. QUALIFY is clear, FRAMES = 3,
+and a window opens with frame 100. Firmware arms a new offset during
+frame 101. Frame 100 is whole and accepted. The frame start of 102
+carries the realign flag, so frame 101 is discarded, and the window
+closes with FRAMES = 1, FIRST = 100 and the counts of frame 100 alone.
+Frame 102 is opened by the realignment frame start and is whole when
+its own closing frame start is clean, so the next window holds frames
+102, 103 and 104 and closes at the frame start of 105. With QUALIFY set
+the same slip comes from frame sync: the slipping window is discarded
+with every frame of it, and the window closes with the tracking windows
+accepted before it.
+
+A RUN = 0 pulse inside a frame. Frames 200 and 201 have been accepted
+with QUALIFY clear and FRAMES = 8. RUN is written 0 and then 1 again
+during frame 202. The run state's fall discards frame 202 and closes the
+window with FRAMES = 2 and FIRST = 200, and its result is loaded 10
+cycles after the run state falls at the slot map's output. The records
+of the new run before its first frame start belong to no frame. The
+numbering ran on, so that frame start carries 203 (or a later number if
+the pulse spanned a boundary), and the next window begins with frame
+203.
+
+A release in the closing cycle. A result is held, and firmware writes
+DECOY_RELEASE in the cycle before the closing cycle of the next window,
+so the release acts in the closing cycle. HELD stays set, the new window
+is loaded, DECOY_DONE is raised and DECOY_OVERRUN is unchanged. A read
+of DECOY_COUNT0 whose setup cycle is the closing cycle returns the old
+result, and one a cycle later the new one. Had the release acted one
+cycle later, the window would have been lost to an overrun and the
+release would then have freed the old result.
+
 Where requests meet
 -------------------
 
@@ -2364,6 +2689,16 @@ Where requests meet
    * - a raw record in the cycle after a kept record of a group
      - the open word goes ahead of the raw record, and the group stays
        open
+   * - a write to DECOY_CTRL or DECOY_CFG in the slot map's commit
+       cycle
+     - as for FRAME_CFG: the commit takes the values written up to the
+       cycle before
+   * - a DECOY_RELEASE that acts in the cycle in which a window closes
+     - the held result is freed and the closing window becomes the new
+       result, with no overrun
+   * - a TBL_DATA access while DECOY_CTRL.ENABLE is set or
+       DECOY_STAT.COUNTING reads 1
+     - PSLVERR, the table and ADDR unchanged
    * - reset in mid-traffic
      - every outstanding AXI write is abandoned, records in flight are
        lost, and the tables are refilled with the linear table
