@@ -579,3 +579,104 @@ Two smaller points were left to the specification. Sift counts change
 when a group closes, so a snapshot can split them from the STATS_COUNT
 of the same records. And the output queue makes the latency in sifted
 mode variable, so the specification bounds it.
+
+Decoy-state counters per intensity class
+----------------------------------------
+
+The decoy plan was reviewed before its RTL was written, by a reviewer
+who had no part in it and read the product requirements, the
+architecture, the sifting and decoy plans and the specification's
+sections on commits, frame offsets, RUN and sifting. Each finding was
+checked against the plan and the plan was changed as stated. The tests
+named here are the unit tests of the decoy counters. The top-level
+tests that must also cover each row are written from the specification
+by the verifiers and are not listed yet.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 5 33 8 30 24
+
+   * - Id
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - DC1
+     - LEN 65,536, d = 1,000, frame sync locked, counters on.
+       SERVO_CTRL.RESTART in frame F after a record at m = 500. The new
+       records at m = 0 to 500 shared the held slot 65,036 and the next
+       frame start had no realign flag, so F, about 66,000 slots under
+       two numberings, counted as whole, and so did every later frame
+       for the 288 frames that frame sync kept LOCKED, although each was
+       shifted from the transmitter by a multiple of 256 slots.
+     - high
+     - The slot map marks the first frame start after an epoch restart,
+       and the frame it closes is not whole. With QUALIFY set, frames
+       count only inside tracking windows that frame sync judges good,
+       so the shifted frames, in bad windows, are discarded.
+     - ``decoy_discards``, ``decoy_random*``
+   * - DC2
+     - Counting was gated by LOCKED at the frame start. With the pilot
+       lost every record was flagged unlocked and every window was bad,
+       but LOCKED held for 288 frames and all of them counted while the
+       grid drifted. A one-slot marker step with the servo locked
+       counted up to 192 frames against a table one slot off until the
+       slip, and a LEN commit still saw LOCKED at the committing frame
+       start.
+     - high
+     - A frame with an unlocked record or frame start is not whole.
+       With QUALIFY set, the reset value, frames are accepted only by
+       frame sync's good verdict on their tracking window, so bad and
+       slipping windows and frames outside any window are discarded.
+       The specification states what a step inside a window that still
+       ends good leaves counted.
+     - ``decoy_discards``, ``decoy_qualify``, ``decoy_slip_example``
+   * - DC3
+     - The lookup added cycles to the record path, but RUN and the
+       commit did not travel with the records. With both features off,
+       RUN = 0 started the DMA's drain while records were still in the
+       decoy unit. With sifting on, two clicks of one slot with RUN = 0
+       seen between them closed the group early and the second click
+       opened another, two events for one slot, one after IDLE.
+     - high
+     - The run state travels on the record interface and through the
+       decoy unit's pipeline with the records, frame starts and
+       settings, and the sifting unit and the DMA act on it. IDLE and
+       BUSY include the decoy unit's records.
+     - ``decoy_passthrough`` (every field delayed by exactly two
+       cycles), checker ``record_delay`` and ``busy_with_records``
+   * - DC4
+     - A RUN = 0 pulse of a few microseconds inside one frame: the frame
+       starts before and after it both came without a realign flag, so a
+       frame with a hole counted as whole. And windows closed only at
+       frame starts, so the last result of a run waited for the next run
+       or was lost to a reset.
+     - high
+     - A fall of the run state makes the open frame not whole and closes
+       the window once the tap has delivered the groups closed at the
+       end of the run. The specification states the cycles from the
+       fall to DECOY_DONE.
+     - ``decoy_run_pulse``, ``decoy_random*``
+   * - DC5
+     - SIFT_CTRL.ENABLE (or SIFT_MAP, a window, DROP, MULTI, GATE_CFG,
+       AP_WINDOW) committed in mid-window. The window stayed open, and
+       its EVENT and MULTI counts mixed two settings with nothing in the
+       result to show where.
+     - medium
+     - A window closes at every frame start whose commit takes a write
+       to a shadowed register that shapes the records or the sifted
+       stream. With QUALIFY set the tracking window across that frame
+       start is discarded.
+     - ``decoy_frames``, ``decoy_qualify``
+   * - DC6
+     - RUN = 1, ENABLE written 1 right after the last table write at the
+       figure load. The write waited for a free cycle of both one-port
+       copies while lookups ran every cycle, and landed after the first
+       counted frame's early records were looked up.
+     - low
+     - The table belongs to APB while ENABLE as written is 0 and no
+       counted frame is open, so no lookups run then. A table access
+       completes only once both copies are written, and an access at any
+       other time gets PSLVERR.
+     - ``decoy_table`` (the last write right before the enabled frame,
+       every class checked on both lanes), checker ``access_alone``

@@ -5,3 +5,4 @@ abq_cal_cover.sv
 abq_fsync_cover.sv
 abq_gate_cover.sv
 abq_sift_cover.sv
+abq_decoy_cover.sv

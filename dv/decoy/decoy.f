@@ -14,5 +14,6 @@
 ../../rtl/decoy/abq_decoy_judge.sv
 ../../rtl/decoy/abq_decoy.sv
 ../../rtl/chk/abq_decoy_chk.sv
+../cover/abq_decoy_cover.sv
 tb_abq_decoy.sv
 tb_abq_decoy_narrow.sv

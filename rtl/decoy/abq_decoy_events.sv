@@ -6,7 +6,8 @@
 // judge.
 module abq_decoy_events #(
     parameter int unsigned FRAME_COUNT_W = 16,
-    parameter int unsigned TAP_DELAY = 4
+    parameter int unsigned TAP_DELAY = 4,
+    parameter int unsigned NUMBER_W = abq_pkg::FRAME_W
 ) (
     input logic clk,
     input logic rst_n,
@@ -27,7 +28,7 @@ module abq_decoy_events #(
     input logic head_reconfig,
     input logic head_qualify,
     input logic [abq_pkg::DECOY_FRAMES_W-1:0] head_frames,
-    input logic [abq_pkg::FRAME_W-1:0] head_number,
+    input logic [NUMBER_W-1:0] head_number,
     input logic [abq_decoy_pkg::RECORD_COUNTS-1:0][FRAME_COUNT_W-1:0] head_counts,
 
     // Completed frame
@@ -37,7 +38,7 @@ module abq_decoy_events #(
     output logic done_reconfig,
     output logic done_qualify,
     output logic [abq_pkg::DECOY_FRAMES_W-1:0] done_frames,
-    output logic [abq_pkg::FRAME_W-1:0] done_number,
+    output logic [NUMBER_W-1:0] done_number,
     output logic [abq_pkg::DECOY_COUNTERS-1:0][FRAME_COUNT_W-1:0] done_counts,
 
     output logic pending

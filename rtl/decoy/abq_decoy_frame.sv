@@ -3,7 +3,8 @@
 // keeps the frame from being whole. Every frame start and every fall of the
 // run state hands the frame it closed to the judge as one entry.
 module abq_decoy_frame #(
-    parameter int unsigned FRAME_COUNT_W = 16
+    parameter int unsigned FRAME_COUNT_W = 16,
+    parameter int unsigned NUMBER_W = abq_pkg::FRAME_W
 ) (
     input logic clk,
     input logic rst_n,
@@ -26,7 +27,7 @@ module abq_decoy_frame #(
     output logic entry_reconfig,
     output logic entry_qualify,
     output logic [abq_pkg::DECOY_FRAMES_W-1:0] entry_frames,
-    output logic [abq_pkg::FRAME_W-1:0] entry_number,
+    output logic [NUMBER_W-1:0] entry_number,
     output logic [abq_decoy_pkg::RECORD_COUNTS-1:0][FRAME_COUNT_W-1:0] entry_counts
 );
   import abq_pkg::*;
@@ -39,7 +40,7 @@ module abq_decoy_frame #(
 
   // Frame in progress
   logic in_frame;
-  logic [FRAME_W-1:0] number;
+  logic [NUMBER_W-1:0] number;
   decoy_cfg_t frame_cfg;
   logic broken;
   counts_t counts;
@@ -83,12 +84,12 @@ module abq_decoy_frame #(
   // Frame start fields
   logic start_realign;
   logic start_unlocked;
-  logic [FRAME_W-1:0] start_number;
+  logic [NUMBER_W-1:0] start_number;
   logic run_fall;
 
   assign start_realign = word[0][REC_FLAGS_LSB+FRAME_FLAG_REALIGN];
   assign start_unlocked = word[0][REC_FLAGS_LSB+FLAG_UNLOCKED];
-  assign start_number = word[0][FRAME_W-1:0];
+  assign start_number = word[0][NUMBER_W-1:0];
   assign run_fall = run_seen && !run;
 
   // Entries

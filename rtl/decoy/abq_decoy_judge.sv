@@ -5,7 +5,8 @@
 // turns a closed window into the held result or an overrun.
 module abq_decoy_judge #(
     parameter int unsigned FRAME_COUNT_W = 16,
-    parameter int unsigned COUNT_W = abq_pkg::DECOY_COUNTER_W
+    parameter int unsigned COUNT_W = abq_pkg::DECOY_COUNTER_W,
+    parameter int unsigned NUMBER_W = abq_pkg::FRAME_W
 ) (
     input logic clk,
     input logic rst_n,
@@ -17,20 +18,20 @@ module abq_decoy_judge #(
     input logic done_reconfig,
     input logic done_qualify,
     input logic [abq_pkg::DECOY_FRAMES_W-1:0] done_frames,
-    input logic [abq_pkg::FRAME_W-1:0] done_number,
+    input logic [NUMBER_W-1:0] done_number,
     input logic [abq_pkg::DECOY_COUNTERS-1:0][FRAME_COUNT_W-1:0] done_counts,
 
     // Frame sync's verdict
-    input logic                        verdict_valid,
-    input logic                        verdict_good,
-    input logic [abq_pkg::FRAME_W-1:0] verdict_first,
-    input logic [abq_pkg::FRAME_W-1:0] verdict_next,
+    input logic                verdict_valid,
+    input logic                verdict_good,
+    input logic [NUMBER_W-1:0] verdict_first,
+    input logic [NUMBER_W-1:0] verdict_next,
 
     // Result
     input  logic                                                   release_result,
     output logic [       abq_pkg::DECOY_COUNTERS-1:0][COUNT_W-1:0] result_counts,
     output logic [abq_decoy_pkg::WINDOW_FRAMES_W-1:0]              result_frames,
-    output logic [              abq_pkg::FRAME_W-1:0]              result_first,
+    output logic [                      NUMBER_W-1:0]              result_first,
     output logic                                                   result_held,
     output logic                                                   window_open,
     output logic [      abq_pkg::DECOY_COUNTER_W-1:0]              overrun,
@@ -49,12 +50,12 @@ module abq_decoy_judge #(
   // Verdict waiting for the last frame of its window
   logic held_verdict;
   logic held_good;
-  logic [FRAME_W-1:0] held_first;
-  logic [FRAME_W-1:0] held_next;
+  logic [NUMBER_W-1:0] held_first;
+  logic [NUMBER_W-1:0] held_next;
 
   // Tracking window in progress
   logic [TRACK_FRAMES_W-1:0] track_frames;
-  logic [FRAME_W-1:0] track_first;
+  logic [NUMBER_W-1:0] track_first;
   track_counts_t track_counts;
 
   // Tracking stage
@@ -63,7 +64,7 @@ module abq_decoy_judge #(
   logic track_full;
   logic track_fresh;
   track_counts_t grown_counts;
-  logic [FRAME_W-1:0] grown_first;
+  logic [NUMBER_W-1:0] grown_first;
   logic [TRACK_FRAMES_W-1:0] grown_frames;
 
   assign is_frame = done_valid && done_kind == ENTRY_FRAME;
@@ -87,7 +88,7 @@ module abq_decoy_judge #(
   logic use_verdict;
   track_counts_t add_counts;
   logic [TRACK_FRAMES_W-1:0] add_frames;
-  logic [FRAME_W-1:0] add_first;
+  logic [NUMBER_W-1:0] add_first;
 
   always_comb begin
     add_now = 1'b0;
@@ -160,7 +161,7 @@ module abq_decoy_judge #(
   logic stage_close;
   track_counts_t stage_counts;
   logic [TRACK_FRAMES_W-1:0] stage_frames;
-  logic [FRAME_W-1:0] stage_first;
+  logic [NUMBER_W-1:0] stage_first;
   logic [DECOY_FRAMES_W-1:0] stage_target;
 
   always_ff @(posedge clk) begin
@@ -187,10 +188,10 @@ module abq_decoy_judge #(
   // Decoy window
   logic [DECOY_COUNTERS-1:0][COUNT_W-1:0] window_counts;
   logic [WINDOW_FRAMES_W-1:0] window_frames;
-  logic [FRAME_W-1:0] window_first;
+  logic [NUMBER_W-1:0] window_first;
   logic [DECOY_COUNTERS-1:0][COUNT_W-1:0] sum_counts;
   logic [WINDOW_FRAMES_W-1:0] sum_frames;
-  logic [FRAME_W-1:0] sum_first;
+  logic [NUMBER_W-1:0] sum_first;
   logic reached;
   logic closing;
   logic taken;
