@@ -1457,9 +1457,9 @@ error state, and a write to its RESP bits is ignored.
    * - 0xA14
      - DECOY_TBL_DATA
      - entries 16 ADDR to 16 ADDR + 15, entry 16 ADDR + j in bits
-       2j+1:2j. A served access steps ADDR (4,095 wraps to 0). An access
-       while ENABLE is set or COUNTING reads 1 gets PSLVERR and changes
-       nothing.
+       2j+1:2j. A served access steps ADDR (4,095 wraps to 0). A write
+       takes all 32 bits whatever PSTRB. An access while ENABLE is set
+       or COUNTING reads 1 gets PSLVERR and changes nothing.
      -
    * - 0xA18
      - DECOY_FRAMES
@@ -2557,10 +2557,13 @@ run, and a frame start with a configuration change inside it. Frames
 that no verdict names are discarded too, which covers frames while
 frame sync is not locked and the frames between a slip and its
 realignment. The unit discards them when the next verdict names a
-window that does not start with them, or when a 256th frame would join
-a stretch that no verdict has taken, since no tracking window exceeds
-255 frames. With QUALIFY set and frame sync disabled, no frame is ever
-accepted.
+window that does not start with them, or when a 256th whole frame
+would join a stretch that no verdict has taken, since no tracking
+window exceeds 255 frames. That frame is discarded with the stretch,
+and the next whole frame starts a new one. With QUALIFY set and frame sync disabled, no frame is ever
+accepted. A whole frame with QUALIFY clear that comes while such a
+stretch is still waiting is discarded with it, which only a change of
+QUALIFY without a configuration change could bring about.
 
 A tracking window is judged as a whole. When the transmitter's pattern
 steps by a slot inside a tracking window that frame sync still judges

@@ -270,9 +270,13 @@ module tb_abq_decoy #(
       drop_stretch();
       close_window();
     end else if (!f.cfg.qualify) begin
-      drop_stretch();
-      accept(counts, f.number, 1, f.cfg.frames);
-      if (closer.reconfig) close_window();
+      if (stretch_frames != 0) begin
+        drop_stretch();
+        close_window();
+      end else begin
+        accept(counts, f.number, 1, f.cfg.frames);
+        if (closer.reconfig) close_window();
+      end
     end else if (stretch_frames == TRACK_LIMIT) begin
       drop_stretch();
       close_window();
@@ -593,7 +597,7 @@ module tb_abq_decoy #(
       automatic verdict_s v = verdict_pending.pop_front();
       void'(verdict_due.pop_front());
       judged.valid = 1'b1;
-      judged.verdict = v.good ? judged.VERDICT_GOOD : judged.VERDICT_BAD;
+      judged.verdict = v.good ? VERDICT_GOOD : VERDICT_BAD;
       judged.first = FRAME_W'(v.first);
       judged.next = FRAME_W'(v.next);
     end

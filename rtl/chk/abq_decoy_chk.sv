@@ -3,6 +3,7 @@
 // timing, and that a window grows only by whole frames that follow it
 module abq_decoy_chk #(
     parameter int unsigned QUEUE_DEPTH = 8,
+    parameter int unsigned FRAME_COUNT_W = 16,
     localparam int unsigned FILL_W = $clog2(QUEUE_DEPTH) + 1
 ) (
     input logic clk,
@@ -16,6 +17,8 @@ module abq_decoy_chk #(
     input abq_pkg::decoy_cfg_t in_decoy_cfg,
     input logic [abq_pkg::LANES-1:0] out_valid,
     input abq_pkg::record_t [abq_pkg::LANES-1:0] out_word,
+    input logic [abq_pkg::LANES-1:0] out_covered,
+    input logic [abq_pkg::LANES-1:0][abq_pkg::DECOY_CLASS_W-1:0] out_slot_class,
     input logic out_frame_start,
     input logic out_run,
     input abq_pkg::decoy_cfg_t out_decoy_cfg,
@@ -27,6 +30,9 @@ module abq_decoy_chk #(
 
     // Queue and tap
     input logic push,
+    input abq_decoy_pkg::entry_kind_e entry_kind,
+    input logic entry_whole,
+    input logic [abq_decoy_pkg::RECORD_COUNTS-1:0][FRAME_COUNT_W-1:0] entry_counts,
     input logic pop,
     input logic head_valid,
     input logic [FILL_W-1:0] fill,
@@ -152,6 +158,102 @@ module abq_decoy_chk #(
       stage_add && window_frames != '0 |-> stage_first == window_first + FRAME_W'(window_frames))
   else $error("decoy: window of frame %0d grows by frame %0d", window_first, stage_first);
 
+  // Every record of a data input counts once, by class, in its frame
+  localparam int unsigned TALLY_W = FRAME_COUNT_W + 1;
+
+  logic [abq_decoy_pkg::RECORD_COUNTS-1:0][TALLY_W-1:0] tally;
+  logic [abq_decoy_pkg::RECORD_COUNTS-1:0][TALLY_W-1:0] tally_next;
+  logic tally_frame;
+  logic tally_run;
+
+  always_comb begin
+    tally_next = tally;
+    for (int lane = 0; lane < LANES; lane++) begin
+      if (out_valid[lane] && !out_frame_start
+          && out_word[lane][REC_INPUT_LSB+:INPUT_W] < INPUT_W'(NUM_DATA_INPUTS)) begin
+        if (out_covered[lane]) begin
+          tally_next[out_slot_class[lane]] = tally_next[out_slot_class[lane]] + 1'b1;
+        end else begin
+          tally_next[RECORD_UNCOVERED] = tally_next[RECORD_UNCOVERED] + 1'b1;
+        end
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      tally <= '0;
+      tally_frame <= 1'b0;
+      tally_run <= 1'b0;
+    end else begin
+      tally_run <= out_run;
+      if (out_frame_start) begin
+        tally <= '0;
+        tally_frame <= 1'b1;
+      end else if (tally_run && !out_run) begin
+        tally <= '0;
+        tally_frame <= 1'b0;
+      end else if (tally_frame) begin
+        tally <= tally_next;
+      end
+    end
+  end
+
+  function automatic logic counts_match(
+      input logic [abq_decoy_pkg::RECORD_COUNTS-1:0][FRAME_COUNT_W-1:0] counts,
+      input logic [abq_decoy_pkg::RECORD_COUNTS-1:0][TALLY_W-1:0] expected);
+    for (int index = 0; index < abq_decoy_pkg::RECORD_COUNTS; index++) begin
+      if (TALLY_W'(counts[index]) != expected[index]) return 1'b0;
+    end
+    return 1'b1;
+  endfunction
+
+  records_counted_once :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      push && entry_kind == ENTRY_FRAME && entry_whole |-> counts_match(
+      entry_counts, tally
+  ))
+  else $error("decoy: a whole frame's record counts differ from its records");
+
+  // A result lies within the streak of whole frames it closed in
+  localparam int unsigned STREAK_W = FRAME_W;
+
+  logic [STREAK_W-1:0] streak;
+  logic [FRAME_W-1:0] streak_last;
+  logic [STREAK_W-1:0] streak_before;
+  logic [FRAME_W-1:0] last_before;
+  logic [STREAK_W-1:0] window_streak;
+  logic [FRAME_W-1:0] window_last;
+  logic judged_whole;
+  logic stage_whole;
+
+  assign judged_whole = done_valid && done_kind == ENTRY_FRAME && done_whole;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      streak <= '0;
+      streak_last <= '0;
+      stage_whole <= 1'b0;
+    end else begin
+      if (done_valid) begin
+        streak <= judged_whole ? streak + 1'b1 : '0;
+        if (judged_whole) streak_last <= done_number;
+      end
+      stage_whole <= judged_whole;
+    end
+    streak_before <= streak;
+    last_before   <= streak_last;
+    window_streak <= stage_whole ? streak : streak_before;
+    window_last   <= stage_whole ? streak_last : last_before;
+  end
+
+  result_in_streak :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      done_pulse |-> result_frames != '0
+      && result_first + FRAME_W'(result_frames) - 1'b1 <= window_last
+      && result_first + FRAME_W'(window_streak) > window_last)
+  else $error("decoy: result of frame %0d holds a frame that is not whole", result_first);
+
   // A result changes only when a window becomes it
   result_steady :
   assert property (@(posedge clk) disable iff (!rst_n) settled[0] && !done_pulse |-> $stable(
@@ -180,7 +282,8 @@ module abq_decoy_chk #(
 endmodule
 
 bind abq_decoy abq_decoy_chk #(
-    .QUEUE_DEPTH(QUEUE_DEPTH)
+    .QUEUE_DEPTH  (QUEUE_DEPTH),
+    .FRAME_COUNT_W(FRAME_COUNT_W)
 ) u_abq_decoy_chk (
     .clk            (clk),
     .rst_n          (rst_n),
@@ -191,6 +294,8 @@ bind abq_decoy abq_decoy_chk #(
     .in_decoy_cfg   (in.decoy_cfg),
     .out_valid      (out.valid),
     .out_word       (out.word),
+    .out_covered    (out.covered),
+    .out_slot_class (out.slot_class),
     .out_frame_start(out.frame_start),
     .out_run        (out.run),
     .out_decoy_cfg  (out.decoy_cfg),
@@ -198,6 +303,9 @@ bind abq_decoy abq_decoy_chk #(
     .lookup         (lookup),
     .table_serve    (u_table.serve),
     .push           (push),
+    .entry_kind     (entry_kind),
+    .entry_whole    (entry_whole),
+    .entry_counts   (entry_counts),
     .pop            (pop),
     .head_valid     (head_valid),
     .fill           (fill),

@@ -259,7 +259,7 @@ module abq_decoy #(
   // Judge and result
   logic verdict_good;
 
-  assign verdict_good = 2'(verdict.verdict) == VERDICT_CODE_GOOD;
+  assign verdict_good = verdict.verdict == VERDICT_GOOD;
 
   logic [DECOY_COUNTERS-1:0][COUNT_W-1:0] result_counts;
   logic [WINDOW_FRAMES_W-1:0] result_frames;

@@ -103,8 +103,9 @@ module abq_decoy_judge #(
       if (done_kind != ENTRY_FRAME || !done_whole) begin
         close_now = done_kind != ENTRY_NONE || done_reconfig;
       end else if (!done_qualify) begin
-        add_now   = 1'b1;
-        close_now = done_reconfig;
+        // A stretch left over from qualified frames goes with this frame
+        add_now   = track_fresh;
+        close_now = !track_fresh || done_reconfig;
         for (int index = 0; index < DECOY_COUNTERS; index++) begin
           add_counts[index] = TRACK_COUNT_W'(done_counts[index]);
         end

@@ -15,8 +15,7 @@ package abq_decoy_pkg;
 
   localparam int unsigned WINDOW_FRAMES_W = DECOY_FRAMES_W + 1;
 
-  // Codes of frame sync's verdict and of the tap's kinds
-  localparam logic [1:0] VERDICT_CODE_GOOD = 2'd0;
+  // Codes of the tap's kinds
   localparam logic [1:0] TAP_CODE_EVENT = 2'd0;
   localparam logic [1:0] TAP_CODE_SQUASHED = 2'd1;
   localparam logic [1:0] TAP_CODE_DROPPED = 2'd2;
