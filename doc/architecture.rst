@@ -70,6 +70,10 @@ Data flow
    * - abq_stats
      - counts, gate efficiency, residual histograms, snapshot
      - 2 records per cycle in
+   * - abq_decoy
+     - class lookup, per-class counts of whole frames, windows, held
+       result
+     - 2 records per cycle in and out, 2 lookups per cycle
    * - abq_dma
      - admission, buffer, bursts, ring, reporting, errors
      - 2 record words per cycle in
@@ -793,6 +797,105 @@ for the cover, but the induction needs no depth. The same property runs
 in every DMA and top-level simulation as ``a_ring_write`` in the DMA
 checker.
 
+Decoy-state counters
+--------------------
+
+abq_decoy sits between the slot map and the sifting unit. Every field of
+the record interface goes through two register stages, so records, frame
+starts, marks, committed settings and the run state all leave exactly two
+cycles after they arrive, whatever the counters do. Stats and frame sync
+still read the slot map's records directly, so their timing is as before.
+
+The class table is 65,536 entries of 2 bits, 16 entries to a 32-bit
+word, so 4,096 words. Each lane needs a lookup in every cycle and the
+platform macros have one port, so the table is kept twice, once per
+lane, and each copy is two 2,048 x 32 banks behind the RAM wrapper
+(fakeram7_2048x39, four macros in all, 7 spare bits each). The address of
+a lookup comes straight from the input port's slot bits, the macro
+answers in the next cycle, and the entry select and the class register
+fill the second stage. A register access writes both copies in one cycle
+or reads copy 0, and is acknowledged one cycle later. The register file
+refuses a TBL_DATA access at decode while ENABLE is written or the
+committed ENABLE at the unit's input is set, so an access never meets a
+lookup. The table still gives lookups priority and holds an access back
+for a free cycle, which the checker's access_alone shows never happens.
+
+Counting is split in three, because the records of a frame and its
+groups complete at different times. The record side (abq_decoy_frame)
+watches the unit's own output. It counts DETECT by class and UNCOVERED
+per frame in 16-bit saturating counts, notes an unlocked record or
+opening frame start, and at each frame start or fall of the run state
+pushes one entry with the frame number, the counts, whether the frame
+was whole, the committed QUALIFY and FRAMES, and the reconfig mark. The
+sifting unit's tap trails the unit's output by its own latency. The tap
+side (abq_decoy_events) delays the tap by a fixed number of cycles,
+counts EVENT and MULTI per frame, and at each tap frame start or run end
+pops the oldest entry and hands the completed frame, all 17 counts, to
+the judge. The entries keep the two streams in step by order alone,
+because the tap brings exactly one mark per frame start and one per run
+end. The queue holds eight entries, one per cycle of the distance
+between the record side and the judge, so even frame starts in
+consecutive cycles fit. The checker asserts that it neither overflows
+nor underflows.
+
+We delay the tap rather than the verdict so that the judge sees frame f
+only after frame sync's verdict on a window ending at f has arrived. The
+verdict comes 6 cycles after the closing frame start at the unit's
+input, and the judge takes the frame 8 cycles after it, so a verdict is
+always in hand when its last frame is judged. The judge
+(abq_decoy_judge) has two stages. The first keeps the tracking window in
+progress, a stretch of whole qualified frames in 24-bit counts (255
+frames of at most 65,534 each), and the one verdict that has arrived but
+not been used. A whole frame either joins the window alone (QUALIFY
+clear) or joins the stretch, and a verdict whose next frame is f + 1
+either accepts the stretch, when it is good and its first frame is the
+stretch's first, or discards it. Anything else that is not whole clears
+the stretch. The stage hands on one decision per entry: add these counts
+and frames to the window, then close it or not. Discards never add in
+the same step, so the second stage needs only an add followed by a
+close. It keeps the decoy window in 32-bit saturating counts, closes it
+on a discard, a run end, a reconfig mark or when it reaches FRAMES, and
+loads the closed window into the result unless one is held. A release
+is applied ahead of the close in the same cycle, so a release in the
+closing cycle frees the old result first.
+
+From the frame start at the unit's input in cycle k, the entry is pushed
+at k + 2, the sifting unit's tap marks it at k + 4, the delayed mark pops
+it at k + 8, the first judge stage runs at k + 9 and the window stage at
+k + 10, the closing cycle. DONE and OVERRUN leave as registered pulses in
+k + 11, and the register file sets the cause bit at the end of that
+cycle.
+
+The three widths follow from the longest whole frame. A frame of 65,536
+slots is about 10,070 cycles at the nominal slot period and 16,384 at
+the longest period SLOT_PERIOD can hold, so it carries at most 32,768
+records and 16 bits suffice. A frame that reaches 65,535 in any count is
+not whole, so a stretch of 255 frames fits in 24 bits and the window
+never wraps before it saturates.
+
+The flops are the two record stages (about 2 x 320), the eight queue
+entries of 150 bits, the tap delay, 12 event counts, the stretch (17 x
+24), the window (17 x 32 and the frame numbers) and the result (17 x 32),
+roughly 3,900 in all.
+
+The proof (formal/decoy.sby) has two parts. The first takes the record
+side, queue and tap side at 3-bit frame counts, 6-bit frame numbers and
+a queue of four, with records, frame starts and tap groups free but the
+order of marks. It counts every record and group itself, so it shows
+that each is counted once in its frame and that a frame is handed on as
+whole exactly when the rules say. The second takes the judge alone, fed
+completed frames in the record side's order with free verdicts and
+releases, and follows the streak of whole frames and the last verdict.
+It shows that a result lies within one unbroken streak of whole frames,
+that a window grows only by the frames that follow it, and that
+qualified frames join a window only as the stretch that a good verdict
+names. Both are bounded, at 16 and 13 cycles from reset, because the
+window part grows hard for the solver past that depth (about four
+minutes for its 14th cycle). The window part found one fault before it
+passed: a whole frame with QUALIFY clear after an untaken qualified
+stretch was added to the window past the stretch, leaving a gap. Such a
+frame now goes with the stretch.
+
 Proofs of the timing path
 -------------------------
 
@@ -879,3 +982,7 @@ Memories
      - phase histogram, 2 copies of 2 banks per data input
      - 256 x 32
      - fakeram7_256x32
+   * - decoy
+     - class table, 2 copies of 2 banks
+     - 2,048 x 32
+     - fakeram7_2048x39

@@ -300,6 +300,54 @@ Features and tests
        its registers written
      - ``sift_reset_mid``, ``sift_disabled``, ``csr_sift``
      - ``top_sift_reset``, ``top_sift_disabled``
+   * - Decoy counters disabled: every record, frame start, mark, setting
+       and the run state leave the unit exactly two cycles later, with
+       class 0
+     - ``decoy_passthrough``
+     - the verifiers' top-level tests
+   * - Class table: reads back 300 random words across both banks, a
+       write answered one cycle after its request, the last write right
+       before an enabled frame seen by every lookup of it on both lanes
+     - ``decoy_table``
+     - the verifiers' top-level tests
+   * - Windows of one, three and four frames, FRAMES 0 acting as 1, a
+       change of FRAMES and another commit closing a window
+     - ``decoy_frames``
+     - the verifiers' top-level tests
+   * - Every discard reason with QUALIFY clear: realign, epoch restart,
+       an unlocked record, an unlocked opening and closing frame start,
+       ENABLE off, an uncovered record, and the end of the run
+     - ``decoy_discards``, ``decoy_run_pulse``
+     - the verifiers' top-level tests
+   * - Qualification: good, bad and misaligned verdicts, a missing
+       verdict, a discard and a commit inside a tracking window, one at
+       its edge, 260 frames with no verdict and the 256th frame's
+       discard, QUALIFY cleared by a commit in mid-run
+     - ``decoy_qualify``
+     - the verifiers' top-level tests
+   * - The specification's worked examples: a slip in the second of three
+       frames, with QUALIFY clear and set, and a RUN = 0 pulse inside a
+       frame, runs with no frame start and records ahead of the first
+     - ``decoy_slip_example``, ``decoy_run_pulse``
+     - the verifiers' top-level tests
+   * - Held results: overruns while a result is held, a release in the
+       closing cycle, a release one cycle late, a release with nothing
+       held, and the closing and result cycles of the specification
+     - ``decoy_overrun``, ``decoy_release_timing``
+     - the verifiers' top-level tests
+   * - Per-frame count limit in detections and in groups, and window
+       counts saturating, at 4-bit frame counts and 8-bit results
+     - ``decoy_limits``, ``decoy_random_narrow``
+     - none
+   * - Reset in mid-window with a table read in the first cycle after it:
+       the table kept, every result register and the window cleared
+     - ``decoy_reset_mid``
+     - the verifiers' top-level tests
+   * - Random runs of frames with random flags, settings, commits and
+       verdicts, one run in six with no release, and from random initial
+       state
+     - ``decoy_random*``
+     - the verifiers' top-level tests
 
 The gate tests check the gate ports cycle by cycle against the gate model
 in dv/model/gates.py. The testbench logs every cycle with a gate, every
@@ -415,6 +463,24 @@ as hit when any test of the set hits it.
    * - ``path_cg`` (abq_sift)
      - records passed straight through and held back in the pipeline
      - ``sift_disabled``, ``sift_kinds``, ``top_sift_commit``
+   * - ``frame_cg`` (abq_decoy)
+     - each entry kind (no frame, frame, run end), whole and not whole,
+       and each reason a frame is not whole: ENABLE off, an unlocked
+       record, a count at its limit, realign, an unlocked frame start,
+       an epoch restart, and a reconfig mark
+     - ``decoy_discards``, ``decoy_limits``, ``decoy_random*``
+   * - ``judge_cg`` (abq_decoy)
+     - a whole frame alone or tracked, a full stretch, a verdict in hand,
+       each outcome (kept, discarded, added, added and closed) crossed
+       with QUALIFY, and a reconfig mark
+     - ``decoy_qualify``, ``decoy_frames``, ``decoy_random*``
+   * - ``result_cg`` (abq_decoy)
+     - a window closed full or early, taken or lost, a release in the
+       closing cycle and one with nothing held
+     - ``decoy_overrun``, ``decoy_release_timing``
+   * - ``table_cg`` (abq_decoy)
+     - a table read and write, lookups on one lane and on both
+     - ``decoy_table``
 
 Frame starts always leave as a pair, first word on lane 0 and second
 word on lane 1, so the other two lane and kind pairs have no bin.
@@ -461,6 +527,18 @@ The proofs run with ``make formal``. Each file gives its size and depth.
      - group stage, packer and queue at full size with the input stage
        free; order by k-induction of depth 8 over the first 65,533 kept
        records after reset, the queue unbounded (PDR)
+   * - formal/decoy.sby
+     - every record and closed group is counted once, in its frame, a
+       frame is whole exactly when the rules say, a result lies within
+       one unbroken streak of whole frames, and qualified frames join a
+       window only as the stretch that a good verdict names
+     - count takes the record side, entry queue and tap side with 3-bit
+       frame counts, 6-bit frame numbers and four entries, a bounded
+       check of 16 cycles. window takes the judge alone, fed completed
+       frames in order, a bounded check of 13 cycles. They took 221 s
+       and 210 s side by side. Both also run as
+       concurrent assertions in abq_decoy_chk (``records_counted_once``,
+       ``result_in_streak``, ``window_contiguous``)
 
 Coverage
 --------
