@@ -67,7 +67,10 @@ def prove_equivalent(root, copy, row, out_dir, timeout):
     read = "read_slang --allow-toplevel-iface-ports --ignore-assertions -Wno-error=range-oob"
     lines = []
     for name, tree in (("gold", root), ("gate", copy)):
+        # The RAM macros' models come too, so a unit with a macro elaborates
         sources = run_tests.filelist_sources(tree / "rtl" / "abq.f")
+        sources += [source for source in run_tests.filelist_sources(tree / "rtl" / "abq_sim.f")
+                    if source not in sources]
         lines += [f"{read} --top {module} " + " ".join(str(source) for source in sources),
                   f"prep -top {module}", f"rename {module} {name}", f"design -stash {name}"]
     lines += ["design -copy-from gold -as gold gold", "design -copy-from gate -as gate gate",
