@@ -10,7 +10,7 @@ import tempfile
 from pathlib import Path
 
 ROOT = Path(__file__).resolve().parents[2]
-UNIT_FOLDERS = ("tdc", "merge", "slot", "servo", "dma", "csr", "acq", "fsync", "stats", "gate", "sift")
+UNIT_FOLDERS = ("tdc", "merge", "slot", "servo", "dma", "csr", "acq", "fsync", "stats", "gate", "sift", "decoy")
 DEFAULT_GROUPS = "tdc merge slot,servo dma csr acq fsync,stats"
 
 HEADER = """\
