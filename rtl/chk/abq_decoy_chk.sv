@@ -102,8 +102,10 @@ module abq_decoy_chk #(
   else $error("decoy: lane 1 word changed on its way");
 
   busy_with_records :
-  assert property (@(posedge clk) disable iff (!rst_n) settled[0] && $past(in_valid != '0) |-> busy)
-  else $error("decoy: a record in the unit without busy");
+  assert property (@(posedge clk) disable iff (!rst_n) settled[0] && !in_run && ($past(
+      in_valid != '0
+  ) || out_valid != '0) |-> busy)
+  else $error("decoy: a record of a stopped run in the unit without busy");
 
   // Table port
   access_alone :

@@ -303,6 +303,9 @@ module abq_decoy #(
 
   // Status
   assign ctl.frame_open = in.decoy_cfg.enable;
-  assign ctl.busy = looked_valid != '0 || out.valid != '0;
+  // Busy while the end of a run is inside. Records of a run travel with its
+  // run state, so this covers every record still here after RUN fell, and
+  // the register file leaves records of a running run out of IDLE.
+  assign ctl.busy = !in.run && (looked_run || out.run);
 
 endmodule

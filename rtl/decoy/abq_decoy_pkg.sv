@@ -32,9 +32,15 @@ package abq_decoy_pkg;
     return index == RECORD_UNCOVERED ? DECOY_CNT_UNCOVERED : DECOY_CNT_DETECT0 + index;
   endfunction
 
-  // Result order of a tap count
+  // Result order of a tap count: EVENT of basis 0, of basis 1, then MULTI,
+  // each by class
   function automatic int unsigned event_index(input int unsigned index);
-    return DECOY_CNT_EVENT_B0_0 + index;
+    if (index < DECOY_CLASSES) begin
+      return DECOY_CNT_EVENT_B0_0 + index;
+    end else if (index < 2 * DECOY_CLASSES) begin
+      return DECOY_CNT_EVENT_B1_0 + index - DECOY_CLASSES;
+    end
+    return DECOY_CNT_MULTI0 + index - 2 * DECOY_CLASSES;
   endfunction
 
 endpackage
