@@ -9,6 +9,7 @@
 ../../rtl/if/abq_stats_ctl_if.sv
 ../../rtl/if/abq_gate_ctl_if.sv
 ../../rtl/if/abq_sift_ctl_if.sv
+../../rtl/if/abq_decoy_ctl_if.sv
 ../../rtl/csr/abq_csr_irq.sv
 ../../rtl/csr/abq_csr_tdc.sv
 ../../rtl/csr/abq_csr_servo.sv
@@ -17,6 +18,7 @@
 ../../rtl/csr/abq_csr_stats.sv
 ../../rtl/csr/abq_csr_gate.sv
 ../../rtl/csr/abq_csr_sift.sv
+../../rtl/csr/abq_csr_decoy.sv
 ../../rtl/csr/abq_csr.sv
 ../../rtl/chk/abq_csr_chk.sv
 tb_abq_csr_if.sv

@@ -18,7 +18,7 @@ module tb_abq_csr;
   localparam logic [31:0] PRESET_OVERFLOW = 32'hFFFF_FFFD;
   localparam logic [31:0] PRESET_DEAD_TIME = 32'hFFFF_FFFE;
   localparam logic [31:0] PRESET_FS_DROP = 32'hFFFF_FFFC;
-  localparam logic [31:0] CAUSE_ALL = 32'h1_FFFF;
+  localparam logic [31:0] CAUSE_ALL = 32'h7_FFFF;
 
   typedef enum int {
     KIND_RW,
@@ -31,7 +31,8 @@ module tb_abq_csr;
     KIND_ARM,
     KIND_DMA_ERR,
     KIND_TABLE,
-    KIND_RESID
+    KIND_RESID,
+    KIND_DECOY_TABLE
   } reg_kind_e;
 
   typedef struct {
@@ -70,6 +71,7 @@ module tb_abq_csr;
   abq_stats_ctl_if stats ();
   abq_gate_ctl_if gate ();
   abq_sift_ctl_if sift ();
+  abq_decoy_ctl_if decoy ();
 
   abq_csr dut (
       .clk  (bench.clk),
@@ -84,6 +86,7 @@ module tb_abq_csr;
       .stats(stats),
       .gate (gate),
       .sift (sift),
+      .decoy(decoy),
       .irq  (bench.irq)
   );
 
@@ -125,10 +128,12 @@ module tb_abq_csr;
     virtual abq_stats_ctl_if stats;
     virtual abq_gate_ctl_if gate;
     virtual abq_sift_ctl_if sift;
+    virtual abq_decoy_ctl_if decoy;
 
     // Bench state
     reg_desc_t regs[$];
     logic [31:0] mirror[logic [APB_ADDR_W-1:0]];
+    logic [31:0] decoy_table_model[int unsigned];
     int errors;
     int checks;
     string test_name;
@@ -198,6 +203,8 @@ module tb_abq_csr;
       stats.snapshot_pulse = cause_source[14];
       stats.hist_drop_pulse = cause_source[15];
       gate.late_pulse = cause_source[16];
+      decoy.done_pulse = cause_source[17];
+      decoy.overrun_pulse = cause_source[18];
       fsync.fs_hist_drop_pulse = fs_drop_source;
       tdc.dead_time_drop = dead_time_source;
     endfunction
@@ -500,6 +507,19 @@ module tb_abq_csr;
       for (int n = 0; n < SIFT_COUNTERS; n++) begin
         add_reg($sformatf("SIFT_COUNT%0d", n), 16'h940 + 16'(4 * n), KIND_RO, '0, '0);
       end
+      add_reg("DECOY_CTRL", 16'hA00, KIND_RW, 32'h2, 32'h3);
+      add_reg("DECOY_CFG", 16'hA04, KIND_RW, 32'h1, 32'hFFFF);
+      add_reg("DECOY_STAT", 16'hA08, KIND_RO, '0, '0);
+      add_reg("DECOY_RELEASE", 16'hA0C, KIND_WO, 32'h0, 32'h0);
+      add_reg("DECOY_TBL_ADDR", 16'hA10, KIND_RW, 32'h0, 32'hFFF);
+      add_reg("DECOY_TBL_DATA", 16'hA14, KIND_DECOY_TABLE, 32'h0, 32'hFFFF_FFFF);
+      add_reg("DECOY_FRAMES", 16'hA18, KIND_RO, '0, '0);
+      add_reg("DECOY_FIRST_LO", 16'hA1C, KIND_RO, '0, '0);
+      add_reg("DECOY_FIRST_HI", 16'hA20, KIND_RO, '0, '0);
+      add_reg("DECOY_OVERRUN", 16'hA24, KIND_RO, '0, '0);
+      for (int n = 0; n < DECOY_COUNTERS; n++) begin
+        add_reg($sformatf("DECOY_COUNT%0d", n), 16'hA40 + 16'(4 * n), KIND_RO, '0, '0);
+      end
     endfunction
 
     function int find_reg(logic [APB_ADDR_W-1:0] addr);
@@ -603,8 +623,16 @@ module tb_abq_csr;
         16'h6C4: image = stats.lock_losses;
         16'h6D0: image = stats.hist_drops;
         16'h804: image = {30'd0, gate.waiting, gate.running};
-        16'h918: image = {30'd0, sift.busy, sift.active};
+        16'h918: image = {30'd0, sift.busy || decoy.busy, sift.active};
+        16'hA08: image = {29'd0, decoy.frame_open, decoy.window_open, decoy.result_held};
+        16'hA18: image = decoy.result_frames;
+        16'hA1C: image = decoy.result_first[31:0];
+        16'hA20: image = {16'd0, decoy.result_first[47:32]};
+        16'hA24: image = decoy.overrun;
         default: begin
+          for (int n = 0; n < DECOY_COUNTERS; n++) begin
+            if (addr == 16'hA40 + 16'(4 * n)) image = decoy.result_counts[n];
+          end
           for (int n = 0; n < SIFT_COUNTERS; n++) begin
             if (addr == 16'h940 + 16'(4 * n)) image = sift.counts[n];
           end
@@ -634,6 +662,9 @@ module tb_abq_csr;
       logic [31:0] image;
       image = '0;
       case (addr)
+        16'hA00: image = {30'd0, slot.decoy.qualify, slot.decoy.enable};
+        16'hA04: image = {16'd0, slot.decoy.frames};
+        16'hA10: image = {20'd0, decoy.table_addr};
         16'h008: image = {31'd0, tdc.run};
         16'h018: image = {23'd0, tdc.ch_en};
         16'h01C: image = {24'd0, tdc.dead_time};
@@ -753,16 +784,26 @@ module tb_abq_csr;
         gate.held[i]  = $urandom;
         gate.late[i]  = $urandom;
       end
-      sift.busy   = 1'($urandom);
+      sift.busy = 1'($urandom);
       sift.active = 1'($urandom);
       sift.run_seen = 1'($urandom);
       for (int n = 0; n < SIFT_COUNTERS; n++) sift.counts[n] = $urandom;
+      decoy.busy = 1'($urandom);
+      decoy.frame_open = 1'($urandom);
+      decoy.result_held = 1'($urandom);
+      decoy.window_open = 1'($urandom);
+      decoy.result_frames = $urandom;
+      decoy.result_first = {$urandom, $urandom};
+      decoy.overrun = $urandom;
+      for (int n = 0; n < DECOY_COUNTERS; n++) decoy.result_counts[n] = $urandom;
     endtask
 
     // Idle as firmware reads it: the DMA idle, the sifting unit empty and,
-    // with RUN = 0, no record of the run at the sifting unit's input
+    // with RUN = 0, no record of the run in the decoy counters or at the
+    // sifting unit's input
     function logic idle_model();
-      return dma.idle && !sift.busy && (mirror[16'h008][0] || dma.error || !sift.run_seen);
+      return dma.idle && !sift.busy
+          && (mirror[16'h008][0] || dma.error || !(sift.run_seen || decoy.busy));
     endfunction
 
     // Every bench task returns just after a falling edge
@@ -865,7 +906,8 @@ module tb_abq_csr;
       logic [31:0] merged;
       case (regs[index].kind)
         KIND_GUARDED: return mirror[16'h008][0] || !idle_model();
-        KIND_SKEW: return tdc.input_busy[(regs[index].addr - 16'h040) / 4]
+        KIND_SKEW:
+        return tdc.input_busy[(regs[index].addr - 16'h040) / 4]
             || merge.pending[(regs[index].addr - 16'h040) / 4];
         KIND_ARM: begin
           merged = (mirror[regs[index].addr] & ~strobe_mask(strobe)) |
@@ -982,8 +1024,9 @@ module tb_abq_csr;
     task test_access();
       $display("test access");
       apply_reset(3);
-      dma.idle  = 1'b1;
+      dma.idle = 1'b1;
       sift.busy = 1'b0;
+      decoy.busy = 1'b0;
       sift.run_seen = 1'b0;
       foreach (regs[i]) begin
         if (!is_stored(regs[i].kind)) continue;
@@ -1376,6 +1419,7 @@ module tb_abq_csr;
       $display("test ring_guard");
       apply_reset(2);
       sift.busy = 1'b0;
+      decoy.busy = 1'b0;
       sift.run_seen = 1'b0;
       for (int case_index = 0; case_index < 4; case_index++) begin
         dma.idle = case_index[0];
@@ -1695,7 +1739,7 @@ module tb_abq_csr;
         skew_before = stored_image(find_reg(16'h040 + 16'(4 * input_id)));
         if ($urandom_range(0, 1) == 0) tdc.input_busy[input_id] = 1'b1;
         else merge.pending[input_id] = 1'b1;
-        if ($urandom_range(0, 1) == 0) tdc.input_busy[$urandom_range(0, NUM_INPUTS - 1)] = 1'b1;
+        if ($urandom_range(0, 1) == 0) tdc.input_busy[$urandom_range(0, NUM_INPUTS-1)] = 1'b1;
         idle(2);
         read_expect(16'h038, status_image(16'h038), "CH_STAT with busy inputs");
         write_expect(16'h040 + 16'(4 * input_id), $urandom, 4'hF, 1'b1);
@@ -1703,7 +1747,7 @@ module tb_abq_csr;
         expect_equal("skew at the unit after a refused write", 32'(tdc.skew[input_id]),
                      skew_before[13:0]);
         tdc.input_busy = '0;
-        merge.pending = '0;
+        merge.pending  = '0;
         idle(2);
         read_expect(16'h038, 32'h1FF, "CH_STAT with every input idle");
         write_stored(find_reg(16'h040 + 16'(4 * input_id)), $urandom, 4'($urandom));
@@ -1722,21 +1766,21 @@ module tb_abq_csr;
       logic [31:0] rdata;
       logic slverr;
       int waits;
-      addr = 16'h040 + 16'(4 * input_id);
+      addr  = 16'h040 + 16'(4 * input_id);
       index = find_reg(addr);
       value = $urandom;
 
-      for (int access = 0; access < 2; access++) begin
+      for (int access = 0; access < 2; access ++) begin
         tdc.input_busy[input_id] = busy_at[0];
-        merge.pending[input_id] = pending_at[0];
+        merge.pending[input_id]  = pending_at[0];
         idle(1);
         tdc.input_busy[input_id] = busy_at[1];
-        merge.pending[input_id] = pending_at[1];
+        merge.pending[input_id]  = pending_at[1];
         fork
           begin
             @(negedge bench.clk);
             tdc.input_busy = '0;
-            merge.pending = '0;
+            merge.pending  = '0;
           end
         join_none
         checks++;
@@ -1823,7 +1867,7 @@ module tb_abq_csr;
       read_expect(16'h514, 32'h0, "FS_HIST_DROP after ENABLE set");
 
       // The count stays at the top
-      bench.preset = 1'b1;
+      bench.preset  = 1'b1;
       fs_drop_model = PRESET_FS_DROP;
       @(negedge bench.clk);
       bench.preset = 1'b0;
@@ -1877,6 +1921,32 @@ module tb_abq_csr;
       end
     endtask
 
+    // One DECOY_TBL_DATA access, refused while ENABLE is written or a counted
+    // frame is open, and otherwise stepping ADDR
+    task decoy_table_step();
+      logic [31:0] rdata;
+      logic [31:0] wdata;
+      logic slverr;
+      logic refused;
+      int unsigned addr;
+      refused = mirror[16'hA00][0] || decoy.frame_open;
+      addr = mirror[16'hA10] & 32'hFFF;
+      if ($urandom_range(0, 1) == 0) begin
+        wdata = $urandom;
+        write_expect(16'hA14, wdata, 4'($urandom), refused);
+        if (!refused) decoy_table_model[addr] = wdata;
+      end else begin
+        apb_read(16'hA14, rdata, slverr);
+        expect_equal("DECOY_TBL_DATA PSLVERR", 32'(slverr), 32'(refused));
+        if (!refused) begin
+          expect_equal("DECOY_TBL_DATA read", rdata, decoy_table_model.exists(addr
+                       ) ? decoy_table_model[addr] : 32'h0);
+        end
+      end
+      if (!refused) mirror[16'hA10] = (addr + 1) & 32'hFFF;
+      expect_equal("DECOY_TBL_ADDR at its interface", 32'(decoy.table_addr), mirror[16'hA10]);
+    endtask
+
     // Random mix of accesses against the mirror
     task test_random();
       int index;
@@ -1909,6 +1979,9 @@ module tb_abq_csr;
           KIND_RESID: begin
             resid_read_step();
           end
+          KIND_DECOY_TABLE: begin
+            decoy_table_step();
+          end
           default: begin
             apb_read(regs[index].addr, rdata, slverr);
             expect_equal({regs[index].name, " PSLVERR"}, 32'(slverr), 0);
@@ -1933,7 +2006,9 @@ module tb_abq_csr;
       clear_pulse_counts();
       foreach (regs[i]) begin
         if (!(regs[i].addr inside {16'h400, 16'h404, 16'h408, 16'h500, 16'h508, 16'h50C, 16'h580,
-                                   [16'h900 : 16'h914]}) || !is_stored(regs[i].kind)) begin
+                                   [16'h900 : 16'h914]}) || !is_stored(
+                regs[i].kind
+            )) begin
           continue;
         end
         gate_write_timing(i, $urandom, 4'hF);
@@ -1968,25 +2043,25 @@ module tb_abq_csr;
       apb.paddr = addr;
       apb.pwdata = wdata;
       apb.pstrb = strobe;
-      expect_equal({regs[index].name, " at its interface in the setup cycle"},
-                   interface_image(addr), old_value);
+      expect_equal({regs[index].name, " at its interface in the setup cycle"}, interface_image(addr
+                   ), old_value);
       @(negedge bench.clk);
       apb.penable = 1'b1;
       expect_equal({regs[index].name, " PREADY in the access cycle"}, 32'(apb.pready), 1);
       expect_equal({regs[index].name, " PSLVERR"}, 32'(apb.pslverr), 0);
       expect_equal({regs[index].name, " at its interface in cycle s + 1"}, interface_image(addr),
                    old_value);
-      expect_equal({regs[index].name, " config write pulse in cycle s + 1"},
-                   32'(slot.config_write), 0);
+      expect_equal({regs[index].name, " config write pulse in cycle s + 1"}, 32'(slot.config_write),
+                   0);
       @(negedge bench.clk);
       bus_idle();
       expect_equal({regs[index].name, " at its interface in cycle s + 2"}, interface_image(addr),
                    new_value);
-      expect_equal({regs[index].name, " config write pulse in cycle s + 2"},
-                   32'(slot.config_write), 32'(shapes_records(addr) && strobe != 4'h0));
+      expect_equal({regs[index].name, " config write pulse in cycle s + 2"}, 32'(slot.config_write),
+                   32'(shapes_records(addr) && strobe != 4'h0));
       @(negedge bench.clk);
-      expect_equal({regs[index].name, " config write pulse in cycle s + 3"},
-                   32'(slot.config_write), 0);
+      expect_equal({regs[index].name, " config write pulse in cycle s + 3"}, 32'(slot.config_write),
+                   0);
       mirror[addr] = new_value;
       read_expect(addr, stored_image(index), regs[index].name);
     endtask
@@ -2071,8 +2146,9 @@ module tb_abq_csr;
       $display("test sift");
       apply_reset(2);
       sift.busy = 1'b0;
+      decoy.busy = 1'b0;
       sift.run_seen = 1'b0;
-      dma.idle  = 1'b1;
+      dma.idle = 1'b1;
       foreach (regs[i]) begin
         if (regs[i].addr < 16'h900 || !is_stored(regs[i].kind)) continue;
         gate_write_timing(i, $urandom, 4'hF);
@@ -2110,7 +2186,7 @@ module tb_abq_csr;
       // Status and counts follow the unit and refuse writes of any strobe
       repeat (4) begin
         randomize_status();
-        read_expect(16'h918, {30'd0, sift.busy, sift.active}, "SIFT_STAT");
+        read_expect(16'h918, {30'd0, sift.busy || decoy.busy, sift.active}, "SIFT_STAT");
         for (int n = 0; n < SIFT_COUNTERS; n++) begin
           read_expect(16'h940 + 16'(4 * n), sift.counts[n], $sformatf("SIFT_COUNT%0d", n));
           write_expect(16'h940 + 16'(4 * n), $urandom, 4'($urandom_range(1, 15)), 1'b1);
@@ -2138,14 +2214,18 @@ module tb_abq_csr;
         if (combination[3] != mirror[16'h008][0]) begin
           write_stored(find_reg(16'h008), 32'(combination[3]), 4'hF);
         end
-        dma.idle  = combination[0];
+        dma.idle = combination[0];
         sift.busy = combination[1];
         sift.run_seen = combination[2];
         read_expect(16'h00C, status_image(16'h00C), "STATUS with BUSY");
         read_expect(16'h740, status_image(16'h740), "DMA_STAT with BUSY");
-        expect_equal($sformatf("DMA_IDLE, idle %0d busy %0d run seen %0d RUN %0d", combination[0],
-                               combination[1], combination[2], combination[3]),
-                     32'(status_image(16'h00C) >> 1) & 32'h1,
+        expect_equal($sformatf(
+                     "DMA_IDLE, idle %0d busy %0d run seen %0d RUN %0d",
+                     combination[0],
+                     combination[1],
+                     combination[2],
+                     combination[3]
+                     ), 32'(status_image(16'h00C) >> 1) & 32'h1,
                      32'(combination[1:0] == 2'b01 && (combination[3] || dma.error
                          || !combination[2])));
       end
@@ -2154,7 +2234,7 @@ module tb_abq_csr;
 
       // The ring guard refuses a write while the sifting unit is busy, and
       // while a record of the run can still be at its input
-      dma.idle  = 1'b1;
+      dma.idle = 1'b1;
       dma.error = 1'b0;
       sift.busy = 1'b1;
       idle(2);
@@ -2164,6 +2244,7 @@ module tb_abq_csr;
       write_stored(find_reg(16'h71C), 32'h1, 4'hF);
       expect_equal("WB_EN kept while the sifting unit is busy", 32'(dma.wb_enable), 0);
       sift.busy = 1'b0;
+      decoy.busy = 1'b0;
       sift.run_seen = 1'b1;
       idle(1);
       write_stored(find_reg(16'h700), 32'h1234_5600, 4'hF);
@@ -2182,7 +2263,8 @@ module tb_abq_csr;
                  virtual abq_merge_ctl_if merge, virtual abq_servo_ctl_if servo,
                  virtual abq_slot_ctl_if slot, virtual abq_dma_ctl_if dma,
                  virtual abq_fsync_ctl_if fsync, virtual abq_stats_ctl_if stats,
-                 virtual abq_gate_ctl_if gate, virtual abq_sift_ctl_if sift);
+                 virtual abq_gate_ctl_if gate, virtual abq_sift_ctl_if sift,
+                 virtual abq_decoy_ctl_if decoy);
       this.bench = bench;
       this.apb   = apb;
       this.tdc   = tdc;
@@ -2194,6 +2276,7 @@ module tb_abq_csr;
       this.stats = stats;
       this.gate  = gate;
       this.sift  = sift;
+      this.decoy = decoy;
     endfunction
 
     task run();
@@ -2209,6 +2292,14 @@ module tb_abq_csr;
       fs_drop_source = 1'b0;
       commit_fs_drop = 1'b0;
       tdc.input_busy = '0;
+      decoy.busy = 1'b0;
+      decoy.frame_open = 1'b0;
+      decoy.result_held = 1'b0;
+      decoy.window_open = 1'b0;
+      decoy.result_frames = '0;
+      decoy.result_first = '0;
+      decoy.overrun = '0;
+      decoy.result_counts = '0;
       merge.pending = '0;
       tdc.count = '0;
       tdc.table_ack = 1'b0;
@@ -2284,9 +2375,29 @@ module tb_abq_csr;
     endtask
   endclass
 
+  // The decoy counters' side of the table window: every request is
+  // answered a cycle later, as both copies of the table do
+  logic [31:0] decoy_words[DECOY_TABLE_DEPTH/DECOY_ENTRIES_PER_WORD];
+
+  initial begin
+    foreach (decoy_words[n]) decoy_words[n] = '0;
+  end
+
+  always @(posedge bench.clk) begin
+    if (!bench.rst_n) begin
+      decoy.table_ack <= 1'b0;
+    end else begin
+      decoy.table_ack <= decoy.table_request;
+      if (decoy.table_request) begin
+        if (decoy.table_write) decoy_words[decoy.table_addr] <= decoy.table_wdata;
+        decoy.table_rdata <= decoy_words[decoy.table_addr];
+      end
+    end
+  end
+
   initial begin
     csr_bench test_bench;
-    test_bench = new(bench, apb, tdc, merge, servo, slot, dma, fsync, stats, gate, sift);
+    test_bench = new(bench, apb, tdc, merge, servo, slot, dma, fsync, stats, gate, sift, decoy);
     test_bench.run();
   end
 

@@ -19,6 +19,7 @@ module abq_csr (
     abq_stats_ctl_if.csr stats,
     abq_gate_ctl_if.csr gate,
     abq_sift_ctl_if.csr sift,
+    abq_decoy_ctl_if.csr decoy,
     output logic irq
 );
   import abq_pkg::*;
@@ -71,6 +72,13 @@ module abq_csr (
   logic sift_hit;
   logic sift_error;
   logic sift_write;
+  logic [APB_DATA_W-1:0] decoy_rdata;
+  logic decoy_hit;
+  logic decoy_error;
+  logic decoy_table_hit;
+  logic decoy_table_start;
+  logic decoy_table_done;
+  logic [APB_DATA_W-1:0] decoy_table_rdata;
 
   logic table_hit;
   logic table_done;
@@ -101,6 +109,7 @@ module abq_csr (
   assign read_sample = decode && !apb.pwrite;
   assign table_start = decode && table_hit;
   assign resid_start = decode && resid_hit;
+  assign decoy_table_start = decode && decoy_table_hit;
   assign write_commit = state == APB_DONE && apb.psel && apb.penable && apb.pwrite && !error_q;
 
   // Completer
@@ -115,7 +124,7 @@ module abq_csr (
           if (apb.psel) begin
             rdata_q <= read_data;
             error_q <= access_error;
-            state   <= table_start || resid_start ? APB_WAIT : APB_DONE;
+            state   <= table_start || resid_start || decoy_table_start ? APB_WAIT : APB_DONE;
           end
         end
         APB_WAIT: begin
@@ -125,6 +134,10 @@ module abq_csr (
             state   <= APB_DONE;
           end else if (resid_done) begin
             rdata_q <= resid_rdata;
+            error_q <= 1'b0;
+            state   <= APB_DONE;
+          end else if (decoy_table_done) begin
+            rdata_q <= decoy_table_rdata;
             error_q <= 1'b0;
             state   <= APB_DONE;
           end
@@ -141,18 +154,19 @@ module abq_csr (
   assign apb.prdata = rdata_q;
 
   assign read_data = core_rdata | irq_rdata | tdc_rdata | servo_rdata | slot_rdata | dma_rdata
-      | stats_rdata | gate_rdata | sift_rdata;
+      | stats_rdata | gate_rdata | sift_rdata | decoy_rdata;
   assign access_error = !(core_hit || irq_hit || tdc_hit || servo_hit || slot_hit || dma_hit
-      || stats_hit || gate_hit || sift_hit) || (apb.pwrite && core_hit && core_read_only)
+      || stats_hit || gate_hit || sift_hit || decoy_hit) || (apb.pwrite && core_hit && core_read_only)
       || tdc_error || servo_error || slot_error || dma_error || stats_error || gate_error
-      || sift_error;
+      || sift_error || decoy_error;
 
-  // Idle as firmware reads it: the DMA idle, the sifting unit empty, and with
-  // RUN = 0 no record of the run left at the sifting unit's input or on its
-  // way past it, which its copy of the run state shows for the first two
-  // cycles after RUN falls. The DMA's error state drops such records, so
-  // they leave IDLE set there.
-  assign dma_idle = dma.idle && !sift.busy && (run || dma.error || !sift.run_seen);
+  // Idle as firmware reads it: the DMA idle, the sifting unit empty, and
+  // with RUN = 0 no record of the run left in the decoy counters, at the
+  // sifting unit's input or on its way past it. The decoy counters' busy
+  // and the sifting unit's copy of the run state show that until the run
+  // state has fallen past them. The DMA's error state drops such records,
+  // so they leave IDLE set there.
+  assign dma_idle = dma.idle && !sift.busy && (run || dma.error || !(sift.run_seen || decoy.busy));
 
   // Identity, RUN and STATUS
   always_comb begin
@@ -209,6 +223,8 @@ module abq_csr (
     cause_set[IRQ_SNAPSHOT] = stats.snapshot_pulse;
     cause_set[IRQ_HIST_DROP] = stats.hist_drop_pulse || fs_hist_drop;
     cause_set[IRQ_GATE_LATE] = gate.late_pulse;
+    cause_set[IRQ_DECOY_DONE] = decoy.done_pulse;
+    cause_set[IRQ_DECOY_OVERRUN] = decoy.overrun_pulse;
   end
 
   abq_csr_irq u_irq (
@@ -341,12 +357,29 @@ module abq_csr (
       .hit           (sift_hit),
       .error         (sift_error),
       .sift          (sift),
+      .decoy_busy    (decoy.busy),
       .settings      (slot.sift),
       .settings_write(sift_write)
   );
 
-  // No decoy register bank yet: the slot map commits the reset settings
-  assign slot.decoy = DECOY_CFG_RESET;
-  assign slot.decoy_write = 1'b0;
+  abq_csr_decoy u_decoy (
+      .clk           (clk),
+      .rst_n         (rst_n),
+      .addr          (apb.paddr),
+      .write         (apb.pwrite),
+      .wdata         (apb.pwdata),
+      .wmask         (wmask),
+      .write_commit  (write_commit),
+      .rdata         (decoy_rdata),
+      .hit           (decoy_hit),
+      .error         (decoy_error),
+      .table_hit     (decoy_table_hit),
+      .table_start   (decoy_table_start),
+      .table_done    (decoy_table_done),
+      .table_rdata   (decoy_table_rdata),
+      .decoy         (decoy),
+      .settings      (slot.decoy),
+      .settings_write(slot.decoy_write)
+  );
 
 endmodule

@@ -20,6 +20,7 @@ module abq_csr_sift (
     output logic                           error,
 
     abq_sift_ctl_if.csr sift,
+    input logic decoy_busy,
     output abq_pkg::sift_cfg_t settings,
     output logic settings_write
 );
@@ -87,7 +88,7 @@ module abq_csr_sift (
       REG_SIFT_SEED: rdata = seed;
       REG_SIFT_STAT: begin
         rdata[ACTIVE_BIT] = sift.active;
-        rdata[BUSY_BIT] = sift.busy;
+        rdata[BUSY_BIT] = sift.busy || decoy_busy;
         read_only = 1'b1;
       end
       default: hit = 1'b0;

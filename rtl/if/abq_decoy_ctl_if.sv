@@ -4,7 +4,6 @@
 interface abq_decoy_ctl_if;
   import abq_pkg::*;
 
-  logic enable_written;
   logic table_request;
   logic table_write;
   logic [DECOY_WORD_ADDR_W-1:0] table_addr;
@@ -24,7 +23,6 @@ interface abq_decoy_ctl_if;
   logic overrun_pulse;
 
   modport csr(
-      output enable_written,
       output table_request,
       output table_write,
       output table_addr,
@@ -44,7 +42,6 @@ interface abq_decoy_ctl_if;
       input overrun_pulse
   );
   modport decoy(
-      input enable_written,
       input table_request,
       input table_write,
       input table_addr,

@@ -461,7 +461,7 @@ package abq_pkg;
   localparam logic [31:0] VERSION_VALUE = 32'h0001_0000;
 
   // Interrupt causes
-  localparam int unsigned IRQ_W = 17;
+  localparam int unsigned IRQ_W = 19;
   localparam int unsigned IRQ_RING = 0;
   localparam int unsigned IRQ_DMA_ERROR = 1;
   localparam int unsigned IRQ_RING_DROP = 2;
