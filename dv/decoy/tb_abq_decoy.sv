@@ -9,9 +9,9 @@ module tb_abq_decoy #(
 
   localparam int unsigned WATCHDOG_CYCLES = 3000000;
 
-  // The sifting tap trails the unit's output by two cycles, and the unit's
+  // The sifting tap trails the unit's output by three cycles, and the unit's
   // own delay makes up the six cycles from its output to the judge
-  localparam int unsigned TAP_LATENCY = 2;
+  localparam int unsigned TAP_LATENCY = 3;
   localparam int unsigned TAP_DELAY = 6 - TAP_LATENCY;
   localparam int unsigned VERDICT_LATENCY = 5;
 
@@ -1047,7 +1047,6 @@ module tb_abq_decoy #(
 
   initial begin
     if (!$value$plusargs("test=%s", test_name)) test_name = "random";
-    ctl.enable_written = 1'b0;
     ctl.table_request = 1'b0;
     ctl.table_write = 1'b0;
     ctl.table_addr = '0;

@@ -8,7 +8,7 @@ module abq_decoy #(
     parameter int unsigned TABLE_DEPTH = abq_pkg::DECOY_TABLE_DEPTH,
     parameter int unsigned FRAME_COUNT_W = 16,
     parameter int unsigned COUNT_W = abq_pkg::DECOY_COUNTER_W,
-    parameter int unsigned TAP_DELAY = 4,
+    parameter int unsigned TAP_DELAY = 3,
     parameter int unsigned QUEUE_DEPTH = 8
 ) (
     input logic clk,

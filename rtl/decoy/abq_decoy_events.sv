@@ -6,7 +6,7 @@
 // judge.
 module abq_decoy_events #(
     parameter int unsigned FRAME_COUNT_W = 16,
-    parameter int unsigned TAP_DELAY = 4,
+    parameter int unsigned TAP_DELAY = 3,
     parameter int unsigned NUMBER_W = abq_pkg::FRAME_W
 ) (
     input logic clk,
