@@ -3,6 +3,7 @@ dma/abq_dma_pkg.sv
 slot/abq_slot_pkg.sv
 acq/abq_acq_pkg.sv
 fsync/abq_fsync_pkg.sv
+decoy/abq_decoy_pkg.sv
 if/abq_apb_if.sv
 if/abq_axi_wr_if.sv
 if/abq_bg_sample_if.sv
@@ -58,6 +59,12 @@ slot/abq_slot_lane.sv
 slot/abq_frame_track.sv
 slot/abq_slot_out.sv
 slot/abq_slot_map.sv
+decoy/abq_decoy_table.sv
+decoy/abq_decoy_queue.sv
+decoy/abq_decoy_frame.sv
+decoy/abq_decoy_events.sv
+decoy/abq_decoy_judge.sv
+decoy/abq_decoy.sv
 dma/abq_dma_admit.sv
 dma/abq_dma_pack.sv
 dma/abq_dma_axi.sv
@@ -71,6 +78,7 @@ csr/abq_csr_dma.sv
 csr/abq_csr_stats.sv
 csr/abq_csr_gate.sv
 csr/abq_csr_sift.sv
+csr/abq_csr_decoy.sv
 csr/abq_csr.sv
 fsync/abq_fsync_hist.sv
 fsync/abq_fsync_corr.sv

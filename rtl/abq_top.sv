@@ -71,6 +71,7 @@ module abq_top (
   abq_lane_if lanes ();
   abq_epoch_if epoch ();
   abq_record_if rec ();
+  abq_record_if rec_classed ();
   abq_record_if rec_dma ();
   abq_bg_sample_if bg ();
   abq_residual_if resid ();
@@ -88,6 +89,7 @@ module abq_top (
   abq_sift_ctl_if sift_ctl ();
   abq_fsync_verdict_if verdict ();
   abq_decoy_tap_if decoy_tap ();
+  abq_decoy_ctl_if decoy_ctl ();
 
   // APB
   assign apb.psel = psel;
@@ -212,12 +214,22 @@ module abq_top (
       .resid (resid)
   );
 
-  // Sifting; statistics and frame sync read the records before it. No unit
-  // reads the decoy tap yet, and its lint waiver says so.
+  // Decoy classes and counts, then sifting; statistics and frame sync read
+  // the records before both
+  abq_decoy u_decoy (
+      .clk    (clk),
+      .rst_n  (rst_n),
+      .in     (rec),
+      .out    (rec_classed),
+      .tap    (decoy_tap),
+      .verdict(verdict),
+      .ctl    (decoy_ctl)
+  );
+
   abq_sift u_sift (
       .clk     (clk),
       .rst_n   (rst_n),
-      .in      (rec),
+      .in      (rec_classed),
       .out     (rec_dma),
       .ctl     (sift_ctl),
       .snapshot(stats_ctl),
@@ -273,6 +285,7 @@ module abq_top (
       .stats(stats_ctl),
       .gate (gate_ctl),
       .sift (sift_ctl),
+      .decoy(decoy_ctl),
       .irq  (irq)
   );
 

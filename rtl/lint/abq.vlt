@@ -36,11 +36,5 @@ lint_off -rule UNUSEDSIGNAL -file "*rtl/gate/abq_gate_gen.sv" -match "*'kept'*"
 lint_off -rule UNUSEDSIGNAL -file "*rtl/sift/abq_sift.sv" -match "*'running_count'*"
 lint_off -rule UNUSEDSIGNAL -file "*rtl/sift/abq_sift.sv" -match "*'word_events'*"
 
-// The decoy counters read frame sync's verdict, and they are not in this
-// build, so nothing here reads the verdict interface
-lint_off -rule UNUSEDSIGNAL -file "*rtl/if/abq_fsync_verdict_if.sv"
 // The top names the interface instance after the field it carries
 lint_off -rule VARHIDDEN -file "*rtl/if/abq_fsync_verdict_if.sv" -match "*'verdict'*"
-// The sifting unit's decoy tap is instantiated at the top, but no unit reads
-// it until the decoy counters sit on the record path
-lint_off -rule UNUSEDSIGNAL -file "*rtl/if/abq_decoy_tap_if.sv"
