@@ -15,3 +15,4 @@ chk/abq_frame_sync_chk.sv
 chk/abq_gate_gen_chk.sv
 chk/abq_sift_chk.sv
 chk/abq_record_path_chk.sv
+chk/abq_decoy_chk.sv

@@ -9,6 +9,8 @@ module abq_record_path_chk (
     input logic error,
     input logic [abq_pkg::LANES-1:0] slot_valid,
     input logic slot_run,
+    input logic decoy_holding,
+    input logic [abq_pkg::LANES-1:0] sift_valid,
     input logic sift_holding,
     input logic [abq_pkg::LANES-1:0] dma_valid,
     input logic dma_run
@@ -25,11 +27,19 @@ module abq_record_path_chk (
   else $error("record path: a record reached the DMA with rec.run low");
 
   // Once RUN reads 0, IDLE stays clear outside the error state while a
-  // record of the run is at the slot map's output, inside the sifting unit
-  // or at the DMA's port
-  idle_clear_at_sift_input :
+  // record of the run is at the slot map's output, in the decoy counters,
+  // inside the sifting unit or at the DMA's port
+  idle_clear_at_slot_output :
   assert property (@(posedge clk) disable iff (!rst_n) !run && !error && |slot_valid |-> !idle)
-  else $error("record path: IDLE set with a record at the sifting unit's input");
+  else $error("record path: IDLE set with a record at the slot map's output");
+
+  idle_clear_in_decoy :
+  assert property (@(posedge clk) disable iff (!rst_n) !run && !error && decoy_holding |-> !idle)
+  else $error("record path: IDLE set with a record in the decoy counters");
+
+  idle_clear_at_sift_port :
+  assert property (@(posedge clk) disable iff (!rst_n) !run && !error && |sift_valid |-> !idle)
+  else $error("record path: IDLE set with a record at the sifting unit's port");
 
   idle_clear_in_sift :
   assert property (@(posedge clk) disable iff (!rst_n) !run && !error && sift_holding |-> !idle)
@@ -74,19 +84,22 @@ module abq_record_path_chk (
   dma_falls_follow_slot :
   assert property (@(posedge clk) disable iff (!rst_n)
       dma_falls <= slot_falls && dma_falls + FALLS_W'(3) > slot_falls)
-  else $error("record path: the run state fell at the DMA other than once per fall at the slot map");
+  else
+    $error("record path: the run state fell at the DMA other than once per fall at the slot map");
 
 endmodule
 
 bind abq_top abq_record_path_chk u_abq_record_path_chk (
-    .clk         (clk),
-    .rst_n       (rst_n),
-    .run         (u_csr.run),
-    .idle        (u_csr.dma_idle),
-    .error       (u_csr.dma.error),
-    .slot_valid  (rec.valid),
-    .slot_run    (rec.run),
-    .sift_holding(u_sift.holding),
-    .dma_valid   (rec_dma.valid),
-    .dma_run     (rec_dma.run)
+    .clk          (clk),
+    .rst_n        (rst_n),
+    .run          (u_csr.run),
+    .idle         (u_csr.dma_idle),
+    .error        (u_csr.dma.error),
+    .slot_valid   (rec.valid),
+    .slot_run     (rec.run),
+    .decoy_holding(u_decoy.looked_valid != '0),
+    .sift_valid   (rec_classed.valid),
+    .sift_holding (u_sift.holding),
+    .dma_valid    (rec_dma.valid),
+    .dma_run      (rec_dma.run)
 );
