@@ -648,7 +648,7 @@ abq_sift sits between the slot map and the DMA and has four stages:
 classification, grouping, packing and an output queue, and an output
 register behind them. Records of a frame that is not sifted skip the
 stages while the unit holds nothing and go straight to the output
-register, so the DMA sees the slot map's stream one cycle later. As
+register, so the DMA sees the unit's input stream one cycle later. As
 soon as anything is held (a kept record in a stage, an open group or
 word, a queued word, an end of run on its way) every record goes
 through the stages, the records of an unsifted frame as raw records, so
@@ -725,8 +725,9 @@ cycle, and pops nothing in the cycle after it. out.run falls in that
 gap, so the DMA sees exactly one fall per run, after the run's last
 word, even when RUN is written 1 again before the unit has drained. An
 end that meets the gap of the run before belongs to a run that left no
-word, so the unit shows that run as one cycle high after the gap. The
-last word leaves at most 9 cycles after RUN reads 0.
+word, so the unit shows that run as one cycle high after the gap. With
+the decoy counters' two stages ahead of the unit, the last word leaves
+at most 11 cycles after RUN reads 0.
 
 BUSY is registered: it is set in the cycle after the unit held anything
 or took a record that does not pass straight through, which covers
@@ -734,9 +735,12 @@ everything inside the unit, its output register included. A record at
 the unit's input, or one in the output register that came straight
 through, is not in BUSY, so the register file also holds IDLE clear with
 RUN = 0 while the unit's copy of the input's run state (run_seen, rec.run
-one cycle late) is still 1. That covers the two cycles after RUN falls
-in which the slot map's last record can be at the unit's input or in its
-output register, and after that BUSY and the DMA's own IDLE take over.
+one cycle late) is still 1. That covers the cycles in which the run's
+last record can be at the unit's input or in its output register, and
+after that BUSY and the DMA's own IDLE take over. The decoy counters
+add their own busy for the two cycles in which the fall of the run
+state is inside them, and the register file ORs it into IDLE and
+SIFT_STAT.BUSY.
 The register file's sift_hold, which kept the DMA's RUN up a cycle past
 BUSY, is gone: the DMA acts on the rec.run it receives.
 
@@ -894,7 +898,7 @@ is applied ahead of the close in the same cycle, so a release in the
 closing cycle frees the old result first.
 
 From the frame start at the unit's input in cycle k, the entry is pushed
-at k + 2, the sifting unit's tap marks it at k + 4, the delayed mark pops
+at k + 2, the sifting unit's tap marks it at k + 5, the delayed mark pops
 it at k + 8, the first judge stage runs at k + 9 and the window stage at
 k + 10, the closing cycle. DONE and OVERRUN leave as registered pulses in
 k + 11, and the register file sets the cause bit at the end of that

@@ -975,9 +975,9 @@ a frame-start first word followed by anything but its second word.
 RUN = 0 outside the error state stops new records at the slot map. Once
 the run state that comes with the records falls at the DMA (see `RUN`_),
 the DMA drains the buffer, reports and goes idle (DMA_STAT.IDLE). The
-last record of a run reaches the DMA in the cycle after the first cycle
-in which RUN reads 0 while no frame is sifted, and within 9 cycles of
-it in a sifted frame (see `RUN and idle`_). Outside the error state
+last record of a run reaches the DMA in the third cycle after the first
+cycle in which RUN reads 0 while no frame is sifted, and within 11
+cycles of it in a sifted frame (see `RUN and idle`_). Outside the error state
 IDLE is clear from the cycle after a record reaches the DMA, and while
 the DMA owes a report, a writeback or, with RUN = 1, a drop marker.
 With RUN = 0 it is also clear while a record of the run is still on its
@@ -2176,10 +2176,11 @@ host.
 Sifting is disabled after reset. A frame is sifted when SIFT_CTRL.ENABLE
 is set in the settings committed for it. In a frame that is not sifted
 every record passes unchanged, and while nothing is held from a sifted
-frame it reaches the DMA one cycle after the slot map sends it, through
-the sifting unit's output register. So with sifting disabled the stream
-and every register behave as in release 1.0, with every record one
-cycle later at the DMA.
+frame it reaches the DMA three cycles after the slot map sends it,
+through the two stages of the decoy counters (see `Decoy-state
+counters`_) and the sifting unit's output register. So with sifting and
+the decoy counters disabled the stream and every register behave as in
+release 1.0, with every record three cycles later at the DMA.
 
 Normal operation
 ~~~~~~~~~~~~~~~~
@@ -2349,12 +2350,14 @@ RUN and idle
 ~~~~~~~~~~~~
 
 When RUN is written 0 the slot map stops sending records, and its run
-state falls in the second cycle in which RUN reads 0. That cycle is the
-end of the run at the sifting unit's input, which then closes its group
-and word and sends the last word. The unit's own run state falls only
+state falls in the second cycle in which RUN reads 0. It reaches the
+sifting unit's input two cycles later, through the decoy counters. That
+cycle, the fourth in which RUN reads 0, is the end of the run at the
+sifting unit's input, which then closes its group and word and sends
+the last word. The unit's own run state falls only
 after that word has left, so the DMA sees the run end after the last
 word and writes it before its RUN = 0 flush. The last word leaves the
-sifting unit within 9 cycles of the first cycle in which RUN reads 0.
+sifting unit within 11 cycles of the first cycle in which RUN reads 0.
 If RUN is written 1 again before then, the unit keeps the two runs
 apart: the new run's words leave after a cycle with the run state low.
 
@@ -2386,7 +2389,8 @@ cycle of its own, and the last word of a run leaves last in its cycle,
 with no word in the cycle after it.
 
 The unit's outputs are registered, which adds one fixed cycle in every
-mode:
+mode. The times below count from the slot map and include the decoy
+counters' two cycles:
 
 .. list-table::
    :header-rows: 1
@@ -2395,10 +2399,10 @@ mode:
    * - Record
      - Leaves after the slot map sends it
    * - a record of an unsifted frame, while the unit holds nothing
-     - 1 cycle
+     - 3 cycles
    * - a raw record or a frame start in a sifted frame, or any record
        while the unit holds something
-     - 5 to 7 cycles
+     - 7 to 9 cycles
 
 An event leaves in its word
 at the latest with the frame start after it, so it waits at most one
@@ -2442,7 +2446,7 @@ sifting unit. An event, a multi-click and a word count in the interval
 of the cycle in which its group or word closes, which is two cycles
 after the record, frame start or end of run that closes it reaches the
 unit. The end of a run is the cycle in which the run state at the
-unit's input falls, the second cycle in which RUN reads 0. So a snapshot can split a group's records from its
+unit's input falls, the fourth cycle in which RUN reads 0. So a snapshot can split a group's records from its
 event, and the sift counts from the STATS_COUNT of the same records. The counts saturate at 2^32 - 1. None
 grows by more than two in a cycle, so they stay exact for snapshot
 intervals up to 5.5 s.
@@ -2656,11 +2660,15 @@ Latency
 
 Every record, frame start, committed setting and mark of the record
 path, and its run state, leaves the decoy unit exactly 2 cycles after
-the slot map sends it. The latencies of the sifting unit count from
-there, so a record reaches the sifting unit in cycle k + 2 when the slot
-map sends it in cycle k, and the DMA sees it after the sifting unit's
-own latency on top. SIFT_STAT.BUSY, DMA_STAT.IDLE and STATUS.DMA_IDLE
-count a record in the decoy unit as held by the sifting unit.
+the slot map sends it, so a record reaches the sifting unit in cycle
+k + 2 when the slot map sends it in cycle k. The sifting unit's table
+in `Rates, latency and losses`_ already counts these two cycles, and so
+do the RUN = 0 bounds in `RUN and idle`_. The run state goes through the unit with the
+records, so with RUN = 0 outside the DMA's error state DMA_STAT.IDLE and
+STATUS.DMA_IDLE stay clear while a record of the run is in the decoy
+unit, as they do while one is on its way past the sifting unit (see
+`RUN and idle`_). SIFT_STAT.BUSY is also set in the two cycles in which
+the fall of the run state is inside the decoy unit.
 
 Take a window closed by the frame start that the slot map sends in
 cycle k. Its closing cycle is k + 10. From cycle k + 11 DECOY_STAT and

@@ -423,6 +423,13 @@ Features and tests
        state
      - ``decoy_random*``
      - the verifiers' top-level tests
+   * - Decoy registers: reset values, every writable bit reaching the
+       slot map, read-only status and results, DECOY_TBL_DATA refused
+       while ENABLE is written or COUNTING reads 1 and otherwise stepping
+       ADDR, and the two interrupt causes
+     - ``csr_reset_values``, ``csr_access``, ``csr_decode``, ``csr_irq``,
+       ``csr_random*``
+     - the verifiers' top-level tests
 
 The specification places a commit, a snapshot's take and the fall of RUN in a cycle
 inside the block, and it does not say how many cycles these lie from a port cycle. The

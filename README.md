@@ -8,19 +8,22 @@ pilot, numbers slots and frames, and writes one 64-bit record per
 detection into a host ring over AXI4. For gated InGaAs APDs it also
 emits gate start codes for every data input on the recovered slot grid,
 and it can sift the records in hardware into packed words of basis and
-bit per detected slot. This is release 1.0 with two features added, the
-gate generator and then sifting. Both are disabled after reset, and the
-block then behaves exactly as release 1.0.
+bit per detected slot and count detections, sifted events and
+multi-clicks per decoy intensity class. This is release 1.0 with three
+features added, the gate generator, sifting and the decoy-state
+counters. All three are disabled after reset, and the block then writes
+the same records as release 1.0, later by the registers that sifting and
+the decoy counters add to the record path.
 
 ```
  lat_therm[9] x 192, lat_hit[9]
         |
-  abq_tdc_fe x9 --> abq_tdc_cal --> abq_merge ==2 lanes + watermark==> abq_slot_map ==records==> abq_sift ==words==> abq_dma --> AXI4 write
-  (ones count)      (tables,        (time order)    |         ^           |   ^   |                                   |
-        ^            code density)                  |         | epochs    |   |   +--> abq_stats                      +--> irq
+  abq_tdc_fe x9 --> abq_tdc_cal --> abq_merge ==2 lanes + watermark==> abq_slot_map ==records==> abq_decoy ==> abq_sift ==words==> abq_dma --> AXI4 write
+  (ones count)      (tables,        (time order)    |         ^           |   ^   |              ^  (classes)  |                   |
+        ^            code density)                  |         | epochs    |   |   +--> abq_stats +---- tap ---+                   +--> irq
         | count           ^                         v         |           |   | offsets
   abq_timebase            +--- out-of-gate codes    abq_pilot_acq --> abq_servo --> dco_word, dco_strobe
-                                                                 abq_frame_sync
+                                                                 abq_frame_sync (and its verdicts to abq_decoy)
   count, hits, epochs of abq_servo --> abq_gate_gen --> gate_valid, gate_code, gate_width
   APB4 --> abq_csr (registers, shadow and commit, interrupt) --> every unit
 ```
@@ -83,6 +86,13 @@ with the tests that cover them. Firmware uses
   eleven saturating counts in the stats snapshot, and a DMA that sees RUN
   fall only once the unit is empty. Frames that are not sifted pass
   straight through in the same cycle.
+- Decoy-state counters between the slot map and sifting: a class table
+  of 65,536 2-bit entries by slot in frame, kept once per lane, per-class
+  counts of detections, sifted events by basis and multi-clicks over
+  windows of whole frames accepted alone or by frame sync's verdicts on
+  its tracking windows, and a held result with release, overrun count
+  and two interrupt causes. Records pass with their class two cycles
+  later.
 - The record DMA: admission against ring space, 16-beat bursts with up
   to 16 outstanding, moderated reporting with optional pointer
   writeback, drop markers and bus-error recovery without reset.
@@ -238,6 +248,29 @@ an inverted output, and setup slack fell in most units (abq_dma from
 
 ## Known issues
 
+- The decoy-state counters are checked here by their own testbench,
+  whose expectation their designer wrote from the specification, by
+  the checker and by a bounded proof (16 cycles for the counting, 13
+  for the judge, because the judge's part grows hard for the solver
+  beyond that). The top-level tests and the reference model for the
+  counters come from the verifiers and are not yet in the tree, so no
+  window has been checked at the top with the counters enabled.
+- UNCOVERED reads 0 in every decoy result, because an uncovered record
+  carries the unlocked flag and so makes its frame not whole. The count
+  is kept as the plan asks.
+- abq_decoy has had no synthesis, layout or equivalence run. Its four
+  2,048 x 39 macros and about 3,900 flops are estimates from the RTL.
+  The lookup address goes from the unit's input port straight to the
+  macros, inside the input budget, which no layout has timed yet.
+- The decoy judge takes each frame 8 cycles after its closing frame
+  start, which assumes that the sifting unit's tap marks a frame start
+  3 cycles after the decoy unit sends it and that frame sync's verdict
+  comes by then (it comes after 6). The checker asserts both
+  (``queue_no_underflow``, ``verdict_in_time``).
+- Mutant m048 of the decoy counters widens the declaration of a stage's
+  two record words, which changes nothing, and Yosys proves it
+  equivalent. It is waived as a fourth survivor, beyond the two that the
+  30 release rows may have.
 - `make synth` misses the 15% margin by its synthesis estimate (listed
   as a miss), by 23.6 ps from a gate generator start's period to its
   slot product, 23.1 ps on the port path from `rst_n` to
