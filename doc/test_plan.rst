@@ -133,20 +133,35 @@ Features and tests
    * - Gates in closed loop at the delay limits under a merge backlog
      - none
      - ``top_gate_closed_limits``
-   * - Settings that would crowd the gates of the period before, which wait
-       at every boundary (OFFSET 3 to 0 at N = 4, a delay 500 u smaller),
-       a delay 400 u smaller, which commits, the masked route to a large
-       delay change, and a GATE_MIN_GAP above the pitch, which drops every
-       second gate as LATE and sets the GATE_LATE cause
+   * - Settings that crowd the gates of the period before and skip the
+       first gates of the new set (OFFSET 3 to 0 at N = 4, delays 500 u
+       and 5,000 u smaller), a delay 400 u smaller, which skips nothing,
+       masking and unmasking two inputs, and a GATE_MIN_GAP above the
+       pitch, which drops every second gate as LATE once a gate is taken
+       and sets the GATE_LATE cause. GATE_SKIPPED is read in the last
+       snapshot.
      - none
      - ``top_gate_commit_close``
-   * - Commits at the first gate of a period: legal changes of pitch,
-       offset and delay at slow and fast write rates, a set refused at
-       every boundary until the input is masked, and a second boundary in
-       one cycle
+   * - Commits at the first gate of a period: changes of pitch, offset
+       and delay at slow and fast write rates with no LATE, a pattern moved
+       earlier than the gap taken within the bound and the same change
+       through a masked period, delay cuts of more than a pilot period at
+       N = 128 and 256 that skip across two boundaries in one cycle, and
+       writes swept one cycle at a time across the boundaries (seen in the
+       cycle of a first gate, one cycle before and one after, and a second
+       write replacing the first), with every gate taken held to the
+       specification's bound
      - ``gate_commit_legal``, ``gate_commit_legal_fast``,
        ``gate_commit_legal_slow``, ``gate_commit_blocked``,
-       ``gate_commit_second``
+       ``gate_commit_second``, ``gate_commit_boundary``
+     - none
+   * - The specification's worked examples: OFFSET 3 to 0 at N = 4 skips
+       exactly one gate, GATE_DELAY cuts of 1,000, 468 and 3,000 u at N = 4
+       skip one, none and two, and PITCH_LOG2 8 to 2 at OFFSET 128 seen in
+       the example's cycle skips 49 gates and puts slots 196 and 200 on the
+       port in the stated cycle with the stated codes
+     - ``gate_example_offset``, ``gate_example_delay``,
+       ``gate_example_pitch``
      - none
    * - An epoch outside the reach of the unit's 46-bit times: the gates
        stop, WAITING is set and the stop counts in LATE
@@ -156,10 +171,38 @@ Features and tests
        the pilot period, one every 10 to 100 cycles for 37,000 cycles, the
        delays walking in random steps of up to 100,000 u and clipped to
        both limits. Every input must emit gates at both delay limits and
-       some sets must be refused. Every gate, code and width must match
-       the model, no gate is LATE and the GATE_LATE cause stays clear.
+       some gates must be skipped. Every gate, code, width and count,
+       GATE_SKIPPED included, must match the model, no gate is LATE and
+       the GATE_LATE cause stays clear.
      - none
      - ``top_gate_commit_random``
+   * - The same with GATE_MIN_GAP written too (0 to 2,516 u, so no pattern
+       at N = 4 drops a gate for the gap), from its own seed, and three
+       snapshots with GATE_SKIPPED. Besides the above, no gate on the port
+       51 cycles or more after a write's setup phase may belong to a set
+       older than that write, and the run must contain set changes seen in
+       the cycle in which an input handles a first gate, one cycle before
+       it and one cycle after it, and a set replaced by a later write
+       before any boundary.
+     - none
+     - ``top_gate_commit_any``
+   * - The specification's examples of a change of settings, in open loop
+       at the nominal slot period: OFFSET 3 to 0 at N = 4 skips one gate
+       on every input, delay cuts of 468, 1,000 and 3,000 u at N = 4 skip
+       0, 1 and 2 gates, PITCH_LOG2 8 to 2 at OFFSET 128 seen after slot 0
+       of the period has passed skips the leading gates of that period
+       (1 to 63) and at OFFSET 0 skips none, OFFSET 8 to 0 at N = 16 skips
+       at most slot 0, and two writes to one delay within a period leave
+       the first without effect. OFFSET 8 to 0 at N = 16 is then seen in
+       the cycle in which the new slot 0 is handled and one cycle before
+       it (both switch there and skip nothing), one cycle after it (slot 0
+       is skipped) and one cycle after the old first gate is handled (the
+       next period switches). These writes are placed against the
+       open-loop epochs. Every switch must skip the stated number, every
+       gate and count must match the model, GATE_SKIPPED is read in five
+       snapshots and no gate is LATE.
+     - none
+     - ``top_gate_skip_examples``
    * - Gates on all eight inputs at N = 4 in closed loop with DEAD_TIME = 2,
        OFFSET 0 and GATE_DELAY at both limits, while bursts of 100 M and
        then 180 M detections/s per input overload the merge. Every gate
@@ -171,6 +214,14 @@ Features and tests
        that figure are not whole cycles.
      - none
      - ``top_gate_backlog``
+   * - The same load with RUN = 1. Every detection record must be the
+       record model's word, mapped with the newest logged epoch that is not
+       after the detection, or carry the uncovered mapping of an epoch the
+       slot map may still have held (counted and listed by port cycle).
+       Records lost in the merge must equal OVF_COUNT of each input, the
+       stream keeps time order and DT_DROP matches the model.
+     - none
+     - ``top_gate_backlog_records``
    * - Gate hold-off after detections
      - ``gate_holdoff``
      - ``top_gate_holdoff``
@@ -181,7 +232,7 @@ Features and tests
      - ``gate_reset_mid``, ``gate_random_init``
      - ``top_gate_reset``, ``top_gate_random_init``
    * - Gate counters saturating at a narrow width
-     - ``gate_saturation``
+     - ``gate_saturation``, ``gate_skipped_saturation``
      - none
    * - Gates on the true slot grid after an acquisition
      - none
@@ -523,7 +574,8 @@ as hit when any test of the set hits it.
      - ``fsync_verdict``, ``fsync_lost``
    * - ``input_cycle_cg`` (abq_gate_gen)
      - one and two gates on the port in a cycle for each input, one and
-       two gates held in a cycle, and a cycle with a dropped gate
+       two gates held in a cycle, a cycle with a dropped gate, and one and
+       three gates skipped in a cycle
      - ``gate_*``, ``top_gate_open_pitch``, ``top_gate_holdoff``,
        ``top_gate_commit_close``
    * - ``settings_cg``, ``width_cg`` (abq_gate_gen)
@@ -536,10 +588,11 @@ as hit when any test of the set hits it.
      - a run of gates ended by clearing ENABLE, by an epoch restart and
        by a time-base load
      - ``gate_restart``, ``gate_jump``, ``top_gate_restart``
-   * - ``stop_cg`` (its reach bins), ``boundary_cg`` (abq_gate_gen)
+   * - ``stop_cg`` (its reach bins), ``switch_cg`` (abq_gate_gen)
      - stops for an epoch out of reach, while running and at a start, and
-       a period boundary whose changed settings are taken or kept out
-     - ``gate_reach``, ``gate_commit_*``, ``top_gate_commit_random``
+       a switch with no skip phase open and one while a skip phase is
+       still open
+     - ``gate_reach``, ``gate_commit_*``, ``gate_example_*``
    * - ``queue_cg`` (abq_sift)
      - one to four words pushed in a cycle, the queue empty, at one, two
        and three or four words, one and two words sent, and a frame start
@@ -611,10 +664,12 @@ The proofs run with ``make formal``. Each file gives its size and depth.
      - accumulators saturate rather than wrap
      - both accumulators; k-induction of depth 4
    * - formal/gate_gen.sby
-     - no input of the gate generator takes three gates for one cycle,
-       and no gate is emitted twice or out of order
+     - no input of the gate generator takes three gates for one cycle, no
+       gate is emitted twice or out of order, no handled gate counts twice,
+       and a gate is skipped only at a switch or in its skip phase
      - one walker and its output stage at full width, with the shared
-       precompute, settings, count and hits free; k-induction of depth 6
+       precompute and placement, the seen set, count and hits free;
+       k-induction of depth 6
    * - formal/sift.sby
      - the sifting unit's grouping and packing lose and duplicate no
        event and keep their order, every closed group reaches the decoy
@@ -677,7 +732,7 @@ Not covered
        and ``mapped``, abq_frame_track ``held_slot``, abq_fsync_track
        ``weight_at``, abq_dma_admit ``reason_for``, abq_dma_pack
        ``pick``, abq_gate_start ``multiple``, abq_gate_walker
-       ``renumbered``)
+       ``renumbered`` and ``place_of``)
      - they run in every test that carries records, but the coverage
        tool counts no block that leaves a function through ``return``,
        so they count as missed
