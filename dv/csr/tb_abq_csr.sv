@@ -783,8 +783,8 @@ module tb_abq_csr;
       gate.waiting = 1'($urandom);
       for (int i = 0; i < NUM_DATA_INPUTS; i++) begin
         gate.gates[i] = $urandom;
-        gate.held[i]  = $urandom;
-        gate.late[i]  = $urandom;
+        gate.held[i] = $urandom;
+        gate.late[i] = $urandom;
         gate.skipped[i] = $urandom;
       end
       sift.busy = 1'($urandom);
@@ -2216,27 +2216,32 @@ module tb_abq_csr;
 
       // DMA_IDLE and DMA_STAT.IDLE need the DMA idle, the sifting unit empty
       // and, with RUN = 0, no record of the run at the sifting unit's input
-      for (int combination = 0; combination < 16; combination++) begin
+      // or in the decoy counters
+      for (int combination = 0; combination < 32; combination++) begin
         if (combination[3] != mirror[16'h008][0]) begin
           write_stored(find_reg(16'h008), 32'(combination[3]), 4'hF);
         end
         dma.idle = combination[0];
         sift.busy = combination[1];
         sift.run_seen = combination[2];
+        decoy.busy = combination[4];
         read_expect(16'h00C, status_image(16'h00C), "STATUS with BUSY");
         read_expect(16'h740, status_image(16'h740), "DMA_STAT with BUSY");
+        read_expect(16'h918, {30'd0, sift.busy || decoy.busy, sift.active}, "SIFT_STAT with BUSY");
         expect_equal($sformatf(
-                     "DMA_IDLE, idle %0d busy %0d run seen %0d RUN %0d",
+                     "DMA_IDLE, idle %0d busy %0d run seen %0d RUN %0d decoy busy %0d",
                      combination[0],
                      combination[1],
                      combination[2],
-                     combination[3]
+                     combination[3],
+                     combination[4]
                      ), 32'(status_image(16'h00C) >> 1) & 32'h1,
                      32'(combination[1:0] == 2'b01 && (combination[3] || dma.error
-                         || !combination[2])));
+                         || !(combination[2] || combination[4]))));
       end
       write_stored(find_reg(16'h008), 32'h0, 4'hF);
       sift.run_seen = 1'b0;
+      decoy.busy = 1'b0;
 
       // The ring guard refuses a write while the sifting unit is busy, and
       // while a record of the run can still be at its input
