@@ -2000,16 +2000,16 @@ module tb_abq_csr;
     endtask
 
     // Config write pulses: one per taken write with a strobe to FRAME_CFG,
-    // GATE_CFG, AP_WINDOW or a SIFT setting, in the cycle its value shows,
-    // the same value included, and none for other registers or refused
-    // writes. The decoy settings stay at their reset values.
+    // GATE_CFG, AP_WINDOW or a SIFT setting, and a decoy write pulse for
+    // DECOY_CTRL and DECOY_CFG, in the cycle its value shows, the same value
+    // included, and none for other registers or refused writes
     task test_config_write();
       $display("test config_write");
       apply_reset(2);
       clear_pulse_counts();
       foreach (regs[i]) begin
         if (!(regs[i].addr inside {16'h400, 16'h404, 16'h408, 16'h500, 16'h508, 16'h50C, 16'h580,
-                                   [16'h900 : 16'h914]}) || !is_stored(
+                                   [16'h900 : 16'h914], 16'hA00, 16'hA04}) || !is_stored(
                 regs[i].kind
             )) begin
           continue;
@@ -2026,8 +2026,10 @@ module tb_abq_csr;
       idle(2);
       expect_equal("config write pulses of refused writes", 32'(pulse_count[PULSE_CONFIG_WRITE]),
                    0);
-      expect_equal("decoy settings", 32'(slot.decoy), 32'(DECOY_CFG_RESET));
-      expect_equal("decoy write pulse", 32'(slot.decoy_write), 0);
+      write_expect(16'hA08, 32'h0, 4'hF, 1'b1);
+      expect_equal("decoy write pulse after a refused write", 32'(slot.decoy_write), 0);
+      idle(1);
+      expect_equal("decoy write pulse after a refused write", 32'(slot.decoy_write), 0);
     endtask
 
     // A write with its setup in cycle s shows on the gate interface from
@@ -2056,14 +2058,20 @@ module tb_abq_csr;
                    old_value);
       expect_equal({regs[index].name, " config write pulse in cycle s + 1"}, 32'(slot.config_write),
                    0);
+      expect_equal({regs[index].name, " decoy write pulse in cycle s + 1"}, 32'(slot.decoy_write),
+                   0);
       @(negedge bench.clk);
       bus_idle();
       expect_equal({regs[index].name, " at its interface in cycle s + 2"}, interface_image(addr),
                    new_value);
       expect_equal({regs[index].name, " config write pulse in cycle s + 2"}, 32'(slot.config_write),
                    32'(shapes_records(addr) && strobe != 4'h0));
+      expect_equal({regs[index].name, " decoy write pulse in cycle s + 2"}, 32'(slot.decoy_write),
+                   32'(addr inside {16'hA00, 16'hA04} && strobe != 4'h0));
       @(negedge bench.clk);
       expect_equal({regs[index].name, " config write pulse in cycle s + 3"}, 32'(slot.config_write),
+                   0);
+      expect_equal({regs[index].name, " decoy write pulse in cycle s + 3"}, 32'(slot.decoy_write),
                    0);
       mirror[addr] = new_value;
       read_expect(addr, stored_image(index), regs[index].name);

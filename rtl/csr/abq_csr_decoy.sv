@@ -136,7 +136,15 @@ module abq_csr_decoy (
   end
 
   assign settings = '{enable: enable, qualify: qualify, frames: frames};
-  assign settings_write = write_commit && (addr == REG_DECOY_CTRL || addr == REG_DECOY_CFG);
+
+  // Write pulse of the settings, in step with the new value
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      settings_write <= 1'b0;
+    end else begin
+      settings_write <= write_commit && |wmask && addr inside {REG_DECOY_CTRL, REG_DECOY_CFG};
+    end
+  end
 
   // Release, a cycle after its write like every command
   always_ff @(posedge clk) begin
