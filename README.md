@@ -172,13 +172,15 @@ build/test/ (FIGURE lines, or check.log for top-level tests).
 | a write of each SIFT register and GATE_CFG, a snapshot, and RUN = 0 at every cycle around pulses at known port cycles | one offset explains every write of a test | commits: 688 writes fit one offset, a write taken by a frame when its setup cycle is at most 22 after the port cycle of the frame's first record; snapshots: 91, the SIFT counts and STATS_COUNT fit one offset, 32 taken with a group or a word open; RUN = 0: 284 runs fit one offset (a record is in the run when RUN = 0 has its setup 24 or more cycles after its port cycle), IDLE first read 1 20 to 83 cycles after RUN = 0 and never before a B of the run, one writeback per run | `top_sift_commit_cycle`, `top_sift_snapshot_open`, `top_run_idle_sweep` |
 | RUN = 0 in mid-word with an IDLE poll and a RING_BASE write at the earliest cycles | the last word in the old ring before IDLE, nothing in the new ring | the last word's B 242 cycles after RUN = 0, IDLE first read 1 four cycles later in 730 back-to-back reads, the RING_BASE write refused 136 times and taken after the last B, nothing in the new ring | `top_sift_run_stop` |
 | sifting left disabled | the release stream word for word | the release stream word for word with a drop-all map written, SIFT counts 0; every release test passes unchanged | `top_sift_disabled`, `make test` |
+| decoy counters left disabled (reset state) | the stream word for word as without the unit, only later by its two cycles, and every release, gate and sifting test unchanged | 82 of the 83 top-level tests pass unchanged; `top_run_restart_sweep` fails as before on the DMA's report after a quick RUN = 1 (known issues) | `make test TESTS='^top_'` |
+| decoy counters on their own testbench, the register file's decoy bank, and the proof | every record, class and result as the bench's reading of the specification; proof decided | 16 of 16 decoy unit tests and 23 of 23 register file tests pass; the proof holds to its stated depths (16 cycles for the counting, 13 for the judge) | `make test TESTS='^decoy_\|^csr_'`, `make formal PROOFS=formal/decoy.sby` |
 | synthesis at 384 MHz, slow corner, 15% (390.6 ps) held back on every path | every register path keeps 390 ps, every port meets its budget | 805,198 cells; by the synthesis estimate register paths run past the margin in the gate generator (worst 23.6 ps, a start's period to its slot product) and frame sync's correlator (19.8 ps), and one port path, `rst_n` to `m_axi_bready`, by 23.1 ps (misses, see known issues); by the router's timing of the same netlist every register and port endpoint keeps the margin (worst +200.2 ps) | `make synth` (about 3 minutes) |
 | gate-level test of the synthesized block, from X | passes, control outputs known after reset | `top_smoke` passes, no X on the control outputs | `make gls` (on the netlist of `make synth`) |
 | layout at 384 MHz, unit by unit, slow and fast corners | every net routed, no DRC, no negative setup or hold slack | all thirteen units meet: every net routed, no DRC, worst setup +20.6 ps (abq_gate_gen), worst hold +13.5 ps (abq_stats) | `make pnr` (table below) |
 | each routed unit equal to its RTL | every unit proved | twelve of thirteen proved; abq_gate_gen gave no answer in two attempts (miss, see known issues) | `make equiv` (table below) |
 | proofs (merge order, no loss or duplicate; the ring never writes past the host read pointer; one whole table per event; frame-sync progress; saturation; no gate emitted twice or three in a cycle; sifting loses, duplicates and reorders no event and its queue never overflows) | decided | all seven pass: the ring by k-induction of depth 1 over the admission, AXI and report units (unbounded), merge by k-induction (36-bit times), tables unbounded, progress by k-induction of depth 4 at full size, saturation by k-induction of depth 4, the gate walker and output stage by k-induction of depth 6, the sifting group stage, packer and queue at full size by k-induction of depth 8 (the first 65,533 kept records) and PDR (the queue, unbounded) | `make formal` |
 | line and branch coverage of the RTL, and the cover points | 90% each, every cover point hit | 97.7% of lines (1306/1337), 98.1% of branches (1680/1712), 144 of 144 cover bins; no line of rtl/sift missed (one branch in part, the full-width counts' saturation), and the gate generator's five missed lines leave functions by `return` | `make coverage` |
-| mutants (deliberate test bugs) | 30, every one killed or at most two proved equivalent; the gate generator's and the sifting unit's own drawn in addition | 42 rows: the 30 of release 1.0 (28 killed, 2 proved equivalent by Yosys and waived), 6 in the gate generator, all killed, and 6 in the sifting unit, 5 killed and 1 proved equivalent and waived (see known issues) | `make mutants` |
+| mutants (deliberate test bugs) | 30, every one killed or at most two proved equivalent; the gate generator's and the sifting unit's own drawn in addition | 42 rows: the 30 of release 1.0 (28 killed, 2 proved equivalent by Yosys and waived), 6 in the gate generator, all killed, and 6 in the sifting unit, 5 killed and 1 proved equivalent and waived (see known issues); the 6 decoy rows (m046 to m051) run alone: 5 killed by their unit tests and m050 proved equivalent and waived; the gate rows m044 and m045 are not counted here | `make mutants`, decoy rows by `tools/run_mutants.py --only decoy` |
 
 Layout figures, from `make pnr` (one `make pnr-unit UNIT=<unit>` each,
 ASAP7 at 384 MHz, setup at the slow corner WC and hold at the fast
