@@ -2513,7 +2513,9 @@ A TBL_DATA access is served only while DECOY_CTRL.ENABLE as written is
 0 and no counted frame is open, which means that the ENABLE committed
 for the records now entering the unit is 0 (DECOY_STAT.COUNTING reads
 it). At any other time the access gets PSLVERR, the table is unchanged
-and ADDR does not step. A served access waits for the table: PREADY
+and ADDR does not step. The committed ENABLE outlasts the run, so after
+a run with ENABLE set COUNTING stays 1 until a write of ENABLE = 0 is
+taken, which happens at once while RUN = 0. A served access waits for the table: PREADY
 rises in the fourth cycle of the transfer, after both copies of the
 table are written or the read data is back. A table write therefore
 always lands before an ENABLE write that follows it. A write to
