@@ -258,8 +258,10 @@ an inverted output, and setup slack fell in most units (abq_dma from
   the checker and by a bounded proof (16 cycles for the counting, 13
   for the judge, because the judge's part grows hard for the solver
   beyond that). The top-level tests and the reference model for the
-  counters come from the verifiers and are not yet in the tree, so no
-  window has been checked at the top with the counters enabled.
+  counters come from the verifiers and are not yet in the tree. Run
+  against this RTL in a merged copy, all 30 top-level decoy tests pass
+  in the simulator (`make test TESTS='^top_decoy'`), and none has run
+  in Verilator.
 - UNCOVERED reads 0 in every decoy result, because an uncovered record
   carries the unlocked flag and so makes its frame not whole. The count
   is kept as the plan asks.
