@@ -792,6 +792,7 @@ module tb_abq_csr;
       sift.run_seen = 1'($urandom);
       for (int n = 0; n < SIFT_COUNTERS; n++) sift.counts[n] = $urandom;
       decoy.busy = 1'($urandom);
+      decoy.run_inside = 1'($urandom);
       decoy.frame_open = 1'($urandom);
       decoy.result_held = 1'($urandom);
       decoy.window_open = 1'($urandom);
@@ -801,12 +802,12 @@ module tb_abq_csr;
       for (int n = 0; n < DECOY_COUNTERS; n++) decoy.result_counts[n] = $urandom;
     endtask
 
-    // Idle as firmware reads it: the DMA idle, the sifting unit empty and,
+    // Idle as firmware reads it: the DMA idle, SIFT_STAT.BUSY clear and,
     // with RUN = 0, no record of the run in the decoy counters or at the
     // sifting unit's input
     function logic idle_model();
-      return dma.idle && !sift.busy
-          && (mirror[16'h008][0] || dma.error || !(sift.run_seen || decoy.busy));
+      return dma.idle && !sift.busy && !decoy.busy
+          && (mirror[16'h008][0] || dma.error || !(sift.run_seen || decoy.run_inside));
     endfunction
 
     // Every bench task returns just after a falling edge
@@ -1030,6 +1031,7 @@ module tb_abq_csr;
       dma.idle = 1'b1;
       sift.busy = 1'b0;
       decoy.busy = 1'b0;
+      decoy.run_inside = 1'b0;
       sift.run_seen = 1'b0;
       foreach (regs[i]) begin
         if (!is_stored(regs[i].kind)) continue;
@@ -1423,6 +1425,7 @@ module tb_abq_csr;
       apply_reset(2);
       sift.busy = 1'b0;
       decoy.busy = 1'b0;
+      decoy.run_inside = 1'b0;
       sift.run_seen = 1'b0;
       for (int case_index = 0; case_index < 4; case_index++) begin
         dma.idle = case_index[0];
@@ -2161,6 +2164,7 @@ module tb_abq_csr;
       apply_reset(2);
       sift.busy = 1'b0;
       decoy.busy = 1'b0;
+      decoy.run_inside = 1'b0;
       sift.run_seen = 1'b0;
       dma.idle = 1'b1;
       foreach (regs[i]) begin
@@ -2222,10 +2226,10 @@ module tb_abq_csr;
       write_expect(16'h901, 32'h1, 4'hF, 1'b1);
       read_expect(16'h900, mirror[16'h900], "SIFT_CTRL after writes to holes");
 
-      // DMA_IDLE and DMA_STAT.IDLE need the DMA idle, the sifting unit empty
+      // DMA_IDLE and DMA_STAT.IDLE need the DMA idle, SIFT_STAT.BUSY clear
       // and, with RUN = 0, no record of the run at the sifting unit's input
       // or in the decoy counters
-      for (int combination = 0; combination < 32; combination++) begin
+      for (int combination = 0; combination < 64; combination++) begin
         if (combination[3] != mirror[16'h008][0]) begin
           write_stored(find_reg(16'h008), 32'(combination[3]), 4'hF);
         end
@@ -2233,23 +2237,26 @@ module tb_abq_csr;
         sift.busy = combination[1];
         sift.run_seen = combination[2];
         decoy.busy = combination[4];
+        decoy.run_inside = combination[5];
         read_expect(16'h00C, status_image(16'h00C), "STATUS with BUSY");
         read_expect(16'h740, status_image(16'h740), "DMA_STAT with BUSY");
         read_expect(16'h918, {30'd0, sift.busy || decoy.busy, sift.active}, "SIFT_STAT with BUSY");
         expect_equal($sformatf(
-                     "DMA_IDLE, idle %0d busy %0d run seen %0d RUN %0d decoy busy %0d",
+                     "DMA_IDLE, idle %0d busy %0d run seen %0d RUN %0d decoy busy %0d inside %0d",
                      combination[0],
                      combination[1],
                      combination[2],
                      combination[3],
-                     combination[4]
+                     combination[4],
+                     combination[5]
                      ), 32'(status_image(16'h00C) >> 1) & 32'h1,
-                     32'(combination[1:0] == 2'b01 && (combination[3] || dma.error
-                         || !(combination[2] || combination[4]))));
+                     32'(combination[1:0] == 2'b01 && !combination[4] && (combination[3]
+                         || dma.error || !(combination[2] || combination[5]))));
       end
       write_stored(find_reg(16'h008), 32'h0, 4'hF);
       sift.run_seen = 1'b0;
       decoy.busy = 1'b0;
+      decoy.run_inside = 1'b0;
 
       // The ring guard refuses a write while the sifting unit is busy, and
       // while a record of the run can still be at its input
@@ -2264,6 +2271,7 @@ module tb_abq_csr;
       expect_equal("WB_EN kept while the sifting unit is busy", 32'(dma.wb_enable), 0);
       sift.busy = 1'b0;
       decoy.busy = 1'b0;
+      decoy.run_inside = 1'b0;
       sift.run_seen = 1'b1;
       idle(1);
       write_stored(find_reg(16'h700), 32'h1234_5600, 4'hF);
@@ -2312,6 +2320,7 @@ module tb_abq_csr;
       commit_fs_drop = 1'b0;
       tdc.input_busy = '0;
       decoy.busy = 1'b0;
+      decoy.run_inside = 1'b0;
       decoy.frame_open = 1'b0;
       decoy.result_held = 1'b0;
       decoy.window_open = 1'b0;

@@ -23,10 +23,11 @@ module abq_decoy_chk #(
     input logic out_run,
     input abq_pkg::decoy_cfg_t out_decoy_cfg,
     input logic busy,
+    input logic run_inside,
 
     // Table port
     input logic [abq_pkg::LANES-1:0] lookup,
-    input logic table_serve,
+    input logic table_waiting,
 
     // Queue and tap
     input logic push,
@@ -64,14 +65,14 @@ module abq_decoy_chk #(
   import abq_pkg::*;
   import abq_decoy_pkg::*;
 
-  // Two cycles out of reset, so that the record path's delay is defined
-  logic [1:0] settled;
+  // Cycles out of reset, so that the record path's delay is defined
+  logic [2:0] settled;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       settled <= '0;
     end else begin
-      settled <= {settled[0], 1'b1};
+      settled <= {settled[1:0], 1'b1};
     end
   end
 
@@ -101,16 +102,27 @@ module abq_decoy_chk #(
   ))
   else $error("decoy: lane 1 word changed on its way");
 
-  busy_with_records :
-  assert property (@(posedge clk) disable iff (!rst_n) settled[0] && !in_run && ($past(
+  run_with_records :
+  assert property (@(posedge clk) disable iff (!rst_n) settled[0] && ($past(
       in_valid != '0
-  ) || out_valid != '0) |-> busy)
-  else $error("decoy: a record of a stopped run in the unit without busy");
+  ) || out_valid != '0) |-> run_inside)
+  else $error("decoy: a record in the unit without its run state");
 
-  // Table port
+  busy_after_fall :
+  assert property (@(posedge clk) disable iff (!rst_n) settled[2] |-> busy == ($past(
+      !in_run
+  ) && ($past(
+      in_run, 2
+  ) || $past(
+      in_run, 3
+  ))))
+  else $error("decoy: busy outside the two cycles after a fall of the run state");
+
+  // Table port: the register file lets an access through only while no
+  // lookup can come, so an access never waits for a free cycle
   access_alone :
-  assert property (@(posedge clk) disable iff (!rst_n) table_serve |-> lookup == '0)
-  else $error("decoy: table access in a lookup cycle");
+  assert property (@(posedge clk) disable iff (!rst_n) table_waiting |-> lookup == '0)
+  else $error("decoy: table access waiting in a lookup cycle");
 
   // Entries and the tap
   queue_no_overflow :
@@ -302,8 +314,9 @@ bind abq_decoy abq_decoy_chk #(
     .out_run        (out.run),
     .out_decoy_cfg  (out.decoy_cfg),
     .busy           (ctl.busy),
+    .run_inside     (ctl.run_inside),
     .lookup         (lookup),
-    .table_serve    (u_table.serve),
+    .table_waiting  (u_table.request || u_table.pending),
     .push           (push),
     .entry_kind     (entry_kind),
     .entry_whole    (entry_whole),

@@ -160,13 +160,14 @@ module abq_csr (
       || tdc_error || servo_error || slot_error || dma_error || stats_error || gate_error
       || sift_error || decoy_error;
 
-  // Idle as firmware reads it: the DMA idle, the sifting unit empty, and
+  // Idle as firmware reads it: the DMA idle, SIFT_STAT.BUSY clear, and
   // with RUN = 0 no record of the run left in the decoy counters, at the
-  // sifting unit's input or on its way past it. The decoy counters' busy
-  // and the sifting unit's copy of the run state show that until the run
-  // state has fallen past them. The DMA's error state drops such records,
-  // so they leave IDLE set there.
-  assign dma_idle = dma.idle && !sift.busy && (run || dma.error || !(sift.run_seen || decoy.busy));
+  // sifting unit's input or on its way past it. The run state inside the
+  // decoy counters and the sifting unit's copy of it show that until the
+  // fall has passed them. The DMA's error state drops such records, so
+  // they leave IDLE set there.
+  assign dma_idle = dma.idle && !sift.busy && !decoy.busy
+      && (run || dma.error || !(sift.run_seen || decoy.run_inside));
 
   // Identity, RUN and STATUS
   always_comb begin

@@ -301,11 +301,22 @@ module abq_decoy #(
 
   assign ctl.result_frames = 32'(result_frames);
 
-  // Status
-  assign ctl.frame_open = in.decoy_cfg.enable;
-  // Busy while the end of a run is inside. Records of a run travel with its
-  // run state, so this covers every record still here after RUN fell, and
-  // the register file leaves records of a running run out of IDLE.
-  assign ctl.busy = !in.run && (looked_run || out.run);
+  // Status, all from registers, so that no path crosses the unit to the
+  // register file. COUNTING is the ENABLE of the first stage, a cycle after
+  // the records entered.
+  assign ctl.frame_open = looked_decoy_cfg.enable;
+
+  // A record of a run is only ever here with its run state
+  assign ctl.run_inside = looked_run || out.run;
+
+  // Busy in the two cycles after the run state falls at the input, the
+  // second being the one in which the fall reaches the sifting unit
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      ctl.busy <= 1'b0;
+    end else begin
+      ctl.busy <= !in.run && (looked_run || out.run);
+    end
+  end
 
 endmodule

@@ -13,6 +13,7 @@ interface abq_decoy_ctl_if;
   logic release_result;
   logic frame_open;
   logic busy;
+  logic run_inside;
   logic result_held;
   logic window_open;
   logic [DECOY_COUNTERS-1:0][DECOY_COUNTER_W-1:0] result_counts;
@@ -32,6 +33,7 @@ interface abq_decoy_ctl_if;
       input table_rdata,
       input frame_open,
       input busy,
+      input run_inside,
       input result_held,
       input window_open,
       input result_counts,
@@ -51,6 +53,7 @@ interface abq_decoy_ctl_if;
       output table_rdata,
       output frame_open,
       output busy,
+      output run_inside,
       output result_held,
       output window_open,
       output result_counts,
