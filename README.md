@@ -265,10 +265,15 @@ an inverted output, and setup slack fell in most units (abq_dma from
 - UNCOVERED reads 0 in every decoy result, because an uncovered record
   carries the unlocked flag and so makes its frame not whole. The count
   is kept as the plan asks.
-- abq_decoy has had no synthesis, layout or equivalence run. Its four
-  2,048 x 39 macros and about 3,900 flops are estimates from the RTL.
-  The lookup address goes from the unit's input port straight to the
-  macros, inside the input budget, which no layout has timed yet.
+- The one layout of abq_decoy so far (`make pnr-unit UNIT=abq_decoy`)
+  ran on the RTL before its status outputs were registered and missed
+  setup at the slow corner on two paths straight from the input port
+  to the register file's side, by 53.1 ps from the run state to the
+  busy output and by 42.1 ps from the committed ENABLE to COUNTING
+  (hold +12.7 ps, no DRC). Both outputs now come from flops, and the
+  unit has not been laid out or proved equivalent again. The lookup
+  address still goes from the input port straight to the macros,
+  inside the input budget.
 - The decoy judge takes each frame 8 cycles after its closing frame
   start, which assumes that the sifting unit's tap marks a frame start
   3 cycles after the decoy unit sends it and that frame sync's verdict
