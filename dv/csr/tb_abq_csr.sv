@@ -624,8 +624,8 @@ module tb_abq_csr;
         16'h6C4: image = stats.lock_losses;
         16'h6D0: image = stats.hist_drops;
         16'h804: image = {30'd0, gate.waiting, gate.running};
-        16'h918: image = {30'd0, sift.busy || decoy.busy, sift.active};
-        16'hA08: image = {29'd0, decoy.frame_open, decoy.window_open, decoy.result_held};
+        16'h918: image = {30'd0, sift.busy || decoy_busy(), sift.active};
+        16'hA08: image = {29'd0, slot.decoy_enable, decoy.window_open, decoy.result_held};
         16'hA18: image = decoy.result_frames;
         16'hA1C: image = decoy.result_first[31:0];
         16'hA20: image = {16'd0, decoy.result_first[47:32]};
@@ -791,9 +791,9 @@ module tb_abq_csr;
       sift.active = 1'($urandom);
       sift.run_seen = 1'($urandom);
       for (int n = 0; n < SIFT_COUNTERS; n++) sift.counts[n] = $urandom;
-      decoy.busy = 1'($urandom);
+      slot.run_state = 1'($urandom);
       decoy.run_inside = 1'($urandom);
-      decoy.frame_open = 1'($urandom);
+      slot.decoy_enable = 1'($urandom);
       decoy.result_held = 1'($urandom);
       decoy.window_open = 1'($urandom);
       decoy.result_frames = $urandom;
@@ -802,11 +802,16 @@ module tb_abq_csr;
       for (int n = 0; n < DECOY_COUNTERS; n++) decoy.result_counts[n] = $urandom;
     endtask
 
-    // Idle as firmware reads it: the DMA idle, SIFT_STAT.BUSY clear and,
+    // The decoy counters hold the fall of the run state
+    function logic decoy_busy();
+      return !slot.run_state && decoy.run_inside;
+    endfunction
+
+    // Idle as firmware reads it: the DMA idle, the sifting unit empty and,
     // with RUN = 0, no record of the run in the decoy counters or at the
     // sifting unit's input
     function logic idle_model();
-      return dma.idle && !sift.busy && !decoy.busy
+      return dma.idle && !sift.busy
           && (mirror[16'h008][0] || dma.error || !(sift.run_seen || decoy.run_inside));
     endfunction
 
@@ -1030,7 +1035,7 @@ module tb_abq_csr;
       apply_reset(3);
       dma.idle = 1'b1;
       sift.busy = 1'b0;
-      decoy.busy = 1'b0;
+      slot.run_state = 1'b0;
       decoy.run_inside = 1'b0;
       sift.run_seen = 1'b0;
       foreach (regs[i]) begin
@@ -1424,7 +1429,7 @@ module tb_abq_csr;
       $display("test ring_guard");
       apply_reset(2);
       sift.busy = 1'b0;
-      decoy.busy = 1'b0;
+      slot.run_state = 1'b0;
       decoy.run_inside = 1'b0;
       sift.run_seen = 1'b0;
       for (int case_index = 0; case_index < 4; case_index++) begin
@@ -1935,7 +1940,7 @@ module tb_abq_csr;
       logic slverr;
       logic refused;
       int unsigned addr;
-      refused = mirror[16'hA00][0] || decoy.frame_open;
+      refused = mirror[16'hA00][0] || slot.decoy_enable;
       addr = mirror[16'hA10] & 32'hFFF;
       if ($urandom_range(0, 1) == 0) begin
         wdata = $urandom;
@@ -2163,7 +2168,7 @@ module tb_abq_csr;
       $display("test sift");
       apply_reset(2);
       sift.busy = 1'b0;
-      decoy.busy = 1'b0;
+      slot.run_state = 1'b0;
       decoy.run_inside = 1'b0;
       sift.run_seen = 1'b0;
       dma.idle = 1'b1;
@@ -2204,7 +2209,7 @@ module tb_abq_csr;
       // Status and counts follow the unit and refuse writes of any strobe
       repeat (4) begin
         randomize_status();
-        read_expect(16'h918, {30'd0, sift.busy || decoy.busy, sift.active}, "SIFT_STAT");
+        read_expect(16'h918, {30'd0, sift.busy || decoy_busy(), sift.active}, "SIFT_STAT");
         for (int n = 0; n < SIFT_COUNTERS; n++) begin
           read_expect(16'h940 + 16'(4 * n), sift.counts[n], $sformatf("SIFT_COUNT%0d", n));
           write_expect(16'h940 + 16'(4 * n), $urandom, 4'($urandom_range(1, 15)), 1'b1);
@@ -2226,7 +2231,7 @@ module tb_abq_csr;
       write_expect(16'h901, 32'h1, 4'hF, 1'b1);
       read_expect(16'h900, mirror[16'h900], "SIFT_CTRL after writes to holes");
 
-      // DMA_IDLE and DMA_STAT.IDLE need the DMA idle, SIFT_STAT.BUSY clear
+      // DMA_IDLE and DMA_STAT.IDLE need the DMA idle, the sifting unit empty
       // and, with RUN = 0, no record of the run at the sifting unit's input
       // or in the decoy counters
       for (int combination = 0; combination < 64; combination++) begin
@@ -2236,13 +2241,14 @@ module tb_abq_csr;
         dma.idle = combination[0];
         sift.busy = combination[1];
         sift.run_seen = combination[2];
-        decoy.busy = combination[4];
+        slot.run_state = combination[4];
         decoy.run_inside = combination[5];
         read_expect(16'h00C, status_image(16'h00C), "STATUS with BUSY");
         read_expect(16'h740, status_image(16'h740), "DMA_STAT with BUSY");
-        read_expect(16'h918, {30'd0, sift.busy || decoy.busy, sift.active}, "SIFT_STAT with BUSY");
+        read_expect(16'h918, {30'd0, sift.busy || decoy_busy(), sift.active},
+                    "SIFT_STAT with BUSY");
         expect_equal($sformatf(
-                     "DMA_IDLE, idle %0d busy %0d run seen %0d RUN %0d decoy busy %0d inside %0d",
+                     "DMA_IDLE, idle %0d busy %0d run seen %0d RUN %0d run state %0d inside %0d",
                      combination[0],
                      combination[1],
                      combination[2],
@@ -2250,12 +2256,12 @@ module tb_abq_csr;
                      combination[4],
                      combination[5]
                      ), 32'(status_image(16'h00C) >> 1) & 32'h1,
-                     32'(combination[1:0] == 2'b01 && !combination[4] && (combination[3]
-                         || dma.error || !(combination[2] || combination[5]))));
+                     32'(combination[1:0] == 2'b01 && (combination[3] || dma.error
+                         || !(combination[2] || combination[5]))));
       end
       write_stored(find_reg(16'h008), 32'h0, 4'hF);
       sift.run_seen = 1'b0;
-      decoy.busy = 1'b0;
+      slot.run_state = 1'b0;
       decoy.run_inside = 1'b0;
 
       // The ring guard refuses a write while the sifting unit is busy, and
@@ -2270,7 +2276,7 @@ module tb_abq_csr;
       write_stored(find_reg(16'h71C), 32'h1, 4'hF);
       expect_equal("WB_EN kept while the sifting unit is busy", 32'(dma.wb_enable), 0);
       sift.busy = 1'b0;
-      decoy.busy = 1'b0;
+      slot.run_state = 1'b0;
       decoy.run_inside = 1'b0;
       sift.run_seen = 1'b1;
       idle(1);
@@ -2319,9 +2325,9 @@ module tb_abq_csr;
       fs_drop_source = 1'b0;
       commit_fs_drop = 1'b0;
       tdc.input_busy = '0;
-      decoy.busy = 1'b0;
+      slot.run_state = 1'b0;
       decoy.run_inside = 1'b0;
-      decoy.frame_open = 1'b0;
+      slot.decoy_enable = 1'b0;
       decoy.result_held = 1'b0;
       decoy.window_open = 1'b0;
       decoy.result_frames = '0;

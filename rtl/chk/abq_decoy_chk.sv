@@ -22,7 +22,6 @@ module abq_decoy_chk #(
     input logic out_frame_start,
     input logic out_run,
     input abq_pkg::decoy_cfg_t out_decoy_cfg,
-    input logic busy,
     input logic run_inside,
 
     // Table port
@@ -65,14 +64,14 @@ module abq_decoy_chk #(
   import abq_pkg::*;
   import abq_decoy_pkg::*;
 
-  // Cycles out of reset, so that the record path's delay is defined
-  logic [2:0] settled;
+  // Two cycles out of reset, so that the record path's delay is defined
+  logic [1:0] settled;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       settled <= '0;
     end else begin
-      settled <= {settled[1:0], 1'b1};
+      settled <= {settled[0], 1'b1};
     end
   end
 
@@ -107,16 +106,6 @@ module abq_decoy_chk #(
       in_valid != '0
   ) || out_valid != '0) |-> run_inside)
   else $error("decoy: a record in the unit without its run state");
-
-  busy_after_fall :
-  assert property (@(posedge clk) disable iff (!rst_n) settled[2] |-> busy == ($past(
-      !in_run
-  ) && ($past(
-      in_run, 2
-  ) || $past(
-      in_run, 3
-  ))))
-  else $error("decoy: busy outside the two cycles after a fall of the run state");
 
   // Table port: the register file lets an access through only while no
   // lookup can come, so an access never waits for a free cycle
@@ -313,7 +302,6 @@ bind abq_decoy abq_decoy_chk #(
     .out_frame_start(out.frame_start),
     .out_run        (out.run),
     .out_decoy_cfg  (out.decoy_cfg),
-    .busy           (ctl.busy),
     .run_inside     (ctl.run_inside),
     .lookup         (lookup),
     .table_waiting  (u_table.request || u_table.pending),

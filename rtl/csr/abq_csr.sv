@@ -79,6 +79,7 @@ module abq_csr (
   logic decoy_table_start;
   logic decoy_table_done;
   logic [APB_DATA_W-1:0] decoy_table_rdata;
+  logic decoy_busy;
 
   logic table_hit;
   logic table_done;
@@ -160,13 +161,17 @@ module abq_csr (
       || tdc_error || servo_error || slot_error || dma_error || stats_error || gate_error
       || sift_error || decoy_error;
 
-  // Idle as firmware reads it: the DMA idle, SIFT_STAT.BUSY clear, and
+  // The decoy counters are busy while the fall of the run state is inside
+  // them: already low at the slot map's output, still high in a stage
+  assign decoy_busy = !slot.run_state && decoy.run_inside;
+
+  // Idle as firmware reads it: the DMA idle, the sifting unit empty, and
   // with RUN = 0 no record of the run left in the decoy counters, at the
   // sifting unit's input or on its way past it. The run state inside the
   // decoy counters and the sifting unit's copy of it show that until the
   // fall has passed them. The DMA's error state drops such records, so
   // they leave IDLE set there.
-  assign dma_idle = dma.idle && !sift.busy && !decoy.busy
+  assign dma_idle = dma.idle && !sift.busy
       && (run || dma.error || !(sift.run_seen || decoy.run_inside));
 
   // Identity, RUN and STATUS
@@ -358,7 +363,7 @@ module abq_csr (
       .hit           (sift_hit),
       .error         (sift_error),
       .sift          (sift),
-      .decoy_busy    (decoy.busy),
+      .decoy_busy    (decoy_busy),
       .settings      (slot.sift),
       .settings_write(sift_write)
   );
@@ -378,6 +383,7 @@ module abq_csr (
       .table_start   (decoy_table_start),
       .table_done    (decoy_table_done),
       .table_rdata   (decoy_table_rdata),
+      .counting      (slot.decoy_enable),
       .decoy         (decoy),
       .settings      (slot.decoy),
       .settings_write(slot.decoy_write)

@@ -2,10 +2,10 @@
 //
 // DECOY_CTRL and DECOY_CFG go to the slot map as written, with a pulse on
 // every write, and the slot map commits them with FRAME_CFG. A TBL_DATA
-// access is refused at decode while ENABLE is written or a counted frame is
-// open; otherwise it goes to the unit as one request and ends when both
-// copies are written or the read data is back. ADDR steps only after an
-// access the unit served.
+// access is refused at decode while ENABLE is written or counting, the
+// ENABLE committed at the slot map's output, is set; otherwise it goes to
+// the unit as one request and ends when both copies are written or the
+// read data is back. ADDR steps only after an access the unit served.
 module abq_csr_decoy (
     input logic clk,
     input logic rst_n,
@@ -26,6 +26,7 @@ module abq_csr_decoy (
     output logic                           table_done,
     output logic [abq_pkg::APB_DATA_W-1:0] table_rdata,
 
+    input logic counting,
     abq_decoy_ctl_if.csr decoy,
     output abq_pkg::decoy_cfg_t settings,
     output logic settings_write
@@ -78,7 +79,7 @@ module abq_csr_decoy (
       REG_DECOY_STAT: begin
         rdata[HELD_BIT] = decoy.result_held;
         rdata[OPEN_BIT] = decoy.window_open;
-        rdata[COUNTING_BIT] = decoy.frame_open;
+        rdata[COUNTING_BIT] = counting;
         read_only = 1'b1;
       end
       REG_DECOY_RELEASE: rdata = '0;
@@ -112,7 +113,7 @@ module abq_csr_decoy (
     end
   end
 
-  assign refused = table_data && (enable || decoy.frame_open);
+  assign refused = table_data && (enable || counting);
   assign table_hit = table_data && !refused;
   assign error = hit && ((write && read_only) || refused);
   assign merged = (rdata & ~wmask) | (wdata & wmask);

@@ -301,22 +301,9 @@ module abq_decoy #(
 
   assign ctl.result_frames = 32'(result_frames);
 
-  // Status, all from registers, so that no path crosses the unit to the
-  // register file. COUNTING is the ENABLE of the first stage, a cycle after
-  // the records entered.
-  assign ctl.frame_open = looked_decoy_cfg.enable;
-
-  // A record of a run is only ever here with its run state
+  // Run state inside, from the two stages' flops. A record of a run is
+  // only ever here with its run state, and the register file takes the
+  // rest of the status from the slot map, so no path crosses the unit.
   assign ctl.run_inside = looked_run || out.run;
-
-  // Busy in the two cycles after the run state falls at the input, the
-  // second being the one in which the fall reaches the sifting unit
-  always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      ctl.busy <= 1'b0;
-    end else begin
-      ctl.busy <= !in.run && (looked_run || out.run);
-    end
-  end
 
 endmodule

@@ -11,8 +11,6 @@ interface abq_decoy_ctl_if;
   logic table_ack;
   logic [APB_DATA_W-1:0] table_rdata;
   logic release_result;
-  logic frame_open;
-  logic busy;
   logic run_inside;
   logic result_held;
   logic window_open;
@@ -31,8 +29,6 @@ interface abq_decoy_ctl_if;
       output release_result,
       input table_ack,
       input table_rdata,
-      input frame_open,
-      input busy,
       input run_inside,
       input result_held,
       input window_open,
@@ -51,8 +47,6 @@ interface abq_decoy_ctl_if;
       input release_result,
       output table_ack,
       output table_rdata,
-      output frame_open,
-      output busy,
       output run_inside,
       output result_held,
       output window_open,

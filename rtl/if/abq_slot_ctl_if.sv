@@ -2,6 +2,8 @@
 // decoy_write pulse in the first cycle in which a taken write with a byte
 // strobe shows its value: config_write for FRAME_CFG, GATE_CFG, AP_WINDOW
 // and the SIFT settings, decoy_write for DECOY_CTRL and DECOY_CFG.
+// run_state and decoy_enable are the run state and the committed ENABLE
+// on the slot map's record output.
 interface abq_slot_ctl_if;
   import abq_pkg::*;
 
@@ -20,6 +22,8 @@ interface abq_slot_ctl_if;
   logic [FRAME_W-1:0] frame_number;
   logic [SLOT_W-1:0] offset_active;
   logic offset_pending;
+  logic run_state;
+  logic decoy_enable;
 
   modport csr(
       output run,
@@ -36,7 +40,9 @@ interface abq_slot_ctl_if;
       output offset,
       input frame_number,
       input offset_active,
-      input offset_pending
+      input offset_pending,
+      input run_state,
+      input decoy_enable
   );
   modport slot(
       input run,
@@ -53,6 +59,8 @@ interface abq_slot_ctl_if;
       input offset,
       output frame_number,
       output offset_active,
-      output offset_pending
+      output offset_pending,
+      output run_state,
+      output decoy_enable
   );
 endinterface

@@ -300,6 +300,10 @@ module abq_slot_map (
 
   assign offset.offset_active = ctl.offset_active;
 
+  // Output state for the register file, from the output stage's flops
+  assign ctl.run_state = rec.run;
+  assign ctl.decoy_enable = rec.decoy_cfg.enable;
+
   // Merge hold: one cycle at a time while the queue holds more late stream
   // cycles than the holds already on their way will absorb. A cycle pushed
   // last cycle is on time, so only the rest of the queue counts.
