@@ -748,11 +748,11 @@ RUN = 0 while the unit's copy of the input's run state (run_seen, rec.run
 one cycle late) is still 1. That covers the cycles in which the run's
 last record can be at the unit's input or in its output register, and
 after that BUSY and the DMA's own IDLE take over. The decoy counters
-add their own registered busy for the two cycles after the fall of the
-run state enters them, which the register file ORs into SIFT_STAT.BUSY
-and so into IDLE, and their run state inside (the OR of their two
-stages' run flops), which holds IDLE clear with RUN = 0 like
-run_seen.
+hand the register file their run state inside (the OR of their two
+stages' run flops), which holds IDLE clear with RUN = 0 like run_seen.
+The register file forms their busy, the two cycles in which the fall
+of the run state is inside them, from that and the slot map's output
+run state, and ORs it into SIFT_STAT.BUSY.
 The register file's sift_hold, which kept the DMA's RUN up a cycle past
 BUSY, is gone: the DMA acts on the rec.run it receives.
 
@@ -866,10 +866,11 @@ answers in the next cycle, and the entry select and the class register
 fill the second stage. A register access writes both copies in one cycle
 or reads copy 0, and is acknowledged one cycle later. The register file
 refuses a TBL_DATA access at decode while ENABLE is written or the
-committed ENABLE of the unit's first stage is set. That flop stands for
-COUNTING, so no path runs from the unit's input port to the register
-file, and because ENABLE as written is 0 no commit can raise it while
-an access is on its way, so an access never meets a lookup. The table
+committed ENABLE at the unit's input is set. It reads that ENABLE from
+the slot map's output flop rather than through the unit, so that no
+path crosses the unit from its input port to the register file. With
+ENABLE as written 0 no commit can raise it while an access is on its
+way, so an access never meets a lookup. The table
 still gives lookups priority and holds an access back for a free cycle,
 and the checker's access_alone asserts that no access ever waits. One
 sequence could still meet a lookup: ENABLE written 1 and then 0 within

@@ -1468,8 +1468,7 @@ error state, and a write to its RESP bits is ignored.
      - DECOY_STAT
      - RO. [0] HELD, a result is held, [1] OPEN, the open window holds
        an accepted frame, [2] COUNTING, ENABLE is committed for the
-       records that entered the unit in the cycle before (TBL_DATA is
-       refused)
+       records entering the unit (TBL_DATA is refused)
      - 0
    * - 0xA0C
      - DECOY_RELEASE
@@ -2512,10 +2511,8 @@ sets ENABLE, and after a reset the contents are only what the RAM kept.
 
 A TBL_DATA access is served only while DECOY_CTRL.ENABLE as written is
 0 and no counted frame is open, which means that the ENABLE committed
-for the records that entered the unit in the cycle before the access's
-setup cycle is 0 (DECOY_STAT.COUNTING reads it). So COUNTING and the
-refusal follow a commit of ENABLE at the unit's input one cycle late,
-in both directions. At any other time the access gets PSLVERR, the table is unchanged
+for the records now entering the unit is 0 (DECOY_STAT.COUNTING reads
+it). At any other time the access gets PSLVERR, the table is unchanged
 and ADDR does not step. The committed ENABLE outlasts the run, so after
 a run with ENABLE set COUNTING stays 1 until a write of ENABLE = 0 is
 taken, which happens at once while RUN = 0. A served access waits for the table: PREADY
@@ -2700,13 +2697,13 @@ do the RUN = 0 bounds in `RUN and idle`_. The run state goes through the unit wi
 records, so with RUN = 0 outside the DMA's error state DMA_STAT.IDLE and
 STATUS.DMA_IDLE stay clear while a record of the run is in the decoy
 unit, as they do while one is on its way past the sifting unit (see
-`RUN and idle`_). SIFT_STAT.BUSY is also set in the two cycles after
-the run state falls at the decoy unit's input, the second of which is
-the cycle in which the fall reaches the sifting unit's input. When RUN
-is written 0 and the run state falls at the slot map's output in cycle
-f, BUSY therefore reads 1 in cycles f + 1 and f + 2 whatever the
-sifting unit holds. DMA_STAT.IDLE reads 0 in those cycles too, also in the DMA's error
-state, since it needs SIFT_STAT.BUSY clear.
+`RUN and idle`_). SIFT_STAT.BUSY is also set in the two cycles in which
+the fall of the run state is inside the decoy unit. When the run state
+falls at the slot map's output in cycle f, these are cycles f and
+f + 1, whatever the sifting unit holds. DMA_STAT.IDLE counts them only
+with RUN = 0 outside the DMA's error state, like every other cycle in
+which a record of the run can be on its way, so in the error state the
+DMA's own state and the sifting unit decide IDLE.
 
 Take a window closed by the frame start that the slot map sends in
 cycle k. Its closing cycle is k + 10. From cycle k + 11 DECOY_STAT and
