@@ -270,8 +270,10 @@ an inverted output, and setup slack fell in most units (abq_dma from
   setup at the slow corner on two paths straight from the input port
   to the register file's side, by 53.1 ps from the run state to the
   busy output and by 42.1 ps from the committed ENABLE to COUNTING
-  (hold +12.7 ps, no DRC). Both outputs now come from flops, and the
-  unit has not been laid out or proved equivalent again. The lookup
+  (hold +12.7 ps, no DRC). The register file now takes COUNTING and the
+  run state from the slot map's output flops and only the run state
+  inside from the unit's own flops, so no path crosses the unit. It has
+  not been laid out or proved equivalent again. The lookup
   address still goes from the input port straight to the macros,
   inside the input budget.
 - The decoy judge takes each frame 8 cycles after its closing frame
