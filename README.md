@@ -259,9 +259,10 @@ an inverted output, and setup slack fell in most units (abq_dma from
   for the judge, because the judge's part grows hard for the solver
   beyond that). The top-level tests and the reference model for the
   counters come from the verifiers and are not yet in the tree. Run
-  against this RTL in a merged copy, all 30 top-level decoy tests pass
-  in the simulator (`make test TESTS='^top_decoy'`), and none has run
-  in Verilator.
+  against this RTL in a merged copy, all 31 top-level decoy tests pass
+  in the simulator, and so do the other top-level tests but the listed
+  `top_run_restart_sweep` (`make test TESTS='^top_'`, 113 passed and 1
+  known failure). None has run in Verilator.
 - UNCOVERED reads 0 in every decoy result, because an uncovered record
   carries the unlocked flag and so makes its frame not whole. The count
   is kept as the plan asks.
