@@ -659,7 +659,7 @@ by the verifiers and are not listed yet.
        settings, and the sifting unit and the DMA act on it. IDLE and
        BUSY include the decoy unit's records.
      - ``decoy_passthrough`` (every field delayed by exactly two
-       cycles), checker ``record_delay`` and ``busy_with_records``
+       cycles), checker ``record_delay`` and ``run_with_records``
    * - DC4
      - A RUN = 0 pulse of a few microseconds inside one frame: the frame
        starts before and after it both came without a realign flag, so a
