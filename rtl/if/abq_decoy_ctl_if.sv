@@ -4,7 +4,6 @@
 interface abq_decoy_ctl_if;
   import abq_pkg::*;
 
-  logic enable_written;
   logic table_request;
   logic table_write;
   logic [DECOY_WORD_ADDR_W-1:0] table_addr;
@@ -12,8 +11,7 @@ interface abq_decoy_ctl_if;
   logic table_ack;
   logic [APB_DATA_W-1:0] table_rdata;
   logic release_result;
-  logic frame_open;
-  logic busy;
+  logic run_inside;
   logic result_held;
   logic window_open;
   logic [DECOY_COUNTERS-1:0][DECOY_COUNTER_W-1:0] result_counts;
@@ -24,7 +22,6 @@ interface abq_decoy_ctl_if;
   logic overrun_pulse;
 
   modport csr(
-      output enable_written,
       output table_request,
       output table_write,
       output table_addr,
@@ -32,8 +29,7 @@ interface abq_decoy_ctl_if;
       output release_result,
       input table_ack,
       input table_rdata,
-      input frame_open,
-      input busy,
+      input run_inside,
       input result_held,
       input window_open,
       input result_counts,
@@ -44,7 +40,6 @@ interface abq_decoy_ctl_if;
       input overrun_pulse
   );
   modport decoy(
-      input enable_written,
       input table_request,
       input table_write,
       input table_addr,
@@ -52,8 +47,7 @@ interface abq_decoy_ctl_if;
       input release_result,
       output table_ack,
       output table_rdata,
-      output frame_open,
-      output busy,
+      output run_inside,
       output result_held,
       output window_open,
       output result_counts,
