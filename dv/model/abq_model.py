@@ -12,6 +12,7 @@ import numpy as np
 sys.path.insert(0, os.path.dirname(os.path.abspath(__file__)))
 
 from checker import check, read_meta  # noqa: E402
+import decoy  # noqa: E402
 from datapath import (CaseError, LATENCY_MAX, build, ideal_table,  # noqa: E402
                       removal_windows)
 from registers import RegisterMap  # noqa: E402
@@ -107,6 +108,7 @@ def straddle_plan(expected, plan):
 def generate(case_path, out_dir):
     with open(case_path) as handle:
         case = json.load(handle)
+    case["script"] = decoy.expand_script(case["script"])
     if "extension" in case:
         return importlib.import_module(case["extension"]).generate(case, case_path, out_dir)
     rng = np.random.default_rng(int(case["seed"]))
@@ -125,9 +127,14 @@ def generate(case_path, out_dir):
     if len(hits) and hits.cycle.max() > script.end_cycle:
         raise CaseError("hits past the end step at cycle %d" % script.end_cycle)
     expected = build(case, delays, hits, script)
+    records = list(expected.items)
+    groups = []
     if sifting.wanted(case, script):
         result = sifting.apply(expected, script)
         expected.meta["reg_expect"] = sifting.count_reads(result, script, expected.segment)
+        groups = result.groups
+    if decoy.wanted(case, script):
+        decoy.apply(case, expected, records, groups, script)
 
     values = {}
     ring = case.get("ring", {})
@@ -230,10 +237,15 @@ def main():
             return 1
         return 0
     meta_path = os.path.join(args.out, "expected_meta.txt")
-    extension = read_meta(meta_path).get("extension") if os.path.exists(meta_path) else None
+    meta = read_meta(meta_path) if os.path.exists(meta_path) else {}
+    extension = meta.get("extension")
     if extension:
-        return 0 if importlib.import_module(extension[0]).check(args.out) else 1
-    return 0 if check(args.out) else 1
+        passed = importlib.import_module(extension[0]).check(args.out)
+    else:
+        passed = check(args.out)
+    if "decoy" in meta:
+        passed = decoy.check(args.out) and passed
+    return 0 if passed else 1
 
 
 if __name__ == "__main__":

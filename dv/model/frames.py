@@ -662,6 +662,9 @@ def generate(case, case_path, out_dir):
                 if walk.complete and len(walk.arms) == len(capture.planned):
                     outcome["walk"] = walk
                     outcome["expected"] = expected
+                    # The decoy counters take frame sync's verdicts
+                    expected.fsync_walk = walk
+                    expected.fsync_cfg = cfg
                     return expected
                 capture.planned = walk.arms
             raise datapath.CaseError("frame-sync offsets do not settle")

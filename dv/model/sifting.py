@@ -193,6 +193,8 @@ class SiftResult:
         self.items = []
         self.counts = [0] * NUM_COUNTS
         self.log = []
+        # Every closed group in closing order, as the decoy counters see it
+        self.groups = []
 
     def count(self, index, window, amount=1):
         self.counts[index] = min(COUNT_MAX, self.counts[index] + amount)
@@ -261,16 +263,22 @@ class _Sifter:
         self.group = None
         first = members[0]
         same_basis = all(m.basis == first.basis for m in members)
+        group = {"frame": frame, "slot": first.slot, "mapped": first.mapped,
+                 "cycle": window[0], "members": len(members)}
+        self.result.groups.append(group)
         if all(m.basis == first.basis and m.bit == first.bit for m in members):
             event = (first.slot, 0, first.basis, first.bit)
+            group.update(kind="event", basis=first.basis)
         elif not config.multi:
             self.result.count(MULTI_DROP, window)
+            group.update(kind="dropped", basis=None)
             return
         else:
             self.x = xorshift(self.x)
             basis = first.basis if same_basis else (self.x >> 1) & 1
             event = (first.slot, 1, basis, self.x & 1)
             self.result.count(SQUASHED, window)
+            group.update(kind="squashed", basis=basis)
         self.result.count(EVENTS0 + 2 * event[2] + event[3], window)
         if self.word is not None and (self.word[0] != frame or
                                       event[0] - self.word[1][-1][0] >= 256):
