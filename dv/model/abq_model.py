@@ -211,6 +211,9 @@ def generate(case_path, out_dir):
         for key, value in meta:
             handle.write("%s %s\n" % (key, value))
 
+    if getattr(expected, "decoy", None) is not None:
+        decoy.write(out_dir, expected.decoy)
+
     records = sum(1 for i in expected.items if i["kind"] == "det") + len(rows or [])
     frames = sum(1 for i in expected.items if i["kind"] == "frame")
     print("%s: %d hits, %d expected records, %d frame starts, %d words, end at cycle %d" %

@@ -89,23 +89,28 @@ class Tally:
                 list(self.multi) + [self.uncovered])
 
 
-def frame_tallies(records, groups, table_of, run_falls=(), restarts=()):
+def frame_tallies(records, groups, table_of, run_of, restarts=()):
     """Per frame of the release stream, in stream order.
 
     records: the record stream before sifting (items of kind "det" and "frame").
     groups: closed groups of the sifting model, each with its frame, slot in frame of its first
     record, kind (event, squashed, dropped) and basis.
     table_of(tally): the class list in effect for that frame.
-    run_falls: cycle windows (lo, hi) in which RUN fell at the slot map.
-    restarts: cycle windows of epoch restarts.
-    A frame opens at its own frame start; records before the first frame start of a run
-    belong to none and are returned apart, as the tally with frame None."""
+    run_of(item): number of the run that carried the item; a frame open when its run ends is
+    closed by the end of the run (end stays None, run_fell set).
+    restarts: cycle windows of epoch restarts; a frame that holds one is marked.
+    Records before the first frame start of a run belong to no frame and go to the loose
+    tally."""
     tallies = []
     loose = Tally(frame=None, position=-1, cycle=-1, commit=None)
     current = None
+    current_run = None
     by_frame = {}
-    falls = sorted(run_falls)
     for position, item in enumerate(records):
+        run = run_of(item)
+        if current is not None and run != current_run:
+            current.run_fell = True
+            current = None
         if item["kind"] == "frame":
             first = item["words"][0]
             realign = bool((first >> 58) & 1)
@@ -117,18 +122,17 @@ def frame_tallies(records, groups, table_of, run_falls=(), restarts=()):
                             commit=tuple(item["commit"]) if item.get("commit") else None,
                             realign=realign, unlocked_start=unlocked,
                             optional=item["optional"])
+            current_run = run
             tallies.append(current)
             by_frame.setdefault(item["frame"], []).append(current)
             continue
         if item["kind"] != "det":
             raise ValueError("unknown item kind %r" % item["kind"])
-        tally = current if current is not None and current.frame == item["frame"] else None
+        tally = current
         if tally is None:
-            # A record of a frame whose start this run did not carry
-            if current is not None and current.frame != item["frame"]:
-                raise ValueError("record of frame %d inside frame %d" %
-                                 (item["frame"], current.frame))
             tally = loose
+        elif tally.frame != item["frame"]:
+            raise ValueError("record of frame %d inside frame %d" % (item["frame"], tally.frame))
         word = item["words"][0]
         tally.records += 1
         if word & (1 << 56):
@@ -136,25 +140,19 @@ def frame_tallies(records, groups, table_of, run_falls=(), restarts=()):
         if not item.get("covered", not word & (1 << 56)):
             tally.uncovered += 1
             continue
-        slot = (word >> 28) & 0xFFFF
-        tally.detect[class_at(table_of(tally), slot)] += 1
+        if tally is not loose:
+            slot = (word >> 28) & 0xFFFF
+            tally.detect[class_at(table_of(tally), slot)] += 1
+    if current is not None:
+        current.run_fell = True
 
-    # RUN falls and restarts between a frame's start and its end make it broken. A fall
-    # also ends the frame in progress, so a record after it opens nothing.
     for tally in tallies:
         end_cycle = tally.end[3] if tally.end is not None else None
-        for lo, hi in falls:
-            if hi >= tally.cycle and (end_cycle is None or lo <= end_cycle):
-                tally.run_fell = True
         for lo, hi in restarts:
             if hi >= tally.cycle and (end_cycle is None or lo <= end_cycle):
                 tally.restart = True
-        if tally.run_fell and tally.end is not None:
-            # The frame start that follows a fall opens a new frame, it does not close this one
-            pass
 
-    # Groups of the sifted stream, by their frame. A frame number can come twice only across
-    # a RUN gap with no frame start between, which the stream never has.
+    # Groups of the sifted stream, by their frame
     for group in groups:
         owners = by_frame.get(group["frame"])
         if not owners:
@@ -200,11 +198,646 @@ def expand_script(steps):
 
 
 REGISTERS = ("DECOY_CTRL", "DECOY_CFG", "DECOY_TBL_ADDR", "DECOY_TBL_DATA", "DECOY_RELEASE")
+# Shadowed registers whose commit marks a frame start as a configuration change
+CHANGE_REGISTERS = ("FRAME_CFG", "GATE_CFG", "AP_WINDOW", "SIFT_CTRL", "SIFT_MAP", "SIFT_EARLY",
+                    "SIFT_LATE", "SIFT_ACCEPT", "SIFT_SEED", "DECOY_CTRL", "DECOY_CFG")
+COUNT_LIMIT = 65535
+STRETCH_LIMIT = 255
+# Cycles from the frame start (or the run state's fall) at the slot map to the closing cycle
+CLOSE_DELAY = 10
+# Cycles from a RUN = 0 write landing to the run state's fall at the slot map's output
+RUN_FALL_SLACK = 32
+# Cycles the testbench's reader may take from a closing cycle to the release of its result,
+# beyond its poll interval: 22 transfers, with the host's accesses between them
+READER_SLACK = 150
+# Cycles by which two frame starts' trips through the slot map can differ
+EMIT_JITTER = 40
 
 
 def wanted(case, script):
     return "decoy" in case or any(e.kind == "write" and e.name in REGISTERS
                                   for e in script.events)
+
+
+@dataclass
+class Settings:
+    enable: int
+    qualify: int
+    frames: int
+
+
+def settings_of(ctrl, cfg):
+    return Settings(enable=ctrl & 1, qualify=(ctrl >> 1) & 1, frames=max(1, cfg & 0xFFFF))
+
+
+class Windows:
+    """Decoy windows from the frames in stream order. Every close is (reason, cycle window,
+    first frame, frames, counts); a close with no frame gives no result."""
+
+    def __init__(self):
+        self.closes = []
+        self.first = None
+        self.frames = 0
+        self.counts = [0] * NUM_COUNTS
+        self.stretch = []
+
+    def add(self, tally):
+        if self.first is None:
+            self.first = tally.frame
+        elif tally.frame != self.first + self.frames:
+            raise ValueError("model fault: frame %d does not follow the window's %d frames "
+                             "from %d" % (tally.frame, self.frames, self.first))
+        self.frames += 1
+        self.counts = [min(COUNTER_MAX, a + b) for a, b in zip(self.counts, tally.counts())]
+
+    def close(self, reason, window):
+        self.closes.append({"reason": reason, "cycle": window[:2], "base": window[2],
+                            "first": self.first, "frames": self.frames,
+                            "counts": list(self.counts)})
+        self.first = None
+        self.frames = 0
+        self.counts = [0] * NUM_COUNTS
+
+    def discard_stretch(self, reason, window):
+        self.stretch = []
+        self.close(reason, window)
+
+
+def whole(tally, settings):
+    """Why the frame is not whole, or None when it is."""
+    if not settings.enable:
+        return "disabled"
+    if tally.run_fell or tally.end is None:
+        return "run end"
+    frame, realign, unlocked, _, _ = tally.end
+    if realign:
+        return "realign"
+    if tally.restart:
+        return "restart"
+    if unlocked or tally.unlocked_start or tally.unlocked_records:
+        return "unlocked"
+    if max(tally.counts()) >= COUNT_LIMIT:
+        return "count limit"
+    return None
+
+
+def judge(tallies, settings_for, change_at, verdicts, close_window, run_end_window):
+    """Every window close, in order.
+
+    settings_for(tally): Settings committed at the frame's opening frame start.
+    change_at(tally): whether its closing frame start carries a configuration change.
+    verdicts: {closing frame number: (first frame, good)} of frame sync's tracking windows.
+    close_window(tally): cycles of the closing cycle after the tally's closing frame start.
+    run_end_window(tally): cycles of the closing cycle after the run end that closes it."""
+    windows = Windows()
+    reasons = []
+    for index, tally in enumerate(tallies):
+        config = settings_for(tally)
+        why = whole(tally, config)
+        reasons.append(why)
+        at_end = tally.end is None or tally.run_fell
+        window = run_end_window(tally) if at_end else close_window(tally)
+        if why is None:
+            if config.qualify:
+                if len(windows.stretch) == STRETCH_LIMIT:
+                    windows.discard_stretch("no verdict", window)
+                windows.stretch.append(tally)
+            else:
+                windows.add(tally)
+                if windows.frames >= config.frames:
+                    windows.close("full", window)
+        elif why != "disabled" or windows.frames or windows.stretch:
+            windows.discard_stretch(why, window)
+        closing = None if at_end else tally.end[0]
+        if closing is not None and closing in verdicts and config.qualify:
+            first, good = verdicts[closing]
+            named = [t for t in windows.stretch if t.frame >= first]
+            unnamed = [t for t in windows.stretch if t.frame < first]
+            if unnamed:
+                windows.stretch = named
+                windows.close("unnamed", window)
+            numbers = [t.frame for t in named]
+            if good and numbers == list(range(first, closing)):
+                for frame_tally in named:
+                    windows.add(frame_tally)
+                windows.stretch = []
+                if windows.frames >= config.frames:
+                    windows.close("full", window)
+            else:
+                windows.discard_stretch("bad verdict" if not good else "verdict on broken frames",
+                                        window)
+        if at_end:
+            windows.discard_stretch("run end", window)
+            continue
+        if change_at(tally):
+            if windows.stretch:
+                windows.discard_stretch("change", window)
+            else:
+                windows.close("change", window)
+    return windows.closes, reasons
+
+
+def results(closes, actions, reader_on, reader_bound):
+    """What firmware sees of the closes: each close with frames is loaded, or lost while a
+    result is held.
+
+    actions: script actions as (kind, lo, hi, release) with kind "release" (a DECOY_RELEASE
+    write) or "read" (the testbench reads every result register, and releases a held result
+    when release is set).
+    reader_on(cycle): whether the testbench's reader takes each result within reader_bound
+    cycles of its closing cycle.
+    Returns (outcomes, reads): every close with frames, with "loaded", "overrun" (DECOY_OVERRUN
+    after it) and "read_by"; and per script read the result registers it must return, as a
+    close entry (or None before the first result) with "held" and "overrun"."""
+    timeline = []
+    for close in closes:
+        if close["frames"]:
+            timeline.append(["close", close["cycle"][0], close["cycle"][1], close])
+    for kind, lo, hi, release in actions:
+        timeline.append([kind, lo, hi, release])
+    timeline.sort(key=lambda entry: (entry[1], entry[0] == "close"))
+    for number, entry in enumerate(timeline):
+        for other in timeline[number + 1:]:
+            if other[1] > entry[2]:
+                break
+            if "close" in (entry[0], other[0]) and entry[0] != other[0]:
+                raise ValueError("a script access at %d..%d may meet a window closing at "
+                                 "%d..%d" % tuple((other if entry[0] == "close" else entry)[1:3] +
+                                                  (entry if entry[0] == "close" else other)[1:3]))
+    held = None
+    latest = None
+    overrun = 0
+    outcomes = []
+    reads = []
+    for kind, lo, hi, payload in timeline:
+        if kind == "release":
+            held = None
+            continue
+        if kind == "read":
+            reads.append({"lo": lo, "hi": hi, "result": latest, "held": held is not None,
+                          "overrun": overrun})
+            if payload:
+                held = None
+            continue
+        entry = dict(payload)
+        if held is not None:
+            overrun = min(COUNTER_MAX, overrun + 1)
+            entry.update(loaded=False, overrun=overrun, read_by=None)
+            outcomes.append(entry)
+            continue
+        entry.update(loaded=True, overrun=overrun, read_by=None)
+        outcomes.append(entry)
+        latest = entry
+        if reader_on(lo) and reader_on(hi + reader_bound):
+            entry["read_by"] = "reader"
+            entry["released"] = (lo, hi + reader_bound)
+        elif reader_on(lo) or reader_on(hi + reader_bound):
+            raise ValueError("the testbench's reader turns on or off near the window closing at "
+                             "%d..%d" % (lo, hi))
+        else:
+            held = entry
+    # The reader must have released a result before the next window closes. Frame starts
+    # leave the slot map at nearly the same point of their frames, so two closes are placed
+    # against each other more closely than each against the script.
+    for number, entry in enumerate(outcomes):
+        if entry.get("read_by") != "reader":
+            continue
+        for later in outcomes[number + 1:]:
+            spacing = later["cycle"][0] - entry["cycle"][1]
+            if "base" in later and "base" in entry:
+                spacing = max(spacing, later["base"] - entry["base"] - EMIT_JITTER)
+            if spacing <= reader_bound:
+                raise ValueError("the window closing at %d..%d comes before the reader has "
+                                 "released the one closing at %d..%d" %
+                                 tuple(list(later["cycle"]) + list(entry["cycle"])))
+            break
+    return outcomes, reads
+
+
+# The hook from abq_model
+def segment_events(script):
+    """Script events after the last reset, RESTART writes included."""
+    events = script.events
+    start = 0
+    for index, event in enumerate(events):
+        if event.kind == "reset":
+            start = index + 1
+    return events[start:]
+
+
+def table_history(events, committed_enable, written_enable):
+    """Snapshots of the class table after every served DECOY_TBL_DATA write, as (lo, hi,
+    table), and a check that every access is served or refused as the case expects.
+    committed_enable(lo, hi): ENABLE committed for the records entering the unit then, None
+    when it changes inside. written_enable(event): DECOY_CTRL.ENABLE as written then."""
+    table = [0] * TABLE_DEPTH
+    history = [(None, None, list(table))]
+    address = 0
+    touched = [False] * (TABLE_DEPTH // ENTRIES_PER_WORD)
+    for event in events:
+        if event.kind == "write" and event.name == "DECOY_TBL_ADDR" and not event.error:
+            address = event.value & 0xFFF
+            continue
+        if not (event.kind == "write" and event.name == "DECOY_TBL_DATA" or
+                event.kind == "decoy_read"):
+            continue
+        written, running = written_enable(event)
+        counting = committed_enable(event.lo, event.hi, written) if running else written
+        if counting is None and not written:
+            raise ValueError("DECOY_TBL_DATA access at cycles %d..%d meets a commit of ENABLE" %
+                             (event.lo, event.hi))
+        refused = bool(written or counting)
+        if refused != bool(event.error):
+            raise ValueError("DECOY_TBL_DATA %s at cycles %d..%d is %s" % (
+                "read" if event.kind == "decoy_read" else "write", event.lo, event.hi,
+                "refused" if refused else "served"))
+        if refused:
+            continue
+        if event.kind == "write":
+            entries = unpack_word(event.value)
+            table[ENTRIES_PER_WORD * address:ENTRIES_PER_WORD * (address + 1)] = entries
+            touched[address] = True
+            history.append((event.lo, event.hi, list(table)))
+        address = (address + 1) & 0xFFF
+    return history, touched
+
+
+def apply(case, expected, records, groups, script):
+    """Predict every decoy result of the case and keep it for the check."""
+    import datapath
+
+    try:
+        _apply(case, expected, records, groups, script)
+    except ValueError as error:
+        raise datapath.CaseError("decoy model: %s" % error)
+
+
+def _apply(case, expected, records, groups, script):
+    import datapath
+
+    if not selftest():
+        raise ValueError("the decoy model fails its self-check")
+    if getattr(expected, "loop_rows", None) is not None:
+        raise ValueError("the decoy model needs the open-loop record model")
+    segment = expected.segment
+    events = segment_events(script)
+    writes = [e for e in events if e.kind == "write" and not e.error]
+    run = segment.timeline("RUN", lambda w: w & 1)
+    rises = [(lo, hi) for lo, hi, old, new in run.changes() if new == 1]
+    falls = [(lo, hi) for lo, hi, old, new in run.changes() if new == 0]
+    ctrl = segment.timeline("DECOY_CTRL")
+    cfg = segment.timeline("DECOY_CFG")
+    restarts = [(e.lo, e.hi) for e in writes if e.name == "SERVO_CTRL" and (e.value >> 1) & 1]
+    frame_items = [item for item in records if item["kind"] == "frame"]
+    for item in frame_items:
+        if item["optional"]:
+            raise ValueError("frame start of frame %d at cycle %d may or may not be sent" %
+                             (item["frame"], item["cycle"]))
+
+    def run_of(item):
+        return sum(1 for lo, hi in rises if lo <= item["cycle"])
+
+    def commit_of(item):
+        window = item.get("commit")
+        if window is None:
+            raise ValueError("frame start at cycle %d has no commit point" % item["cycle"])
+        return tuple(window)
+
+    # ENABLE committed for the records entering the unit, over a window of cycles
+    def committed_enable(lo, hi, written):
+        earlier = [item for item in frame_items if commit_of(item)[1] < lo]
+        meeting = [item for item in frame_items
+                   if commit_of(item)[0] <= hi and commit_of(item)[1] >= lo]
+        rise = max([r for r in rises if r[1] < lo], default=None)
+        if earlier and (rise is None or commit_of(earlier[-1])[0] > rise[1]):
+            value = ctrl.value(*commit_of(earlier[-1])) & 1
+        elif rise is not None:
+            value = ctrl.value(*rise) & 1
+        else:
+            value = 0
+        for item in meeting:
+            if ctrl.value(*commit_of(item)) & 1 != value:
+                return None
+        return value
+
+    # ENABLE and RUN as written before each access; the accesses come one after another, and
+    # while RUN = 0 the setting is taken at once
+    current = {"DECOY_CTRL": RESET_CTRL, "RUN": 0}
+    written_at = {}
+    for event in events:
+        if event.kind == "write" and event.name in current and not event.error:
+            current[event.name] = event.value
+        if event.kind == "decoy_read" or event.kind == "write" and event.name == "DECOY_TBL_DATA":
+            written_at[id(event)] = (current["DECOY_CTRL"] & 1, current["RUN"] & 1)
+    history, touched = table_history(events, committed_enable,
+                                     lambda event: written_at[id(event)])
+
+    def table_at(window):
+        table = history[0][2]
+        for lo, hi, snapshot in history[1:]:
+            if hi < window[0]:
+                table = snapshot
+            elif lo <= window[1]:
+                raise ValueError("a table write at %d..%d meets the commit at %d..%d" %
+                                 ((lo, hi) + window))
+        return table
+
+    settings_cache = {}
+
+    def settings_for(tally):
+        window = tally.commit
+        if window not in settings_cache:
+            what = " for the frame committed at cycles %d..%d" % window
+            settings_cache[window] = settings_of(ctrl.value(window[0], window[1], what),
+                                                 cfg.value(window[0], window[1], what))
+        return settings_cache[window]
+
+    length = int(expected.meta["frame_length"])
+    tables = {}
+
+    def table_of(tally):
+        if tally.commit not in tables:
+            config = settings_for(tally)
+            if not config.enable:
+                tables[tally.commit] = None
+            else:
+                table = table_at(tally.commit)
+                words = -(-length // ENTRIES_PER_WORD)
+                if not all(touched[:words]):
+                    raise ValueError("a frame is counted before every table entry below LEN "
+                                     "is written")
+                tables[tally.commit] = table
+        return tables[tally.commit]
+
+    tallies, loose = frame_tallies(records, groups, table_of, run_of, restarts)
+    by_position = {tally.position: tally for tally in tallies}
+    changes = [e for e in writes if e.name in CHANGE_REGISTERS]
+
+    def change_at(tally):
+        opening = tally.commit
+        closing = commit_of(records[tally.end[4]])
+        found = False
+        for event in changes:
+            if event.hi < opening[0] or event.lo > closing[1]:
+                continue
+            if event.lo > opening[1] and event.hi < closing[0]:
+                found = True
+                continue
+            raise ValueError("%s written at cycles %d..%d next to a commit at %d..%d or %d..%d" %
+                             ((event.name, event.lo, event.hi) + opening + closing))
+        return found
+
+    def close_window(tally):
+        cycle = tally.end[3]
+        return (cycle + datapath.LATENCY_MIN + CLOSE_DELAY,
+                cycle + datapath.LATENCY_MAX + 1 + CLOSE_DELAY, cycle)
+
+    def run_end_window(tally):
+        fall = min([f for f in falls if f[1] >= tally.cycle], default=None)
+        if fall is None:
+            raise ValueError("the run of frame %d never ends in the script" % tally.frame)
+        return (fall[0] + CLOSE_DELAY, fall[1] + RUN_FALL_SLACK + CLOSE_DELAY, fall[0])
+
+    verdicts = {}
+    walk = getattr(expected, "fsync_walk", None)
+    if walk is not None:
+        size = expected.fsync_cfg["window"]
+        for window in walk.windows:
+            verdicts[window["frame"]] = (window["frame"] - size,
+                                         not window["step"] and not window["bad"])
+    closes, reasons = judge(tallies, settings_for, change_at, verdicts, close_window,
+                            run_end_window)
+
+    # What the testbench does with the results
+    actions = []
+    reader = []
+    sweeps = []
+    for event in events:
+        if event.kind == "write" and event.name == "DECOY_RELEASE" and not event.error and \
+                event.value & 1:
+            actions.append(("release", event.lo, event.hi, True))
+        elif event.kind == "decoy" and event.key == "read":
+            actions.append(("read", event.lo, event.hi, bool(event.value)))
+        elif event.kind == "decoy" and event.key == "enable":
+            reader.append((event.lo, event.hi, bool(event.value)))
+        elif event.kind == "decoy" and event.key == "sweep":
+            sweeps.append((event.lo, event.hi))
+    poll = max([e.value for e in events if e.kind == "decoy" and e.key == "poll_interval"],
+               default=16)
+    bound = poll + READER_SLACK
+
+    def reader_on(cycle):
+        state = False
+        for lo, hi, value in reader:
+            if hi < cycle:
+                state = value
+            elif lo <= cycle:
+                raise ValueError("the reader turns %s at %d..%d, next to cycle %d" %
+                                 ("on" if value else "off", lo, hi, cycle))
+        return state
+
+    checked = [c for c in closes if not any(lo <= c["cycle"][1] and hi >= c["cycle"][0]
+                                            for lo, hi in sweeps)]
+    after_sweep = [c for c in closes if sweeps and c["cycle"][0] > sweeps[0][0]]
+    outcomes, reads = results([c for c in checked if c not in after_sweep], actions, reader_on,
+                              bound)
+
+    summary = {
+        "frames": [{"frame": t.frame, "cycle": t.cycle, "reason": r, "counts": t.counts(),
+                    "records": t.records, "groups": t.groups,
+                    "end": None if t.end is None else t.end[0]}
+                   for t, r in zip(tallies, reasons)],
+        "loose": {"records": loose.records, "groups": loose.groups},
+        "closes": closes,
+        "outcomes": outcomes,
+        "reads": reads,
+        "sweep": bool(sweeps),
+        "verdicts": {str(k): v for k, v in verdicts.items()},
+    }
+    expected.decoy = summary
+    expected.meta["decoy"] = "%d results, %d lost" % (
+        sum(1 for o in outcomes if o["loaded"]), sum(1 for o in outcomes if not o["loaded"]))
+    expected.meta["decoy_expected"] = "decoy_expected.json"
+    _ = by_position
+    print("decoy model: %d frames, %d whole, %d closes, %d results" % (
+        len(tallies), sum(1 for r in reasons if r is None), len(closes),
+        sum(1 for o in outcomes if o["loaded"])))
+
+
+RESET_CTRL = 0x2
+
+
+def write(out_dir, summary):
+    import json
+    import os
+
+    with open(os.path.join(out_dir, "decoy_expected.json"), "w") as handle:
+        json.dump(summary, handle, indent=1, sort_keys=True)
+
+
+# The check of a run
+IRQ_DECOY_DONE = 17
+IRQ_DECOY_OVERRUN = 18
+# irq rises this many cycles after the closing cycle, and a release acts this many after
+# its setup cycle
+IRQ_AFTER_CLOSE = 3
+RELEASE_AFTER_SETUP = 2
+
+
+def parse_result(text):
+    parts = text.split()
+    values = [int(v, 16) for v in parts[4:]]
+    return {"label": parts[1], "start": int(parts[2]), "release": int(parts[3]),
+            "stat": values[0], "frames": values[1], "first": values[2] | (values[3] & 0xFFFF) << 32,
+            "overrun": values[4], "counts": values[5:5 + NUM_COUNTS]}
+
+
+def describe(result):
+    return "first %d, %d frames, overrun %d, counts %s" % (
+        result["first"], result["frames"], result["overrun"],
+        " ".join(str(c) for c in result["counts"]))
+
+
+def compare(seen, wanted, what, failures, check_overrun=True):
+    problems = []
+    if seen["first"] != wanted["first"]:
+        problems.append("first frame %d, the model's %d" % (seen["first"], wanted["first"]))
+    if seen["frames"] != wanted["frames"]:
+        problems.append("%d frames, the model's %d" % (seen["frames"], wanted["frames"]))
+    if seen["counts"] != wanted["counts"]:
+        names = [COUNT_NAMES[n] for n in range(NUM_COUNTS)
+                 if seen["counts"][n] != wanted["counts"][n]]
+        problems.append("counts differ in %s" % " ".join(names))
+    if check_overrun and seen["overrun"] != wanted["overrun"]:
+        problems.append("DECOY_OVERRUN %d, the model's %d" % (seen["overrun"], wanted["overrun"]))
+    status = "ok" if not problems else "MISMATCH"
+    print("  %s: seen %s  %s" % (what, describe(seen), status))
+    if problems:
+        print("  %s: model %s" % (what, describe(wanted)))
+        failures.append("%s: %s" % (what, ", ".join(problems)))
+
+
+def check(out_dir):
+    import json
+    import os
+
+    from checker import read_seen
+
+    failures = []
+    with open(os.path.join(out_dir, "decoy_expected.json")) as handle:
+        summary = json.load(handle)
+    entries = read_seen(out_dir)
+    start = 0
+    for index, entry in enumerate(entries):
+        if entry[0] == "event" and entry[1].split()[0] == "reset":
+            start = index + 1
+    events = [entry[1] for entry in entries[start:] if entry[0] == "event"]
+    seen = [parse_result(text) for text in events if text.split()[0] == "decoy_result"]
+    abandoned = [text for text in events if text.split()[0] == "decoy_abandoned"]
+    if abandoned:
+        failures.append("%d result reads were cut by a reset after the last one" % len(abandoned))
+    print("decoy frames of the model:")
+    reasons = {}
+    for frame in summary["frames"]:
+        reasons[frame["reason"] or "whole"] = reasons.get(frame["reason"] or "whole", 0) + 1
+    print("  %s" % ", ".join("%s %d" % item for item in sorted(reasons.items())))
+    print("decoy windows of the model: %d closes" % len(summary["closes"]))
+    for close in summary["closes"]:
+        if close["frames"]:
+            print("  %-24s at %d..%d: first %d, %d frames" % (
+                close["reason"], close["cycle"][0], close["cycle"][1], close["first"],
+                close["frames"]))
+
+    print("results taken by the reader:")
+    polled = [r for r in seen if r["label"] == "poll"]
+    wanted = [o for o in summary["outcomes"] if o.get("read_by") == "reader"]
+    for number in range(max(len(polled), len(wanted))):
+        if number >= len(polled):
+            failures.append("result %d (first %d) was not read" % (number, wanted[number]["first"]))
+            continue
+        if number >= len(wanted):
+            failures.append("result %d read beyond the model's %d: %s" %
+                            (number, len(wanted), describe(polled[number])))
+            continue
+        if not polled[number]["stat"] & 1:
+            failures.append("result %d read with HELD clear" % number)
+        compare(polled[number], wanted[number], "result %d" % number, failures)
+    lost = [o for o in summary["outcomes"] if not o["loaded"]]
+    if lost:
+        print("windows the model loses to an overrun: %s" %
+              " ".join("%d+%d" % (o["first"], o["frames"]) for o in lost))
+
+    print("results read by the script:")
+    scripted = [r for r in seen if r["label"] == "script"]
+    if len(scripted) != len(summary["reads"]):
+        failures.append("%d script reads of the result, the model has %d" %
+                        (len(scripted), len(summary["reads"])))
+    for number, (got, read) in enumerate(zip(scripted, summary["reads"])):
+        held = bool(got["stat"] & 1)
+        if held != read["held"]:
+            failures.append("script read %d sees HELD %d, the model %d" %
+                            (number, held, read["held"]))
+        result = read["result"]
+        if result is None:
+            result = {"first": 0, "frames": 0, "counts": [0] * NUM_COUNTS}
+        wanted_read = dict(result, overrun=read["overrun"])
+        compare(got, wanted_read, "script read %d" % number, failures)
+
+    if summary["sweep"]:
+        failures += check_sweep(events, summary)
+    for failure in failures:
+        print("FAIL: " + failure)
+    ok = not failures
+    print("DECOY CHECK %s" % ("PASSED" if ok else "FAILED"))
+    return ok
+
+
+def check_sweep(events, summary):
+    """Each round of the close-cycle sweep against the rule: a release that acts in or before
+    the closing cycle frees the held result first, a later one loses the window."""
+    failures = []
+    by_first = {c["first"]: c for c in summary["closes"] if c["frames"]}
+    relations = {"before": 0, "in": 0, "after": 0}
+    rounds = [text.split() for text in events if text.split()[0] == "decoy_sweep"]
+    results = [parse_result(text) for text in events
+               if text.split()[0] == "decoy_result" and text.split()[1].startswith("sweep")]
+    if len(results) != 2 * len(rounds):
+        return ["%d sweep results for %d rounds" % (len(results), len(rounds))]
+    print("close-cycle sweep:")
+    for number, parts in enumerate(rounds):
+        rise_c, release, cause = int(parts[4]), int(parts[5]), int(parts[6], 16)
+        closing = rise_c - IRQ_AFTER_CLOSE
+        acts = release + RELEASE_AFTER_SETUP
+        relation = "before" if acts < closing else "in" if acts == closing else "after"
+        relations[relation] += 1
+        first_a, after_c = results[2 * number], results[2 * number + 1]
+        loaded = acts <= closing
+        wanted_first = first_a["first"] + 2 if loaded else first_a["first"]
+        done = bool((cause >> IRQ_DECOY_DONE) & 1)
+        lost = bool((cause >> IRQ_DECOY_OVERRUN) & 1)
+        text = "  round %d: release acts at %d, closing cycle %d (%s): %s, result first %d" % (
+            number, acts, closing, relation, "loaded" if done else "lost" if lost else "no cause",
+            after_c["first"])
+        print(text)
+        if done != loaded or lost == loaded:
+            failures.append("sweep round %d: release %s the closing cycle, causes %08x" %
+                            (number, relation, cause))
+        if after_c["first"] != wanted_first:
+            failures.append("sweep round %d: result first %d after the release %s the closing "
+                            "cycle, the rule gives %d" % (number, after_c["first"], relation,
+                                                          wanted_first))
+        for result in (first_a, after_c):
+            model = by_first.get(result["first"])
+            if model is None:
+                failures.append("sweep round %d: no model window starts at frame %d" %
+                                (number, result["first"]))
+            else:
+                compare(result, model, "sweep round %d" % number, failures, check_overrun=False)
+    print("  releases before, in and after the closing cycle: %d, %d, %d" %
+          (relations["before"], relations["in"], relations["after"]))
+    if not relations["in"]:
+        failures.append("no sweep round released in the closing cycle")
+    return failures
 
 
 def selftest():
@@ -229,15 +862,16 @@ def selftest():
               {"frame": 5, "slot": 2, "kind": "squashed", "basis": 0},
               {"frame": 6, "slot": 3, "kind": "dropped", "basis": None},
               {"frame": 4, "slot": 9, "kind": "event", "basis": 0}]
-    tallies, loose = frame_tallies(records, groups, lambda tally: table, [(25, 26)])
+    tallies, loose = frame_tallies(records, groups, lambda tally: table,
+                                   lambda item: 0 if item["cycle"] < 25 else 1)
     assert [t.frame for t in tallies] == [5, 6, 7]
     assert loose.records == 1 and loose.groups == 1
     five, six, seven = tallies
     assert five.detect == [0, 1, 2, 0] and five.uncovered == 1, five
     assert five.events == [[0, 0, 1, 0], [0, 1, 0, 0]] and five.multi == [0, 0, 1, 0], five
     assert five.end[:3] == (6, False, False) and not five.run_fell
-    assert six.multi == [0, 0, 0, 1] and six.run_fell and six.end[1]
-    assert seven.end is None and seven.realign
+    assert six.multi == [0, 0, 0, 1] and six.run_fell and six.end is None
+    assert seven.end is None and seven.realign and seven.run_fell
     print("decoy self-check passed")
     return True
 

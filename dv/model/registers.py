@@ -11,8 +11,8 @@ PKG_PATH = os.path.join(os.path.dirname(os.path.abspath(__file__)), "..", "..", 
 # Field layout: register -> field -> (lsb, width)
 FIELDS = {
     "RUN": {"RUN": (0, 1)},
-    "IRQ_CAUSE": {"CAUSE": (0, 17)},
-    "IRQ_MASK": {"MASK": (0, 17)},
+    "IRQ_CAUSE": {"CAUSE": (0, 19)},
+    "IRQ_MASK": {"MASK": (0, 19)},
     "CH_EN": {"CH_EN": (0, 9)},
     "DEAD_TIME": {"CYCLES": (0, 8)},
     "PRELOAD_LO": {"VALUE": (0, 32)},
@@ -56,6 +56,11 @@ FIELDS = {
                  "ACTIVE_BANK": (16, 9)},
     "LOCK_STAT": {"PILOT_LOCK": (0, 1), "STATE": (1, 3)},
     "SIFT_STAT": {"ACTIVE": (0, 1), "BUSY": (1, 1)},
+    "DECOY_CTRL": {"ENABLE": (0, 1), "QUALIFY": (1, 1)},
+    "DECOY_CFG": {"FRAMES": (0, 16)},
+    "DECOY_STAT": {"HELD": (0, 1), "OPEN": (1, 1), "COUNTING": (2, 1)},
+    "DECOY_RELEASE": {"RELEASE": (0, 1)},
+    "DECOY_TBL_ADDR": {"ADDR": (0, 12)},
 }
 FIELDS.update(sifting.FIELDS)
 
@@ -67,7 +72,8 @@ COMMAND_BITS = {
     "ACQ_CTRL": 0x3,
     "SERVO_CTRL": 0x2,
     "DMA_ERR": 0x1,
-    "IRQ_CAUSE": 0x1FFFF,
+    "IRQ_CAUSE": 0x7FFFF,
+    "DECOY_RELEASE": 0x1,
 }
 
 RESET_VALUES = {
@@ -102,6 +108,9 @@ RESET_VALUES = {
     "DMA_CTRL": 0,
     "IRQ_COUNT": 64,
     "IRQ_TIMEOUT": 3840,
+    "DECOY_CTRL": 0x2,
+    "DECOY_CFG": 1,
+    "DECOY_TBL_ADDR": 0,
 }
 RESET_VALUES.update(sifting.RESET_VALUES)
 for _i in range(9):
@@ -118,6 +127,7 @@ INDEXED = {
     "TEMPLATE": ("TEMPLATE0", 4),
     "MARKER": ("MARKER0", 32),
     "SIFT_COUNT": ("SIFT_COUNT0", sifting.NUM_COUNTS),
+    "DECOY_COUNT": ("DECOY_COUNT0", 17),
 }
 
 

@@ -82,8 +82,7 @@ class Script:
         name = self.regmap.canonical(name)
         address = self.regmap.lookup(name)
         kind = "wr_err" if expect_error else "wr"
-        table_access = name == "TBL_DATA"
-        lo, hi = self.access(table_access)
+        lo, hi = self.access(name == "TBL_DATA")
         if isinstance(value, str) and PLACEHOLDER.match(value):
             # Known only once the stream is built, so only for registers the record path
             # never reads
@@ -108,12 +107,22 @@ class Script:
 
     def step_rd(self, name, expect, mask="0xFFFFFFFF"):
         address = self.regmap.lookup(name)
-        table_access = self.regmap.canonical(name) == "TBL_DATA"
-        lo, hi = self.access(table_access)
-        if table_access:
+        canonical = self.regmap.canonical(name)
+        lo, hi = self.access(canonical == "TBL_DATA")
+        if canonical == "TBL_DATA":
             # A read steps the window's address like a write
             self.events.append(Event("table_read", lo, hi))
+        elif canonical == "DECOY_TBL_DATA":
+            self.events.append(Event("decoy_read", lo, hi, error=False))
         self.lines.append(["rd", address, expect, mask])
+
+    def step_rd_err(self, name):
+        """A read that must get PSLVERR."""
+        address = self.regmap.lookup(name)
+        lo, hi = self.access(self.regmap.canonical(name) == "TBL_DATA")
+        if self.regmap.canonical(name) == "DECOY_TBL_DATA":
+            self.events.append(Event("decoy_read", lo, hi, error=True))
+        self.lines.append("rd_err %04x" % address)
 
     def step_rd_log(self, name, label=None):
         address = self.regmap.lookup(name)
@@ -189,6 +198,18 @@ class Script:
         if key == "enable":
             self.host_enabled = self.host_enabled or bool(int(value))
         self.lines.append(["host", key, value])
+
+    def step_decoy(self, key, value):
+        """Setting of the testbench's reader of decoy results, kept with its cycles."""
+        lo, hi = self.lo, self.hi
+        if key == "read":
+            # DECOY_STAT, the result registers and the release
+            for _ in range(22):
+                self.access()
+        elif key == "sweep":
+            self.hi += 1000 * int(value)
+        self.events.append(Event("decoy", lo, self.hi, key=str(key), value=int(value)))
+        self.lines.append(["decoy", key, value])
 
     def step_comment(self, text):
         self.lines.append("# " + text)

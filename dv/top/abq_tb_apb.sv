@@ -83,6 +83,11 @@ module abq_tb_apb
     end
   endfunction
 
+  // Registers whose transfers wait for a table or a histogram bank
+  function automatic bit table_address(input logic [APB_ADDR_W-1:0] address);
+    return address == REG_TBL_DATA || address == REG_RESID_DATA || address == REG_DECOY_TBL_DATA;
+  endfunction
+
   function automatic void clear_mirror();
     abq_tb_pkg::written.delete();
   endfunction
@@ -176,11 +181,10 @@ module abq_tb_apb
       abq_tb_pkg::gate_log($sformatf("write %0d %0h %0h %0h %0d", setup_cycle, address, data,
                                      strobe, error === 1'b0 ? 0 : 1));
     end
-    if (address != REG_TBL_DATA && address != REG_RESID_DATA && !may_wait && waited > 0) begin
+    if (!table_address(address) && !may_wait && waited > 0) begin
       abq_tb_pkg::fail($sformatf("%0d wait states on 0x%03h", waited, address));
     end
-    if (address != REG_TBL_DATA && address != REG_RESID_DATA && !may_wait && waited > most_waits)
-      most_waits = waited;
+    if (!table_address(address) && !may_wait && waited > most_waits) most_waits = waited;
     transfers++;
     #1;
     psel = 1'b0;

@@ -48,6 +48,7 @@ module abq_tb_script
         return 1;
       end
       "rd": return count == 3 && numbers(words, 1, 3, 1);
+      "rd_err": return count == 1 && numbers(words, 1, 1, 1);
       "rd_log": return count == 2 && numbers(words, 1, 1, 1);
       "poll_until": begin
         if (count != 5 || !numbers(words, 1, 3, 1) || !numbers(words, 4, 4, 0)) return 0;
@@ -80,7 +81,7 @@ module abq_tb_script
         cycle_bound += value;
         return 1;
       end
-      "axi", "host": begin
+      "axi", "host", "decoy": begin
         if (count == 1 && words[1] == "error_clear") return 1;
         return count == 2 && numbers(words, 2, 2, 0);
       end
@@ -253,6 +254,12 @@ module abq_tb_script
                            ));
         end
       end
+      "rd_err": begin
+        u_apb.read(APB_ADDR_W'(number(words[1], 1)), data, error);
+        if (error !== 1'b1) begin
+          abq_tb_pkg::fail($sformatf("%s: read 0x%s did not get PSLVERR", where, words[1]));
+        end
+      end
       "rd_log": begin
         u_apb.read(APB_ADDR_W'(number(words[1], 1)), data, error);
         if (error !== 1'b0)
@@ -337,6 +344,7 @@ module abq_tb_script
       "reset": pulse_reset(int'(number(words[1], 0)));
       "axi": u_axi.configure(words[1], words.size() > 2 ? number(words[2], 0) : 0);
       "host": u_host.configure(words[1], words.size() > 2 ? number(words[2], 0) : 0);
+      "decoy": u_decoy.configure(words[1], number(words[2], 0));
       "end": end_cycle = number(words[1], 0);
       default: abq_tb_pkg::fail($sformatf("%s: unknown command %s", where, words[0]));
     endcase
@@ -365,6 +373,7 @@ module abq_tb_script
     end
     if (!idle)
       abq_tb_pkg::fail($sformatf("the DMA is not idle %0d cycles after RUN = 0", drain_bound));
+    u_decoy.final_poll();
     u_host.finished = 1;
     u_host.service(1);
     if (u_host.ring_size() != 0) begin

@@ -153,6 +153,11 @@ module tb_abq_top;
       .irq(irq)
   );
 
+  abq_tb_decoy u_decoy (
+      .clk(clk),
+      .irq(irq)
+  );
+
   abq_tb_dco u_dco (
       .clk(clk),
       .rst_n(rst_n),
