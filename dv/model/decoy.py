@@ -182,18 +182,26 @@ def class_at(table, slot):
 def expand_script(steps):
     """Replace every ["decoy_table", spec, length] step by the table writes: DECOY_TBL_ADDR 0,
     then one DECOY_TBL_DATA word per 16 entries. ["decoy_table", spec, length, first] starts at
-    entry first, a multiple of 16."""
+    entry first, a multiple of 16. ["decoy_rd_table", spec, length, first, count] reads count
+    words back from entry first and expects the pattern's entries."""
     result = []
     for step in steps:
-        if step[0] != "decoy_table":
+        if step[0] not in ("decoy_table", "decoy_rd_table"):
             result.append(step)
             continue
         spec, length = step[1], int(step[2])
         first = int(step[3]) if len(step) > 3 else 0
-        classes = table_pattern(spec, length)
-        result.append(["wr", "DECOY_TBL_ADDR", first])
-        for word in pack_table(classes[first:]):
-            result.append(["wr", "DECOY_TBL_DATA", "0x%08X" % word])
+        if first % ENTRIES_PER_WORD:
+            raise ValueError("a table step starts at entry %d, not a word boundary" % first)
+        words = pack_table(table_pattern(spec, length))
+        result.append(["wr", "DECOY_TBL_ADDR", first // ENTRIES_PER_WORD])
+        if step[0] == "decoy_table":
+            for word in words[first // ENTRIES_PER_WORD:]:
+                result.append(["wr", "DECOY_TBL_DATA", "0x%08X" % word])
+        else:
+            start = first // ENTRIES_PER_WORD
+            for word in words[start:start + int(step[4])]:
+                result.append(["rd", "DECOY_TBL_DATA", "0x%08X" % word])
     return result
 
 
@@ -337,7 +345,7 @@ def judge(tallies, settings_for, change_at, verdicts, close_window, run_end_wind
     return windows.closes, reasons
 
 
-def results(closes, actions, reader_on, reader_bound):
+def results(closes, actions, reader_on, reader_bound, reader_starts=()):
     """What firmware sees of the closes: each close with frames is loaded, or lost while a
     result is held.
 
@@ -355,6 +363,9 @@ def results(closes, actions, reader_on, reader_bound):
             timeline.append(["close", close["cycle"][0], close["cycle"][1], close])
     for kind, lo, hi, release in actions:
         timeline.append([kind, lo, hi, release])
+    # The reader takes a result left held when it is turned on
+    for lo, hi in reader_starts:
+        timeline.append(["reader", lo, hi + reader_bound, None])
     timeline.sort(key=lambda entry: (entry[1], entry[0] == "close"))
     for number, entry in enumerate(timeline):
         for other in timeline[number + 1:]:
@@ -372,6 +383,13 @@ def results(closes, actions, reader_on, reader_bound):
     for kind, lo, hi, payload in timeline:
         if kind == "release":
             held = None
+            continue
+        if kind == "reader":
+            if held is not None:
+                held["read_by"] = "reader"
+                held["released"] = (lo, hi)
+                held["overrun"] = overrun
+                held = None
             continue
         if kind == "read":
             reads.append({"lo": lo, "hi": hi, "result": latest, "held": held is not None,
@@ -612,17 +630,19 @@ def _apply(case, expected, records, groups, script):
     actions = []
     reader = []
     sweeps = []
+    # The testbench's own settings outlast a reset of the block
+    for event in script.events:
+        if event.kind == "decoy" and event.key == "enable":
+            reader.append((event.lo, event.hi, bool(event.value)))
     for event in events:
         if event.kind == "write" and event.name == "DECOY_RELEASE" and not event.error and \
                 event.value & 1:
             actions.append(("release", event.lo, event.hi, True))
         elif event.kind == "decoy" and event.key == "read":
             actions.append(("read", event.lo, event.hi, bool(event.value)))
-        elif event.kind == "decoy" and event.key == "enable":
-            reader.append((event.lo, event.hi, bool(event.value)))
         elif event.kind == "decoy" and event.key == "sweep":
             sweeps.append((event.lo, event.hi))
-    poll = max([e.value for e in events if e.kind == "decoy" and e.key == "poll_interval"],
+    poll = max([e.value for e in script.events if e.kind == "decoy" and e.key == "poll_interval"],
                default=16)
     bound = poll + READER_SLACK
 
@@ -639,8 +659,9 @@ def _apply(case, expected, records, groups, script):
     checked = [c for c in closes if not any(lo <= c["cycle"][1] and hi >= c["cycle"][0]
                                             for lo, hi in sweeps)]
     after_sweep = [c for c in closes if sweeps and c["cycle"][0] > sweeps[0][0]]
+    starts = [(lo, hi) for lo, hi, value in reader if value]
     outcomes, reads = results([c for c in checked if c not in after_sweep], actions, reader_on,
-                              bound)
+                              bound, starts)
 
     summary = {
         "frames": [{"frame": t.frame, "cycle": t.cycle, "reason": r, "counts": t.counts(),
@@ -733,9 +754,6 @@ def check(out_dir):
             start = index + 1
     events = [entry[1] for entry in entries[start:] if entry[0] == "event"]
     seen = [parse_result(text) for text in events if text.split()[0] == "decoy_result"]
-    abandoned = [text for text in events if text.split()[0] == "decoy_abandoned"]
-    if abandoned:
-        failures.append("%d result reads were cut by a reset after the last one" % len(abandoned))
     print("decoy frames of the model:")
     reasons = {}
     for frame in summary["frames"]:

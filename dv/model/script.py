@@ -12,6 +12,8 @@ ACCESS_MAX_ALONE = 12
 TABLE_ACCESS_MAX_ALONE = 24
 # A write takes effect at most this many cycles after its access ends
 REG_SLACK = 16
+# Cycles of one of the testbench's back-to-back reads of the decoy result
+DECOY_READ_ACCESS_MAX = 8
 
 LINEAR_TABLE = [((2 * a + 1) * 2731) >> 8 for a in range(192)]
 
@@ -203,9 +205,10 @@ class Script:
         """Setting of the testbench's reader of decoy results, kept with its cycles."""
         lo, hi = self.lo, self.hi
         if key == "read":
-            # DECOY_STAT, the result registers and the release
-            for _ in range(22):
-                self.access()
+            # DECOY_STAT, the result registers and the release, back to back except for a
+            # transfer of the host between two of them
+            self.lo += 22 * ACCESS_MIN
+            self.hi += 22 * DECOY_READ_ACCESS_MAX + REG_SLACK
         elif key == "sweep":
             self.hi += 1000 * int(value)
         self.events.append(Event("decoy", lo, self.hi, key=str(key), value=int(value)))
