@@ -281,6 +281,75 @@ Features and tests
        its registers written
      - ``sift_reset_mid``, ``sift_disabled``, ``csr_sift``
      - ``top_sift_reset``, ``top_sift_disabled``
+   * - A random class table over the four classes, sifting on, windows of four whole frames
+     - none
+     - ``top_decoy_random_table``
+   * - Windows of one frame, then FRAMES = 7 committed at RUN = 1
+     - none
+     - ``top_decoy_windows``
+   * - LEN 4,096 with class 3 written above LEN and classes 0 to 2 below it
+     - none
+     - ``top_decoy_len_short``
+   * - ENABLE cleared and set at RUN = 1, each taken at the next frame start
+     - none
+     - ``top_decoy_enable_toggle``
+   * - RUN = 0 in mid-frame twice: the partial frame discarded, the window closed and delivered
+     - none
+     - ``top_decoy_run_stop``
+   * - RUN = 0 pulses of two writes and of 100 cycles inside frames
+     - none
+     - ``top_decoy_run_pulse``
+   * - Offsets armed at RUN = 1 (+1, -1 and a jump): the realigned frames discarded, the window closed
+     - none
+     - ``top_decoy_slip``
+   * - RESTART at RUN = 1 in open loop inside a window, with uncovered records after it
+     - none
+     - ``top_decoy_restart``
+   * - Frame sync with QUALIFY set: +1 and -1 marker steps, a RESTART in a pilot dropout, lock lost and regained, bad and slipping windows discarded
+     - none
+     - ``top_decoy_fsync_relock``
+   * - The same run with QUALIFY clear, every whole frame accepted on its own
+     - none
+     - ``top_decoy_fsync_relock_clear``
+   * - A one-slot marker step at the figure light with the reset FS_TRACK and QUALIFY set (565,000 cycles)
+     - none
+     - ``top_decoy_fsync_figure``
+   * - SIFT_MAP, SIFT_CTRL.ENABLE and GATE_CFG committed in mid-window, each closing it
+     - none
+     - ``top_decoy_sift_commit``
+   * - Sixteen table words rewritten at RUN = 1 at 320 M detections/s and ENABLE written in the next access
+     - none
+     - ``top_decoy_table_enable``
+   * - A result left held: later windows lost and counted in DECOY_OVERRUN, released by RELEASE and by the reader
+     - none
+     - ``top_decoy_overrun``
+   * - One release aimed at each cycle from 3 before to 3 after a window's closing cycle, in 14 rounds
+     - none
+     - ``top_decoy_release_close``
+   * - Table access refused while ENABLE is set or COUNTING reads 1, ADDR held, and words read back while disabled
+     - none
+     - ``top_decoy_table_access``
+   * - SIFT_CTRL.ENABLE clear with sift modes mapped: EVENT and MULTI zero, detections counted
+     - none
+     - ``top_decoy_sift_off``
+   * - Counts at 320 M detections/s for 2 ms with sifting on, LEN 65,536, the ring stream as without the counters (825,500 cycles)
+     - none
+     - ``top_decoy_throughput``
+   * - A bus error and a full ring with the counters on: counts as the slot map's records give them
+     - none
+     - ``top_decoy_bus_error``, ``top_decoy_ring_full``
+   * - Reset in mid-window twice, with a transfer held through it and an ID read in the first cycle after it, then the reset values
+     - none
+     - ``top_decoy_reset``
+   * - Counters from random initial state
+     - none
+     - ``top_decoy_random_init``
+   * - RUN = 0 in mid-word with the counters on at LEN 65,536, IDLE and BUSY read back to back (no window completes)
+     - none
+     - ``top_decoy_run_stop_idle``
+   * - Closed loop after an acquisition, a 200 us pilot dropout bridged in holdover, and the same dropout with HOLDOVER_PILOTS 256, which loses lock (826,800 cycles each)
+     - none
+     - ``top_decoy_holdover``, ``top_decoy_lock_loss``
 
 The gate tests check the gate ports cycle by cycle against the gate model
 in dv/model/gates.py. The testbench logs every cycle with a gate, every
@@ -305,6 +374,31 @@ delay lines of uniform taps spanning 1.006 periods and the ideal skews,
 so the linear tables put a photon within a few picoseconds of its true
 time and the slot phases of the sources' pulses stay where the case puts
 them.
+
+The decoy tests apply the rules of the specification to the model's
+records and closed groups in dv/model/decoy.py. The model finds every
+whole frame, accepts frames alone or by frame sync's tracking windows,
+closes the windows and loads or loses each result against the releases.
+The testbench reads every held result through the registers, logs it
+and releases it, and the check compares the 17 counts, FRAMES, FIRST and
+DECOY_OVERRUN of each result with the model's. The stream is checked
+word for word as in the sifting tests. The release sweep places each
+release against the closing cycle that the interrupt gives (3 cycles
+before ``irq`` rises) and fails if no round releases in the closing
+cycle itself. Results read before the last reset are not checked. The
+review findings are covered as follows: DC1 by ``top_decoy_fsync_relock``
+and ``top_decoy_restart``, DC2 by ``top_decoy_fsync_relock`` and
+``top_decoy_fsync_figure``, DC3 by ``top_decoy_run_stop_idle``, DC4 by
+``top_decoy_run_pulse`` and ``top_decoy_run_stop``, DC5 by
+``top_decoy_sift_commit`` and DC6 by ``top_decoy_table_enable``, and
+``top_decoy_holdover`` and ``top_decoy_lock_loss`` add the servo's part of
+DC2. In closed loop the record model places each record on the slot grid
+only within the tracking bound, so there the check applies the same
+rules to the records the host read, with sifting off, QUALIFY clear and
+the settings fixed for the run. Closed loop with QUALIFY set and a LEN
+commit in mid-window are not run at the top, because frame sync's model
+needs an ideal pilot grid and the record model keeps LEN fixed while
+RUN = 1.
 
 Cover points
 ------------

@@ -496,7 +496,7 @@ def _apply(case, expected, records, groups, script):
     if not selftest():
         raise ValueError("the decoy model fails its self-check")
     if getattr(expected, "loop_rows", None) is not None:
-        raise ValueError("the decoy model needs the open-loop record model")
+        return _apply_loop(case, expected, script)
     segment = expected.segment
     events = segment_events(script)
     writes = [e for e in events if e.kind == "write" and not e.error]
@@ -688,6 +688,93 @@ def _apply(case, expected, records, groups, script):
 RESET_CTRL = 0x2
 
 
+def _apply_loop(case, expected, script):
+    """Closed loop: the record model places records on the slot grid only within the tracking
+    bound, so the slot of a record is not known exactly. The counters are then checked
+    against the records the host read, by the same rules: settings fixed for the run, one
+    run, no sifting, QUALIFY clear and the reader on."""
+    events = segment_events(script)
+    writes = [e for e in events if e.kind == "write" and not e.error]
+    if any(e.name.startswith("SIFT_") for e in writes):
+        raise ValueError("the closed-loop decoy check reads records, so sifting stays off")
+    runs_started = [e for e in writes if e.name == "RUN" and e.value & 1]
+    if len(runs_started) != 1 or any(e.name == "RUN" and not e.value & 1 for e in writes):
+        raise ValueError("the closed-loop decoy check takes one run that the testbench ends")
+    start = runs_started[0]
+    late = [e for e in writes if e.name in CHANGE_REGISTERS and e.hi >= start.lo]
+    if late:
+        raise ValueError("%s written during the run" % late[0].name)
+    values = {"DECOY_CTRL": RESET_CTRL, "DECOY_CFG": 1}
+    for event in writes:
+        if event.name in values:
+            values[event.name] = event.value
+    config = settings_of(values["DECOY_CTRL"], values["DECOY_CFG"])
+    if config.qualify or not config.enable:
+        raise ValueError("the closed-loop decoy check runs with ENABLE set and QUALIFY clear")
+    current = {"DECOY_CTRL": RESET_CTRL, "RUN": 0}
+    written_at = {}
+    for event in events:
+        if event.kind == "write" and event.name in current and not event.error:
+            current[event.name] = event.value
+        if event.kind == "decoy_read" or event.kind == "write" and event.name == "DECOY_TBL_DATA":
+            if current["RUN"] & 1:
+                raise ValueError("table access during the run")
+            written_at[id(event)] = (current["DECOY_CTRL"] & 1, 0)
+    history, touched = table_history(events, lambda lo, hi, written: written,
+                                     lambda event: written_at[id(event)])
+    length = int(expected.meta["frame_length"])
+    if not all(touched[:-(-length // ENTRIES_PER_WORD)]):
+        raise ValueError("the table is not written below LEN")
+    if not any(e.kind == "decoy" and e.key == "enable" and e.value for e in script.events):
+        raise ValueError("the closed-loop decoy check needs the reader on")
+    expected.decoy = {"derive": True, "frames_cfg": config.frames,
+                      "table": pack_table(history[-1][2][:length]), "length": length}
+    expected.meta["decoy"] = "checked against the records read"
+    print("decoy model: closed loop, results checked against the records the host reads")
+
+
+def derive(summary, words):
+    """Results of one run from the records the host read, for the closed-loop check."""
+    table = []
+    for word in summary["table"]:
+        table += unpack_word(word)
+    records = []
+    frame = None
+    index = 0
+    while index < len(words):
+        word = words[index]
+        code = word >> 60
+        if code == CODE_FRAME:
+            frame = word & FRAME_MASK
+            records.append({"kind": "frame", "frame": frame, "cycle": index, "optional": False,
+                            "commit": (index, index), "words": [word, words[index + 1]]})
+            index += 2
+            continue
+        if code <= 7:
+            low = word & 0xFFFFFFF
+            number = frame if frame is not None and frame & 0xFFFFFFF == low else None
+            if number is None:
+                # A record of a frame whose start the run did not carry
+                number = -1 - index
+            records.append({"kind": "det", "frame": number, "cycle": index, "optional": False,
+                            "words": [word]})
+        else:
+            raise ValueError("ring word %d is neither a record nor a frame start" % index)
+        index += 1
+    opened = False
+    for item in records:
+        if item["kind"] == "frame":
+            opened = True
+        elif not opened or item["frame"] < 0:
+            item["loose"] = True
+    records = [r for r in records if not r.get("loose")]
+    config = Settings(enable=1, qualify=0, frames=summary["frames_cfg"])
+    tallies, _ = frame_tallies(records, [], lambda tally: table, lambda item: 0)
+    closes, reasons = judge(tallies, lambda tally: config, lambda tally: False, {},
+                            lambda tally: (0, 0, 0), lambda tally: (0, 0, 0))
+    return [c for c in closes if c["frames"]], tallies, reasons
+
+
 def write(out_dir, summary):
     import json
     import os
@@ -754,6 +841,8 @@ def check(out_dir):
             start = index + 1
     events = [entry[1] for entry in entries[start:] if entry[0] == "event"]
     seen = [parse_result(text) for text in events if text.split()[0] == "decoy_result"]
+    if summary.get("derive"):
+        return check_derived(summary, entries[start:], seen)
     print("decoy frames of the model:")
     reasons = {}
     for frame in summary["frames"]:
@@ -803,6 +892,33 @@ def check(out_dir):
 
     if summary["sweep"]:
         failures += check_sweep(events, summary)
+    for failure in failures:
+        print("FAIL: " + failure)
+    ok = not failures
+    print("DECOY CHECK %s" % ("PASSED" if ok else "FAILED"))
+    return ok
+
+
+def check_derived(summary, entries, seen):
+    failures = []
+    words = [entry[1] for entry in entries if entry[0] == "word"]
+    if any(word >> 60 == 0xE for word in words):
+        failures.append("the ring holds drop markers, so its records are not every record")
+    wanted, tallies, reasons = derive(summary, words)
+    counted = {}
+    for reason in reasons:
+        counted[reason or "whole"] = counted.get(reason or "whole", 0) + 1
+    print("decoy frames in the records read: %s" % ", ".join("%s %d" % item
+                                                           for item in sorted(counted.items())))
+    polled = [r for r in seen if r["label"] == "poll"]
+    for number in range(max(len(polled), len(wanted))):
+        if number >= len(polled):
+            failures.append("result %d (first %d) was not read" % (number, wanted[number]["first"]))
+        elif number >= len(wanted):
+            failures.append("result %d read beyond the %d the records give" % (number, len(wanted)))
+        else:
+            compare(polled[number], dict(wanted[number], overrun=0), "result %d" % number,
+                    failures)
     for failure in failures:
         print("FAIL: " + failure)
     ok = not failures
