@@ -1006,6 +1006,42 @@ def selftest():
     assert five.end[:3] == (6, False, False) and not five.run_fell
     assert six.multi == [0, 0, 0, 1] and six.run_fell and six.end is None
     assert seven.end is None and seven.realign and seven.run_fell
+
+    # The specification's first worked example: a slip armed in frame 101, QUALIFY clear and
+    # FRAMES = 3; the realignment frame start of 102 discards 101
+    def tally(frame, realign_end=False, run_fell=False, end=True):
+        item = Tally(frame=frame, position=frame, cycle=10 * frame, commit=(0, 0))
+        item.detect = [frame, 0, 0, 0]
+        if end:
+            item.end = (frame + 1, realign_end, False, 10 * frame + 10, frame + 1)
+        item.run_fell = run_fell
+        return item
+
+    three = Settings(enable=1, qualify=0, frames=3)
+    frames = [tally(100), tally(101, realign_end=True), tally(102), tally(103), tally(104),
+              tally(105, run_fell=True, end=False)]
+    closes, reasons = judge(frames, lambda t: three, lambda t: False, {},
+                            lambda t: (t.end[3], t.end[3], t.end[3]),
+                            lambda t: (999, 999, 999))
+    loaded = [(c["first"], c["frames"], c["cycle"][0]) for c in closes if c["frames"]]
+    assert loaded == [(100, 1, 1020), (102, 3, 1050)], loaded
+    assert reasons[1] == "realign", reasons
+    # The second: a RUN = 0 pulse in frame 202 with FRAMES = 8 closes the window at 2 frames
+    eight = Settings(enable=1, qualify=0, frames=8)
+    frames = [tally(200), tally(201), tally(202, run_fell=True), tally(203)]
+    closes, reasons = judge(frames, lambda t: eight, lambda t: False, {},
+                            lambda t: (t.end[3], t.end[3], t.end[3]),
+                            lambda t: (999, 999, 999))
+    loaded = [(c["first"], c["frames"]) for c in closes if c["frames"]]
+    assert loaded[0] == (200, 2), loaded
+    # With QUALIFY set a good verdict takes its whole window, a bad one discards it
+    qualified = Settings(enable=1, qualify=1, frames=2)
+    frames = [tally(n) for n in range(10, 18)]
+    verdicts = {12: (10, True), 14: (12, False), 16: (14, True), 18: (16, True)}
+    closes, _ = judge(frames, lambda t: qualified, lambda t: False, verdicts,
+                      lambda t: (t.end[3], t.end[3], t.end[3]), lambda t: (999, 999, 999))
+    loaded = [(c["first"], c["frames"], c["reason"]) for c in closes if c["frames"]]
+    assert loaded == [(10, 2, "full"), (14, 2, "full"), (16, 2, "full")], loaded
     print("decoy self-check passed")
     return True
 
