@@ -82,6 +82,14 @@ Features and tests
        ``fsync_steps_lock_pilot``, ``fsync_steps_lock_all``,
        ``fsync_hold_figure``
      - none
+   * - Frame-sync verdicts against the window rule: kind, first and
+       closing frame numbers across the 48-bit wrap, 6 cycles after the
+       closing frame start, only after a cycle with LOCKED, none for the
+       frames between a slip and its realignment, the BAD verdict that
+       drops lock, and none when ENABLE falls or the reset comes before
+       the verdict is due (every unit test that tracks also checks them)
+     - ``fsync_verdict``
+     - none
    * - Two-slot steps of the transmitter's offset at the top with FS_TRACK
        at its reset values, +2 and -2 after a pilot-aligned lock. LEN is
        8,192 and MARKER_LEN 256, so a window of 32 frames takes about
@@ -269,6 +277,17 @@ Features and tests
        refused until then, and nothing reaches the new ring
      - ``sift_run_stop``
      - ``top_sift_run_stop``
+   * - The run state on the record path: rec.run is RUN one cycle late at
+       the slot map and falls once per RUN = 0 write, after the last
+       record, at the slot map, the sifting unit's input and output and
+       the DMA's port, with sifting on and off; the output register's
+       exact cycle for every word (one cycle through, five and more in a
+       sifted frame); BUSY and run_seen; IDLE clear with RUN = 0 while a
+       record of the run is at the sifting unit's input, inside it or at
+       the DMA's port, checked in every cycle by abq_record_path_chk
+     - ``slot_run``, ``sift_run_stop``, ``sift_random*``, ``sift_disabled``,
+       ``dma_idle_record``, ``csr_sift``
+     - ``top_sift_run_stop``, ``top_dma_idle_watch`` (the checker)
    * - Sifted stream with the ring full, and with a bus error whose error
        state lasts over 64 frames of 256 slots: drop markers, lost words
        counted, every surviving event placed in its frame by the frame rule
@@ -456,6 +475,9 @@ as hit when any test of the set hits it.
        (down from 0, up from LEN - 1)
      - ``fsync_acquire_*``, ``fsync_noise_*``, ``fsync_lost_relock``,
        ``fsync_slip_plus``, ``fsync_slip_minus``, ``fsync_slip_wrap``
+   * - ``verdict_cg`` (abq_frame_sync)
+     - GOOD, BAD and SLIP verdicts, and the BAD verdict that drops LOCKED
+     - ``fsync_verdict``, ``fsync_lost``
    * - ``input_cycle_cg`` (abq_gate_gen)
      - one and two gates on the port in a cycle for each input, one and
        two gates held in a cycle, and a cycle with a dropped gate
