@@ -619,9 +619,8 @@ def _apply(case, expected, records, groups, script):
     verdicts = {}
     walk = getattr(expected, "fsync_walk", None)
     if walk is not None:
-        size = expected.fsync_cfg["window"]
         for window in walk.windows:
-            verdicts[window["frame"]] = (window["frame"] - size,
+            verdicts[window["frame"]] = (window["first"],
                                          not window["step"] and not window["bad"])
     closes, reasons = judge(tallies, settings_for, change_at, verdicts, close_window,
                             run_end_window)

@@ -433,6 +433,8 @@ class Walk:
         count = 0
         frames = 0
         bad_run = 0
+        # Each window starts at the realignment frame start or at the one that closed the last
+        first_frame = int(self.items[position]["words"][0] & ((1 << 48) - 1))
         for index in range(position + 1, len(self.items)):
             item = self.items[index]
             if item["kind"] == "det":
@@ -455,7 +457,8 @@ class Walk:
             window = {"frame": frame, "cycle": cycle, "count": count,
                       "sums": [sums[shift] for shift in shifts]}
             self.windows.append(dict(window, slot=int(item["slot"]), step=step, bad=bad,
-                                     offset=self.offset))
+                                     offset=self.offset, first=first_frame))
+            first_frame = frame
             if step:
                 self.slips += 1
                 self.change(lo, hi, "slips", self.slips)
