@@ -311,6 +311,9 @@ def judge(tallies, settings_for, change_at, verdicts, close_window, run_end_wind
                     windows.discard_stretch("no verdict", window)
                 windows.stretch.append(tally)
             else:
+                # Frames waiting for a verdict that none will give
+                if windows.stretch:
+                    windows.discard_stretch("no verdict", window)
                 windows.add(tally)
                 if windows.frames >= config.frames:
                     windows.close("full", window)
