@@ -70,6 +70,10 @@ Data flow
    * - abq_stats
      - counts, gate efficiency, residual histograms, snapshot
      - 2 records per cycle in
+   * - abq_decoy
+     - class lookup, per-class counts of whole frames, windows, held
+       result
+     - 2 records per cycle in and out, 2 lookups per cycle
    * - abq_dma
      - admission, buffer, bursts, ring, reporting, errors
      - 2 record words per cycle in
@@ -154,6 +158,23 @@ frame and the first record of its new one. New offsets are armed and
 applied at their own slot 0 with a realignment record. Shadowed
 configuration is committed at the same point, so every record of a
 frame sees one configuration.
+
+The record interface also carries marks for the units between the slot
+map and the DMA. The register file pulses config_write (FRAME_CFG,
+GATE_CFG, AP_WINDOW, the SIFT settings) or decoy_write (the decoy
+settings) in the cycle a written value shows, and the frame stage keeps
+one bit that says a write is waiting. The commit that takes the waiting
+write sets rec.reconfig on its frame start. While RUN = 0 the commit runs
+every cycle, so the mark goes out alone in the cycle after the write
+reaches the slot map, with rec.run low and no record. We drop a lone mark
+that meets the rise of RUN in the output register rather than send it
+with the first records of the run, because that run starts with the new
+settings anyway. A second bit is set by the restart of the epochs as it
+passes the frame stage in stream order, and the next frame start placed
+takes it as rec.restart. A frame start placed while RUN = 0 is not sent,
+and its restart mark goes with it. The decoy settings are committed with
+FRAME_CFG exactly like the sifting settings and leave in rec.decoy_cfg,
+which changes inside a run only on a frame start marked reconfig.
 
 Acquisition and the loop
 ------------------------
@@ -719,6 +740,21 @@ output register, and after that BUSY and the DMA's own IDLE take over.
 The register file's sift_hold, which kept the DMA's RUN up a cycle past
 BUSY, is gone: the DMA acts on the rec.run it receives.
 
+The decoy tap leaves the packing stage through a register, so it shows a
+group three cycles after the record, frame start or end of run that
+closed it reached the unit. Each lane carries at most one closed group,
+lane 0 first, with its outcome, the class of its first record (every
+member shares the slot, so also its class) and the basis of its event.
+The basis is taken here because a squashed group of mixed bases gets its
+basis from the generator in this stage. A dropped multi-click makes no
+token, so the group stage marks it on its lane for the tap. Frame starts
+and ends of run reach the tap in the cycle of the groups they close.
+Those that pass straight through, in a frame that is not sifted, take a
+two-stage delay line beside the stages, so they come just as late and
+the tap keeps stream order across the two paths. Each record's class also
+rides through the stages and the output queue, so out.slot_class is right
+for raw records and frame starts, and is 0 for sifted words.
+
 At most one squashed event reaches the packer in a cycle, because a
 group that lane 0 opens has one member when lane 1 closes it. The
 generator still takes one or two steps by the number of squashed
@@ -739,8 +775,10 @@ nothing and takes one cycle, that the unit is busy while it holds
 anything, that records travel only inside a run at both ends, that the
 run state falls at the output only with the queue empty or in the gap
 after a run, that packing
-neither loses nor duplicates an event and that the queue gives its words
-back in order.
+neither loses nor duplicates an event, that the queue gives its words
+back in order, and that the tap fills lane 0 first, shows every frame
+start and end of run three cycles after the input and carries exactly
+the groups counted, by outcome and by basis.
 
 DMA
 ---
@@ -792,6 +830,105 @@ rewind past RING_WR after a bus error are reachable. A wrap is too deep
 for the cover, but the induction needs no depth. The same property runs
 in every DMA and top-level simulation as ``a_ring_write`` in the DMA
 checker.
+
+Decoy-state counters
+--------------------
+
+abq_decoy sits between the slot map and the sifting unit. Every field of
+the record interface goes through two register stages, so records, frame
+starts, marks, committed settings and the run state all leave exactly two
+cycles after they arrive, whatever the counters do. Stats and frame sync
+still read the slot map's records directly, so their timing is as before.
+
+The class table is 65,536 entries of 2 bits, 16 entries to a 32-bit
+word, so 4,096 words. Each lane needs a lookup in every cycle and the
+platform macros have one port, so the table is kept twice, once per
+lane, and each copy is two 2,048 x 32 banks behind the RAM wrapper
+(fakeram7_2048x39, four macros in all, 7 spare bits each). The address of
+a lookup comes straight from the input port's slot bits, the macro
+answers in the next cycle, and the entry select and the class register
+fill the second stage. A register access writes both copies in one cycle
+or reads copy 0, and is acknowledged one cycle later. The register file
+refuses a TBL_DATA access at decode while ENABLE is written or the
+committed ENABLE at the unit's input is set, so an access never meets a
+lookup. The table still gives lookups priority and holds an access back
+for a free cycle, which the checker's access_alone shows never happens.
+
+Counting is split in three, because the records of a frame and its
+groups complete at different times. The record side (abq_decoy_frame)
+watches the unit's own output. It counts DETECT by class and UNCOVERED
+per frame in 16-bit saturating counts, notes an unlocked record or
+opening frame start, and at each frame start or fall of the run state
+pushes one entry with the frame number, the counts, whether the frame
+was whole, the committed QUALIFY and FRAMES, and the reconfig mark. The
+sifting unit's tap trails the unit's output by its own latency. The tap
+side (abq_decoy_events) delays the tap by a fixed number of cycles,
+counts EVENT and MULTI per frame, and at each tap frame start or run end
+pops the oldest entry and hands the completed frame, all 17 counts, to
+the judge. The entries keep the two streams in step by order alone,
+because the tap brings exactly one mark per frame start and one per run
+end. The queue holds eight entries, one per cycle of the distance
+between the record side and the judge, so even frame starts in
+consecutive cycles fit. The checker asserts that it neither overflows
+nor underflows.
+
+We delay the tap rather than the verdict so that the judge sees frame f
+only after frame sync's verdict on a window ending at f has arrived. The
+verdict comes 6 cycles after the closing frame start at the unit's
+input, and the judge takes the frame 8 cycles after it, so a verdict is
+always in hand when its last frame is judged. The judge
+(abq_decoy_judge) has two stages. The first keeps the tracking window in
+progress, a stretch of whole qualified frames in 24-bit counts (255
+frames of at most 65,534 each), and the one verdict that has arrived but
+not been used. A whole frame either joins the window alone (QUALIFY
+clear) or joins the stretch, and a verdict whose next frame is f + 1
+either accepts the stretch, when it is good and its first frame is the
+stretch's first, or discards it. Anything else that is not whole clears
+the stretch. The stage hands on one decision per entry: add these counts
+and frames to the window, then close it or not. Discards never add in
+the same step, so the second stage needs only an add followed by a
+close. It keeps the decoy window in 32-bit saturating counts, closes it
+on a discard, a run end, a reconfig mark or when it reaches FRAMES, and
+loads the closed window into the result unless one is held. A release
+is applied ahead of the close in the same cycle, so a release in the
+closing cycle frees the old result first.
+
+From the frame start at the unit's input in cycle k, the entry is pushed
+at k + 2, the sifting unit's tap marks it at k + 4, the delayed mark pops
+it at k + 8, the first judge stage runs at k + 9 and the window stage at
+k + 10, the closing cycle. DONE and OVERRUN leave as registered pulses in
+k + 11, and the register file sets the cause bit at the end of that
+cycle.
+
+The three widths follow from the longest whole frame. A frame of 65,536
+slots is about 10,070 cycles at the nominal slot period and 16,384 at
+the longest period SLOT_PERIOD can hold, so it carries at most 32,768
+records and 16 bits suffice. A frame that reaches 65,535 in any count is
+not whole, so a stretch of 255 frames fits in 24 bits and the window
+never wraps before it saturates.
+
+The flops are the two record stages (about 2 x 320), the eight queue
+entries of 150 bits, the tap delay, 12 event counts, the stretch (17 x
+24), the window (17 x 32 and the frame numbers) and the result (17 x 32),
+roughly 3,900 in all.
+
+The proof (formal/decoy.sby) has two parts. The first takes the record
+side, queue and tap side at 3-bit frame counts, 6-bit frame numbers and
+a queue of four, with records, frame starts and tap groups free but the
+order of marks. It counts every record and group itself, so it shows
+that each is counted once in its frame and that a frame is handed on as
+whole exactly when the rules say. The second takes the judge alone, fed
+completed frames in the record side's order with free verdicts and
+releases, and follows the streak of whole frames and the last verdict.
+It shows that a result lies within one unbroken streak of whole frames,
+that a window grows only by the frames that follow it, and that
+qualified frames join a window only as the stretch that a good verdict
+names. Both are bounded, at 16 and 13 cycles from reset, because the
+window part grows hard for the solver past that depth (about four
+minutes for its 14th cycle). The window part found one fault before it
+passed: a whole frame with QUALIFY clear after an untaken qualified
+stretch was added to the window past the stretch, leaving a gap. Such a
+frame now goes with the stretch.
 
 Proofs of the timing path
 -------------------------
@@ -879,3 +1016,7 @@ Memories
      - phase histogram, 2 copies of 2 banks per data input
      - 256 x 32
      - fakeram7_256x32
+   * - decoy
+     - class table, 2 copies of 2 banks
+     - 2,048 x 32
+     - fakeram7_2048x39

@@ -649,6 +649,16 @@ frame-start record. One that leaves six or more cycles before it gets
 the uncovered mapping with no epoch. The same holds for the first epoch
 after every restart of the epochs.
 
+Above the specification's rates, with a dead time of 2 cycles and bursts
+beyond what two lanes carry, the merge can build a backlog of tens of
+cycles. While it drains, the watermark runs ahead of the count and can
+pass the newest epoch by more than one and a half pilot periods before
+the servo publishes the next one. Records stay exact as long as each
+detection lies within the reach of the epoch it is compared with (its dt
+fits in 18 bits, about 1.6 periods), and a detection beyond that reach is
+mapped uncovered as above. In `top_gate_backlog_records` (`make test`) a
+backlog of 66 cycles left no detection uncovered.
+
 The merge sends two events per cycle while it has eligible ones, and
 tied events are eligible together, so the eight data inputs leave at
 most four cycles before the pilot. Only a hold by the slot map stretches
@@ -733,6 +743,15 @@ A write changes the register at once, and the slot map takes the new
 values at the next frame start, so every record of the new frame uses
 them and every earlier record the old ones. While RUN = 0 the values
 are taken at once.
+
+The slot map also notes that a commit took a write. Every write to
+FRAME_CFG, GATE_CFG, AP_WINDOW or a shadowed SIFT register with at least
+one byte strobe set counts, also one that writes the value already held.
+The frame start whose commit takes such a write is marked as a change
+of settings, and so is the first frame start after an epoch restart
+(SERVO_CTRL.RESTART or an acquisition hand-off) as a new epoch series.
+The marks travel with the records to the units after the slot map and
+are not visible at the ports.
 
 Frame offsets
 ~~~~~~~~~~~~~
@@ -1457,9 +1476,9 @@ error state, and a write to its RESP bits is ignored.
    * - 0xA14
      - DECOY_TBL_DATA
      - entries 16 ADDR to 16 ADDR + 15, entry 16 ADDR + j in bits
-       2j+1:2j. A served access steps ADDR (4,095 wraps to 0). An access
-       while ENABLE is set or COUNTING reads 1 gets PSLVERR and changes
-       nothing.
+       2j+1:2j. A served access steps ADDR (4,095 wraps to 0). A write
+       takes all 32 bits whatever PSTRB. An access while ENABLE is set
+       or COUNTING reads 1 gets PSLVERR and changes nothing.
      -
    * - 0xA18
      - DECOY_FRAMES
@@ -2236,6 +2255,13 @@ generator below. Where the members share one basis the event keeps that
 basis, and where they do not the basis is random too. The event's slot
 is the slot in frame of the group's first record.
 
+Every closed group also goes to the decoy counters, in stream order among
+the frame starts and ends of run, with its outcome (event, squashed
+multi-click or dropped multi-click), the decoy class of its first record
+and a basis. The basis is that of the event, random for a squashed group
+of mixed bases, and that of the first record for a dropped multi-click.
+The groups that a frame start or the end of a run closes come before it.
+
 The random bits come from a 32-bit xorshift generator with state x. A
 squashed group steps it once, in stream order, by
 
@@ -2557,10 +2583,13 @@ run, and a frame start with a configuration change inside it. Frames
 that no verdict names are discarded too, which covers frames while
 frame sync is not locked and the frames between a slip and its
 realignment. The unit discards them when the next verdict names a
-window that does not start with them, or when a 256th frame would join
-a stretch that no verdict has taken, since no tracking window exceeds
-255 frames. With QUALIFY set and frame sync disabled, no frame is ever
-accepted.
+window that does not start with them, or when a 256th whole frame
+would join a stretch that no verdict has taken, since no tracking
+window exceeds 255 frames. That frame is discarded with the stretch,
+and the next whole frame starts a new one. With QUALIFY set and frame sync disabled, no frame is ever
+accepted. A whole frame with QUALIFY clear that comes while such a
+stretch is still waiting is discarded with it, which only a change of
+QUALIFY without a configuration change could bring about.
 
 A tracking window is judged as a whole. When the transmitter's pattern
 steps by a slot inside a tracking window that frame sync still judges

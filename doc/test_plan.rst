@@ -262,6 +262,17 @@ Features and tests
        and windows, some with START >= END
      - none
      - ``top_sift_random``
+   * - Sifting in closed loop from cold: code-density calibration of the data inputs
+       (HITS_LOG2 12), acquisition (SPAN_PPM 3, DWELL_US 25) and lock at BW_HZ 20,000, then
+       RUN = 1 with pulses every 64 slots on the transmitter's grid. A 3 us pilot dropout
+       (holdover) and a 15.6 us one (past HOLDOVER_PILOTS = 64, so coasting, pull-in and a
+       new lock) each run once with DROP.unlocked set and once with it clear. Raw records
+       must land in their grid slots, and the sifted events must be those of the pulses,
+       with every group flagged by the servo state of the frame starts around it dropped
+       or kept as DROP says and the groups at a state change free either way. The snapshot
+       after the run must give the counts of the stream
+     - none
+     - ``top_sift_closed_loop``
    * - Sifting from random initial state, and random streams against
        the unit bench's model
      - ``sift_random*``
@@ -288,6 +299,48 @@ Features and tests
      - ``slot_run``, ``sift_run_stop``, ``sift_random*``, ``sift_disabled``,
        ``dma_idle_record``, ``csr_sift``
      - ``top_sift_run_stop``, ``top_dma_idle_watch`` (the checker)
+   * - Frame marks at the slot map: reconfig on the frame start whose
+       commit takes a write (FRAME_CFG, GATE_CFG, AP_WINDOW, a SIFT setting
+       or the decoy settings, alone, two in one frame, or of the value
+       already held), a lone reconfig with rec.run low for a write taken
+       while RUN = 0 or taken when RUN falls, none when RUN rises in the
+       next cycle, restart on the first frame start after an epoch restart
+       (none when that frame start falls in RUN = 0), and the decoy
+       settings committed with FRAME_CFG; the register file's write pulse
+       in the cycle the value shows, for every register and strobe
+     - ``slot_marks``, ``slot_restart``, ``slot_config``, ``slot_random*``,
+       ``csr_config_write``, ``csr_random``
+     - none
+   * - Decoy tap of the sifting unit: every closed group in stream order
+       with its class, basis and outcome (event, squashed, dropped), the
+       frame starts and ends of run among them, sifted and passed
+       straight through, three cycles after the input, against the unit
+       bench's model; out.slot_class of raw, frame-start and passed
+       records
+     - ``sift_*``
+     - none
+   * - RUN = 0 written at every setup cycle from 30 before to 40 after the port cycle of a
+       run's last record, in runs with sifting off (three raw records), with sifting on and
+       the last record kept at an empty unit (after two raw records), and with sifting on
+       and a group open, 284 runs in all, with DMA_STAT read back to back before and after
+       the write. The write walks over the cycles in which the run's records leave the slot
+       map, enter the sifting unit and reach the DMA, so each record is at each of these
+       points when RUN falls in some run, and one offset must decide which records belong
+       to the run. Reads take two cycles, so the runs with the kept record at an empty unit
+       are made twice, with the reads after the write starting in its second and third
+       cycle. IDLE must stay clear from the first record to the last word's B, never read 1
+       before an AW or B of the run and never clear again, and each run gives one pointer
+       writeback and flushes each ring block once
+     - ``sift_run_stop``
+     - ``top_run_idle_sweep``
+   * - RUN = 0 at every setup cycle from 10 to 40 after the port cycle of a run's last
+       kept record, at an empty sifting unit and with a group open, and RUN = 1 again 2, 6
+       or 10 cycles later, before the sifting unit has drained, with a short second run
+       and its own RUN = 0. One offset must decide which run every record belongs to, the
+       first run's words must not mix with the second's, and each RUN = 0 must give one
+       pointer writeback, the first before the second RUN = 0
+     - ``sift_run_stop``
+     - ``top_run_restart_sweep``
    * - Sifted stream with the ring full, and with a bus error whose error
        state lasts over 64 frames of 256 slots: drop markers, lost words
        counted, every surviving event placed in its frame by the frame rule
@@ -369,6 +422,85 @@ Features and tests
    * - Closed loop after an acquisition, a 200 us pilot dropout bridged in holdover, and the same dropout with HOLDOVER_PILOTS 256, which loses lock (826,800 cycles each)
      - none
      - ``top_decoy_holdover``, ``top_decoy_lock_loss``
+   * - Three runs that start in mid-frame, one of them inside a single frame with no frame
+       start, decoded as the host does: RING_WR read before each RUN = 1 marks the run, its
+       first words wait for its first frame start, and FRAME_NUM_LO read after RUN = 0 gives
+       the frame of words that no frame start follows
+     - none
+     - ``top_sift_mid_frame``
+   * - A write of each SIFT register (SIFT_CTRL once for MULTI and DROP and once for
+       ENABLE) and of GATE_CFG (the FRAME_CFG class, seen in the raw records' in-gate flag)
+       at every setup cycle from 40 before to 44 after the port cycle of a frame's first
+       record, 688 writes in all, each followed by a frame without one.
+       One whole number of cycles must decide, for every register and frame, whether the
+       frame or the one after it takes the value
+     - none
+     - ``top_sift_commit_cycle``
+   * - Snapshots at every setup cycle from 30 before to 60 after the first pulse of a
+       pattern that holds a squashed group, the record that closes it, a raw record that
+       closes the word with a group open, a drop-mode and an inconclusive record and the
+       record that closes the group. The SIFT counts and STATS_COUNT of all 91 snapshots
+       must each fit one offset, with group and word counts taken two cycles after the
+       record that closes them
+     - none
+     - ``top_sift_snapshot_open``
+   * - Decoy counters disabled: every record, frame start, mark, setting
+       and the run state leave the unit exactly two cycles later, with
+       class 0
+     - ``decoy_passthrough``
+     - ``top_decoy_enable_toggle``, ``top_decoy_run_stop_idle``
+   * - Class table: reads back 300 random words across both banks, a
+       write answered one cycle after its request, the last write right
+       before an enabled frame seen by every lookup of it on both lanes
+     - ``decoy_table``
+     - ``top_decoy_table_access``, ``top_decoy_table_enable``,
+       ``top_decoy_len_short``
+   * - Windows of one, three and four frames, FRAMES 0 acting as 1, a
+       change of FRAMES and another commit closing a window
+     - ``decoy_frames``
+     - ``top_decoy_windows``, ``top_decoy_sift_commit``
+   * - Every discard reason with QUALIFY clear: realign, epoch restart,
+       an unlocked record, an unlocked opening and closing frame start,
+       ENABLE off, an uncovered record, and the end of the run
+     - ``decoy_discards``, ``decoy_run_pulse``
+     - ``top_decoy_slip``, ``top_decoy_restart``, ``top_decoy_run_stop``,
+       ``top_decoy_run_pulse``
+   * - Qualification: good, bad and misaligned verdicts, a missing
+       verdict, a discard and a commit inside a tracking window, one at
+       its edge, 260 frames with no verdict and the 256th frame's
+       discard, QUALIFY cleared by a commit in mid-run
+     - ``decoy_qualify``
+     - ``top_decoy_fsync_relock``, ``top_decoy_fsync_figure``
+   * - The specification's worked examples: a slip in the second of three
+       frames, with QUALIFY clear and set, and a RUN = 0 pulse inside a
+       frame, runs with no frame start and records ahead of the first
+     - ``decoy_slip_example``, ``decoy_run_pulse``
+     - ``top_decoy_slip``, ``top_decoy_run_pulse``
+   * - Held results: overruns while a result is held, a release in the
+       closing cycle, a release one cycle late, a release with nothing
+       held, and the closing and result cycles of the specification
+     - ``decoy_overrun``, ``decoy_release_timing``
+     - ``top_decoy_overrun``, ``top_decoy_release_close``
+   * - Per-frame count limit in detections and in groups, and window
+       counts saturating, at 4-bit frame counts and 8-bit results
+     - ``decoy_limits``, ``decoy_random_narrow``
+     - none
+   * - Reset in mid-window with a table read in the first cycle after it:
+       the table kept, every result register and the window cleared
+     - ``decoy_reset_mid``
+     - ``top_decoy_reset``
+   * - Random runs of frames with random flags, settings, commits and
+       verdicts, one run in six with no release, and from random initial
+       state
+     - ``decoy_random*``
+     - ``top_decoy_random_table``, ``top_decoy_random_init``
+
+The specification places a commit, a snapshot's take and the fall of RUN in a cycle
+inside the block, and it does not say how many cycles these lie from a port cycle. The
+sweep cases (dv/model/sift_sweep.py) therefore place pulses at known port cycles and move
+the write over a range of setup cycles around them. The model predicts the stream, or
+the counts, for every whole number of cycles between the two, and the check prints the
+values that match the block and fails unless one value explains every write of the case.
 
 The gate tests check the gate ports cycle by cycle against the gate model
 in dv/model/gates.py. The testbench logs every cycle with a gate, every
@@ -509,6 +641,30 @@ as hit when any test of the set hits it.
    * - ``path_cg`` (abq_sift)
      - records passed straight through and held back in the pipeline
      - ``sift_disabled``, ``sift_kinds``, ``top_sift_commit``
+   * - ``tap_cg`` (abq_sift)
+     - a group of each outcome (event, squashed, dropped) on each tap
+       lane, a group closed by a frame start and by the end of a run,
+       and a frame start and an end of run passed straight through
+     - ``sift_multi_drop``, ``sift_multi_squash``, ``sift_frames``,
+       ``sift_run_stop``
+   * - ``frame_cg`` (abq_decoy)
+     - each entry kind (no frame, frame, run end), whole and not whole,
+       and each reason a frame is not whole: ENABLE off, an unlocked
+       record, a count at its limit, realign, an unlocked frame start,
+       an epoch restart, and a reconfig mark
+     - ``decoy_discards``, ``decoy_limits``, ``decoy_random*``
+   * - ``judge_cg`` (abq_decoy)
+     - a whole frame alone or tracked, a full stretch, a verdict in hand,
+       each outcome (kept, discarded, added, added and closed) crossed
+       with QUALIFY, and a reconfig mark
+     - ``decoy_qualify``, ``decoy_frames``, ``decoy_random*``
+   * - ``result_cg`` (abq_decoy)
+     - a window closed full or early, taken or lost, a release in the
+       closing cycle and one with nothing held
+     - ``decoy_overrun``, ``decoy_release_timing``
+   * - ``table_cg`` (abq_decoy)
+     - a table read and write, lookups on one lane and on both
+     - ``decoy_table``
 
 Frame starts always leave as a pair, first word on lane 0 and second
 word on lane 1, so the other two lane and kind pairs have no bin.
@@ -550,11 +706,24 @@ The proofs run with ``make formal``. Each file gives its size and depth.
        precompute, settings, count and hits free; k-induction of depth 6
    * - formal/sift.sby
      - the sifting unit's grouping and packing lose and duplicate no
-       event and keep their order, and its output queue never holds more
-       than four words
+       event and keep their order, every closed group reaches the decoy
+       tap exactly once, a cycle after it closes, and its output queue
+       never holds more than four words
      - group stage, packer and queue at full size with the input stage
        free; order by k-induction of depth 8 over the first 65,533 kept
        records after reset, the queue unbounded (PDR)
+   * - formal/decoy.sby
+     - every record and closed group is counted once, in its frame, a
+       frame is whole exactly when the rules say, a result lies within
+       one unbroken streak of whole frames, and qualified frames join a
+       window only as the stretch that a good verdict names
+     - count takes the record side, entry queue and tap side with 3-bit
+       frame counts, 6-bit frame numbers and four entries, a bounded
+       check of 16 cycles. window takes the judge alone, fed completed
+       frames in order, a bounded check of 13 cycles. They took 221 s
+       and 210 s side by side. Both also run as
+       concurrent assertions in abq_decoy_chk (``records_counted_once``,
+       ``result_in_streak``, ``window_contiguous``)
 
 Coverage
 --------

@@ -128,6 +128,8 @@ INDEXED = {
     "MARKER": ("MARKER0", 32),
     "SIFT_COUNT": ("SIFT_COUNT0", sifting.NUM_COUNTS),
     "DECOY_COUNT": ("DECOY_COUNT0", 17),
+    "STATS_COUNT": ("STATS_COUNT0", 8),
+    "STATS_GATED": ("STATS_GATED0", 8),
 }
 
 

@@ -259,7 +259,7 @@ module abq_decoy #(
   // Judge and result
   logic verdict_good;
 
-  assign verdict_good = 2'(verdict.verdict) == VERDICT_CODE_GOOD;
+  assign verdict_good = verdict.verdict == VERDICT_GOOD;
 
   logic [DECOY_COUNTERS-1:0][COUNT_W-1:0] result_counts;
   logic [WINDOW_FRAMES_W-1:0] result_frames;
@@ -303,6 +303,9 @@ module abq_decoy #(
 
   // Status
   assign ctl.frame_open = in.decoy_cfg.enable;
-  assign ctl.busy = looked_valid != '0 || out.valid != '0;
+  // Busy while the end of a run is inside. Records of a run travel with its
+  // run state, so this covers every record still here after RUN fell, and
+  // the register file leaves records of a running run out of IDLE.
+  assign ctl.busy = !in.run && (looked_run || out.run);
 
 endmodule
