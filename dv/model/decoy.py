@@ -307,9 +307,12 @@ def judge(tallies, settings_for, change_at, verdicts, close_window, run_end_wind
         window = run_end_window(tally) if at_end else close_window(tally)
         if why is None:
             if config.qualify:
+                # A 256th frame waiting for a verdict goes with the stretch it would join
                 if len(windows.stretch) == STRETCH_LIMIT:
                     windows.discard_stretch("no verdict", window)
-                windows.stretch.append(tally)
+                    reasons[-1] = "no verdict"
+                else:
+                    windows.stretch.append(tally)
             else:
                 # Frames waiting for a verdict that none will give
                 if windows.stretch:
@@ -1020,6 +1023,7 @@ def selftest():
         return item
 
     three = Settings(enable=1, qualify=0, frames=3)
+    qualified_two = Settings(enable=1, qualify=1, frames=2)
     frames = [tally(100), tally(101, realign_end=True), tally(102), tally(103), tally(104),
               tally(105, run_fell=True, end=False)]
     closes, reasons = judge(frames, lambda t: three, lambda t: False, {},
@@ -1036,6 +1040,40 @@ def selftest():
                             lambda t: (999, 999, 999))
     loaded = [(c["first"], c["frames"]) for c in closes if c["frames"]]
     assert loaded[0] == (200, 2), loaded
+    assert reasons[2] == "run end" and closes[0]["reason"] == "run end", (reasons, closes)
+    # The new run's window begins with frame 203
+    frames[3].end = None
+    frames[3].run_fell = True
+    more = [tally(203), tally(204), tally(205, run_fell=True, end=False)]
+    closes, _ = judge(frames[:3] + more, lambda t: eight, lambda t: False, {},
+                      lambda t: (t.end[3], t.end[3], t.end[3]), lambda t: (999, 999, 999))
+    loaded = [(c["first"], c["frames"]) for c in closes if c["frames"]]
+    assert loaded == [(200, 2), (203, 2)], loaded
+    # The first example with QUALIFY set: the slipping tracking window goes with its frames
+    # and the window closes with the tracking windows accepted before it
+    slipping = Settings(enable=1, qualify=1, frames=6)
+    frames = [tally(n) for n in range(100, 110)]
+    verdicts = {102: (100, True), 104: (102, True), 106: (104, False), 108: (106, True),
+                110: (108, True)}
+    closes, _ = judge(frames, lambda t: slipping, lambda t: False, verdicts,
+                      lambda t: (t.end[3], t.end[3], t.end[3]), lambda t: (999, 999, 999))
+    loaded = [(c["first"], c["frames"], c["reason"]) for c in closes if c["frames"]]
+    assert loaded == [(100, 4, "bad verdict")], loaded
+    # A stretch with no verdict: the 256th whole frame is discarded with the 255 before it,
+    # and the next whole frame starts a new stretch that a verdict can take
+    frames = [tally(n) for n in range(1000, 1260)]
+    verdicts = {1258: (1256, True)}
+    closes, reasons = judge(frames, lambda t: qualified_two, lambda t: False, verdicts,
+                            lambda t: (t.end[3], t.end[3], t.end[3]),
+                            lambda t: (999, 999, 999))
+    loaded = [(c["first"], c["frames"]) for c in closes if c["frames"]]
+    assert loaded == [(1256, 2)], loaded
+    assert reasons[255] == "no verdict" and reasons[256] is None, reasons[250:258]
+    frames = [tally(n) for n in range(1000, 1260)]
+    verdicts = {1257: (1255, True)}
+    closes, _ = judge(frames, lambda t: qualified_two, lambda t: False, verdicts,
+                      lambda t: (t.end[3], t.end[3], t.end[3]), lambda t: (999, 999, 999))
+    assert not [c for c in closes if c["frames"]], closes
     # With QUALIFY set a good verdict takes its whole window, a bad one discards it
     qualified = Settings(enable=1, qualify=1, frames=2)
     frames = [tally(n) for n in range(10, 18)]
