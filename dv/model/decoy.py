@@ -693,6 +693,26 @@ def _apply(case, expected, records, groups, script):
 RESET_CTRL = 0x2
 
 
+def apply_outside_frames(expected, items, script):
+    """Runs that hold no frame start, as the RUN = 0 sweep places them: every record
+    belongs to no frame, so the counters must give no result however the records fall."""
+    starts = [item for item in items if item["kind"] == "frame"]
+    if starts:
+        raise ValueError("the sweep's runs hold %d frame starts" % len(starts))
+    events = segment_events(script)
+    for event in events:
+        if event.kind == "decoy_read" or event.kind == "write" and event.name == "DECOY_TBL_DATA":
+            if event.error:
+                raise ValueError("the sweep expects every table access to be served")
+    summary = {"frames": [], "loose": {"records": sum(1 for i in items if i["kind"] == "det"),
+                                       "groups": 0},
+               "closes": [], "outcomes": [], "reads": [], "sweep": False, "verdicts": {}}
+    expected.decoy = summary
+    expected.meta["decoy"] = "0 results, 0 lost"
+    expected.meta["decoy_expected"] = "decoy_expected.json"
+    print("decoy model: no frame start inside a run, so no result")
+
+
 def _apply_loop(case, expected, script):
     """Closed loop: the record model places records on the slot grid only within the tracking
     bound, so the slot of a record is not known exactly. The counters are then checked
@@ -714,8 +734,12 @@ def _apply_loop(case, expected, script):
         if event.name in values:
             values[event.name] = event.value
     config = settings_of(values["DECOY_CTRL"], values["DECOY_CFG"])
-    if config.qualify or not config.enable:
-        raise ValueError("the closed-loop decoy check runs with ENABLE set and QUALIFY clear")
+    if not config.enable:
+        raise ValueError("the closed-loop decoy check runs with ENABLE set")
+    # With QUALIFY set frames are taken only by frame sync's verdicts, which the records
+    # do not show, so frame sync stays off and no frame is ever accepted
+    if config.qualify and any(e.name == "FS_CTRL" and e.value & 1 for e in writes):
+        raise ValueError("the closed-loop decoy check with QUALIFY set runs with frame sync off")
     current = {"DECOY_CTRL": RESET_CTRL, "RUN": 0}
     written_at = {}
     for event in events:
@@ -732,7 +756,7 @@ def _apply_loop(case, expected, script):
         raise ValueError("the table is not written below LEN")
     if not any(e.kind == "decoy" and e.key == "enable" and e.value for e in script.events):
         raise ValueError("the closed-loop decoy check needs the reader on")
-    expected.decoy = {"derive": True, "frames_cfg": config.frames,
+    expected.decoy = {"derive": True, "frames_cfg": config.frames, "qualify": config.qualify,
                       "table": pack_table(history[-1][2][:length]), "length": length}
     expected.meta["decoy"] = "checked against the records read"
     print("decoy model: closed loop, results checked against the records the host reads")
@@ -773,7 +797,7 @@ def derive(summary, words):
         elif not opened or item["frame"] < 0:
             item["loose"] = True
     records = [r for r in records if not r.get("loose")]
-    config = Settings(enable=1, qualify=0, frames=summary["frames_cfg"])
+    config = Settings(enable=1, qualify=summary.get("qualify", 0), frames=summary["frames_cfg"])
     tallies, _ = frame_tallies(records, [], lambda tally: table, lambda item: 0)
     closes, reasons = judge(tallies, lambda tally: config, lambda tally: False, {},
                             lambda tally: (0, 0, 0), lambda tally: (0, 0, 0))
@@ -915,6 +939,8 @@ def check_derived(summary, entries, seen):
         counted[reason or "whole"] = counted.get(reason or "whole", 0) + 1
     print("decoy frames in the records read: %s" % ", ".join("%s %d" % item
                                                            for item in sorted(counted.items())))
+    if summary.get("qualify") and not counted.get("whole"):
+        failures.append("no whole frame in the records read, so QUALIFY has nothing to refuse")
     polled = [r for r in seen if r["label"] == "poll"]
     for number in range(max(len(polled), len(wanted))):
         if number >= len(polled):

@@ -6,6 +6,7 @@ import os
 import abq_model
 import checker
 import datapath
+import decoy
 import runs
 import sifting
 from dma_errors import Bus
@@ -545,16 +546,28 @@ def generate(case, case_path, out_dir):
     def count_reads(result, build_script, segment):
         return []
 
+    # The record model saw one run, so the decoy counters take the sweep's own records
+    def decoy_apply(decoy_case, expected, records, groups, build_script):
+        if kind != "run_stop":
+            raise datapath.CaseError("the decoy counters are modelled only in the RUN = 0 sweep")
+        try:
+            decoy.apply_outside_frames(expected, expected.items, build_script)
+        except ValueError as error:
+            raise datapath.CaseError("decoy model: %s" % error)
+
     saved_reads = sifting.count_reads
+    saved_decoy = decoy.apply
     abq_model.build = build
     sifting.apply = apply
     sifting.count_reads = count_reads
+    decoy.apply = decoy_apply
     try:
         runs.run_core(case, case_path, out_dir)
     finally:
         abq_model.build = original_build
         sifting.apply = original_apply
         sifting.count_reads = saved_reads
+        decoy.apply = saved_decoy
 
     variants = found["variants"]
     pairs = [("extension", "sift_sweep"), ("sweep_kind", kind), ("variants", len(variants))]
