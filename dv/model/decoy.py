@@ -668,7 +668,11 @@ def _apply(case, expected, records, groups, script):
     outcomes, reads = results([c for c in checked if c not in after_sweep], actions, reader_on,
                               bound, starts)
 
+    irq_log = any(e.kind == "decoy" and e.key == "irq_log" and e.value for e in script.events)
+    if irq_log and any(o.get("read_by") != "reader" for o in outcomes):
+        raise ValueError("the interrupt check needs the reader to take every result")
     summary = {
+        "irq_log": irq_log,
         "frames": [{"frame": t.frame, "cycle": t.cycle, "reason": r, "counts": t.counts(),
                     "records": t.records, "groups": t.groups,
                     "end": None if t.end is None else t.end[0]}
@@ -921,6 +925,8 @@ def check(out_dir):
 
     if summary["sweep"]:
         failures += check_sweep(events, summary)
+    if summary.get("irq_log"):
+        failures += check_irq(events, summary)
     for failure in failures:
         print("FAIL: " + failure)
     ok = not failures
@@ -955,6 +961,26 @@ def check_derived(summary, entries, seen):
     ok = not failures
     print("DECOY CHECK %s" % ("PASSED" if ok else "FAILED"))
     return ok
+
+
+def check_irq(events, summary):
+    """Each rise of irq against the closing cycle of its result. Only DECOY_DONE is enabled
+    and the reader clears it with each release, so every loaded window gives one rise."""
+    failures = []
+    rises = [int(text.split()[1]) for text in events if text.split()[0] == "decoy_irq"]
+    loaded = [o for o in summary["outcomes"] if o["loaded"]]
+    print("irq rises against the closing cycles of the model:")
+    if len(rises) != len(loaded):
+        failures.append("%d rises of irq for %d results" % (len(rises), len(loaded)))
+    for number, (rise, outcome) in enumerate(zip(rises, loaded)):
+        lo, hi = (cycle + IRQ_AFTER_CLOSE for cycle in outcome["cycle"])
+        ok = lo <= rise <= hi
+        print("  result %d (%s, first %d): irq at %d, the model's %d..%d  %s" % (
+            number, outcome["reason"], outcome["first"], rise, lo, hi, "ok" if ok else "LATE"
+            if rise > hi else "EARLY"))
+        if not ok:
+            failures.append("result %d: irq rises at %d, outside %d..%d" % (number, rise, lo, hi))
+    return failures
 
 
 def check_sweep(events, summary):

@@ -11,6 +11,7 @@ module abq_tb_decoy
   // Behaviour set by the script
   bit enabled = 0;
   int poll_interval = 16;
+  bit irq_log = 0;
 
   bit busy = 0;
   longint last_poll = 0;
@@ -25,6 +26,7 @@ module abq_tb_decoy
     case (key)
       "enable": enabled = value != 0;
       "poll_interval": poll_interval = int'(value);
+      "irq_log": irq_log = value != 0;
       "read": read_result(value != 0, "script");
       "sweep": sweep(int'(value));
       default: abq_tb_pkg::fail($sformatf("unknown decoy key %s", key));
@@ -77,6 +79,8 @@ module abq_tb_decoy
       check_error(error, "DECOY_RELEASE");
       release_setup = u_apb.setup_cycle;
       releases++;
+      // Clear the causes so that the next window's cause raises irq again
+      if (irq_log) clear_causes();
     end
     if (generation != abq_tb_pkg::reset_generation) begin
       abq_tb_pkg::seen($sformatf("event decoy_abandoned %0d", start));
@@ -183,7 +187,10 @@ module abq_tb_decoy
   endtask
 
   always @(negedge clk) begin
-    if (irq === 1'b1 && irq_before !== 1'b1) irq_rise = abq_tb_pkg::cycle;
+    if (irq === 1'b1 && irq_before !== 1'b1) begin
+      irq_rise = abq_tb_pkg::cycle;
+      if (irq_log) abq_tb_pkg::seen($sformatf("event decoy_irq %0d", irq_rise));
+    end
     irq_before = irq;
   end
 
