@@ -422,6 +422,24 @@ Features and tests
    * - Closed loop after an acquisition, a 200 us pilot dropout bridged in holdover, and the same dropout with HOLDOVER_PILOTS 256, which loses lock (826,800 cycles each)
      - none
      - ``top_decoy_holdover``, ``top_decoy_lock_loss``
+   * - Closed loop after an acquisition with QUALIFY set and frame sync off: whole frames
+       but no accepted frame, no result and DECOY_OVERRUN 0 (712,500 cycles)
+     - none
+     - ``top_decoy_loop_qualify``
+   * - The RUN = 0 sweep of ``top_run_idle_sweep`` with the counters on at LEN 65,536:
+       raw, with an empty sifting unit and with a group open, every record written before
+       IDLE and no result, since no run holds a frame start
+     - none
+     - ``top_decoy_run_idle_sweep``
+   * - FRAME_CFG written again with its value, then FRAMES changed, each in mid-window
+       with QUALIFY set and frame sync locked: the tracking window in progress discarded
+       and the window closed with the tracking windows accepted before it
+     - none
+     - ``top_decoy_fsync_commit``
+   * - RUN = 0 pulses and a mid-frame stop with only DECOY_DONE enabled: ``irq`` rises 3
+       cycles after the closing cycle that the model gives for each result
+     - none
+     - ``top_decoy_run_end_irq``
    * - Three runs that start in mid-frame, one of them inside a single frame with no frame
        start, decoded as the host does: RING_WR read before each RUN = 1 marks the run, its
        first words wait for its first frame start, and FRAME_NUM_LO read after RUN = 0 gives
@@ -536,20 +554,49 @@ DECOY_OVERRUN of each result with the model's. The stream is checked
 word for word as in the sifting tests. The release sweep places each
 release against the closing cycle that the interrupt gives (3 cycles
 before ``irq`` rises) and fails if no round releases in the closing
-cycle itself. Results read before the last reset are not checked. The
-review findings are covered as follows: DC1 by ``top_decoy_fsync_relock``
-and ``top_decoy_restart``, DC2 by ``top_decoy_fsync_relock`` and
-``top_decoy_fsync_figure``, DC3 by ``top_decoy_run_stop_idle``, DC4 by
-``top_decoy_run_pulse`` and ``top_decoy_run_stop``, DC5 by
-``top_decoy_sift_commit`` and DC6 by ``top_decoy_table_enable``, and
-``top_decoy_holdover`` and ``top_decoy_lock_loss`` add the servo's part of
-DC2. In closed loop the record model places each record on the slot grid
+cycle itself. Results read before the last reset are not checked. In
+``top_decoy_run_end_irq`` only DECOY_DONE drives ``irq``, the reader
+clears the cause with each release, and every rise must fall 3 cycles
+after the model's closing cycle, which spans the record path's latency
+range.
+
+The review findings are covered as follows.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 10 90
+
+   * - Row
+     - Tests
+   * - DC1
+     - ``top_decoy_fsync_relock`` (RESTART with QUALIFY set), ``top_decoy_restart``
+   * - DC2
+     - ``top_decoy_holdover``, ``top_decoy_lock_loss``, ``top_decoy_fsync_relock``,
+       ``top_decoy_fsync_figure``, ``top_decoy_fsync_commit``
+   * - DC3
+     - ``top_decoy_run_idle_sweep``, ``top_decoy_run_stop_idle``, and
+       ``top_run_idle_sweep`` with the counters off
+   * - DC4
+     - ``top_decoy_run_pulse``, ``top_decoy_run_stop``, ``top_decoy_run_end_irq``
+   * - DC5
+     - ``top_decoy_sift_commit``, ``top_decoy_fsync_commit``
+   * - DC6
+     - ``top_decoy_table_enable``
+
+Every other top-level test runs with the counters in their reset state,
+so the release and sifting tests show the stream unchanged with the
+counters disabled.
+
+In closed loop the record model places each record on the slot grid
 only within the tracking bound, so there the check applies the same
-rules to the records the host read, with sifting off, QUALIFY clear and
-the settings fixed for the run. Closed loop with QUALIFY set and a LEN
-commit in mid-window are not run at the top, because frame sync's model
-needs an ideal pilot grid and the record model keeps LEN fixed while
-RUN = 1.
+rules to the records the host read, with sifting off and the settings
+fixed for the run. Frame sync's verdicts do not show in the records, so
+the closed-loop run with QUALIFY set keeps frame sync off and expects
+no accepted frame. A closed-loop run accepted by frame sync is not run.
+A LEN commit in mid-window (part of DC2) is not run either, because the
+record model keeps LEN fixed while RUN = 1 and frame sync's model holds
+one FRAME_CFG per case. ``top_decoy_fsync_commit`` commits FRAME_CFG
+with its own value instead.
 
 Cover points
 ------------
