@@ -436,6 +436,11 @@ Features and tests
        and the window closed with the tracking windows accepted before it
      - none
      - ``top_decoy_fsync_commit``
+   * - Reset in mid-window twice with a DECOY_TBL_DATA read as the first access after it,
+       once held through the reset and once in the first cycle after it: served, and
+       DECOY_TBL_ADDR stepped to 1
+     - none
+     - ``top_decoy_reset_table``
    * - RUN = 0 pulses and a mid-frame stop with only DECOY_DONE enabled: ``irq`` rises 3
        cycles after the closing cycle that the model gives for each result
      - none

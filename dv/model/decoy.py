@@ -449,14 +449,26 @@ def segment_events(script):
     return events[start:]
 
 
-def table_history(events, committed_enable, written_enable):
+def reset_address(script):
+    """DECOY_TBL_ADDR at the start of the last segment: 1 when the testbench's first access
+    after that reset was a DECOY_TBL_DATA read, which is served because ENABLE is 0."""
+    access = False
+    address = 0
+    for event in script.events:
+        if event.kind == "decoy" and event.key == "reset_access":
+            access = bool(event.value)
+        elif event.kind == "reset":
+            address = 1 if access else 0
+    return address
+
+
+def table_history(events, committed_enable, written_enable, address=0):
     """Snapshots of the class table after every served DECOY_TBL_DATA write, as (lo, hi,
     table), and a check that every access is served or refused as the case expects.
     committed_enable(lo, hi): ENABLE committed for the records entering the unit then, None
     when it changes inside. written_enable(event): DECOY_CTRL.ENABLE as written then."""
     table = [0] * TABLE_DEPTH
     history = [(None, None, list(table))]
-    address = 0
     touched = [False] * (TABLE_DEPTH // ENTRIES_PER_WORD)
     for event in events:
         if event.kind == "write" and event.name == "DECOY_TBL_ADDR" and not event.error:
@@ -554,7 +566,7 @@ def _apply(case, expected, records, groups, script):
         if event.kind == "decoy_read" or event.kind == "write" and event.name == "DECOY_TBL_DATA":
             written_at[id(event)] = (current["DECOY_CTRL"] & 1, current["RUN"] & 1)
     history, touched = table_history(events, committed_enable,
-                                     lambda event: written_at[id(event)])
+                                     lambda event: written_at[id(event)], reset_address(script))
 
     def table_at(window):
         table = history[0][2]
@@ -754,7 +766,7 @@ def _apply_loop(case, expected, script):
                 raise ValueError("table access during the run")
             written_at[id(event)] = (current["DECOY_CTRL"] & 1, 0)
     history, touched = table_history(events, lambda lo, hi, written: written,
-                                     lambda event: written_at[id(event)])
+                                     lambda event: written_at[id(event)], reset_address(script))
     length = int(expected.meta["frame_length"])
     if not all(touched[:-(-length // ENTRIES_PER_WORD)]):
         raise ValueError("the table is not written below LEN")

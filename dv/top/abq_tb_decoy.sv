@@ -12,6 +12,8 @@ module abq_tb_decoy
   bit enabled = 0;
   int poll_interval = 16;
   bit irq_log = 0;
+  // Make the access in the first cycle after each reset a DECOY_TBL_DATA read
+  bit reset_access = 0;
 
   bit busy = 0;
   longint last_poll = 0;
@@ -27,6 +29,7 @@ module abq_tb_decoy
       "enable": enabled = value != 0;
       "poll_interval": poll_interval = int'(value);
       "irq_log": irq_log = value != 0;
+      "reset_access": reset_access = value != 0;
       "read": read_result(value != 0, "script");
       "sweep": sweep(int'(value));
       default: abq_tb_pkg::fail($sformatf("unknown decoy key %s", key));

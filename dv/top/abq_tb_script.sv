@@ -138,15 +138,17 @@ module abq_tb_script
   task automatic pulse_reset(input int cycles);
     logic [31:0] data;
     logic error;
+    logic [APB_ADDR_W-1:0] address;
     bit held;
     held = resets % 2 == 1;
+    address = u_decoy.reset_access ? REG_DECOY_TBL_DATA : REG_ID;
     resets++;
     u_apb.acquire();
     if (abq_tb_pkg::cycle >= 0) begin
       abq_tb_pkg::seen($sformatf("event reset %0d %0d", abq_tb_pkg::cycle, cycles));
     end
     rst_n <= 1'b0;
-    if (held) u_apb.setup_phase(1'b0, REG_ID, '0, 4'h0);
+    if (held) u_apb.setup_phase(1'b0, address, '0, 4'h0);
     for (int i = 0; i < cycles; i++) begin
       @(posedge clk);
       if (i == 0) begin
@@ -159,11 +161,13 @@ module abq_tb_script
       end
     end
     rst_n <= 1'b1;
-    if (held) u_apb.complete(1'b0, REG_ID, '0, 4'h0, 1'b1, data, error);
-    else u_apb.transfer(1'b0, REG_ID, '0, 4'h0, data, error);
-    if (error !== 1'b0 || data !== ID_VALUE) begin
+    if (held) u_apb.complete(1'b0, address, '0, 4'h0, 1'b1, data, error);
+    else u_apb.transfer(1'b0, address, '0, 4'h0, data, error);
+    // The table keeps what the RAM kept, so only the ID read has a known value
+    if (error !== 1'b0 || (address == REG_ID && data !== ID_VALUE)) begin
       abq_tb_pkg::fail($sformatf(
-                       "ID read %s gave 0x%08h, error %b",
+                       "%s read %s gave 0x%08h, error %b",
+                       address == REG_ID ? "ID" : "DECOY_TBL_DATA",
                        held ? "held through reset" : "after reset",
                        data,
                        error
