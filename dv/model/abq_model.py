@@ -132,7 +132,8 @@ def generate(case_path, out_dir):
     if sifting.wanted(case, script):
         result = sifting.apply(expected, script)
         expected.meta["reg_expect"] = sifting.count_reads(result, script, expected.segment)
-        groups = result.groups
+        # Extensions that check the stream themselves return no result
+        groups = result.groups if result is not None else []
     if decoy.wanted(case, script):
         decoy.apply(case, expected, records, groups, script)
 
