@@ -45,7 +45,7 @@
 /* Interrupt causes, in IRQ_CAUSE (write 1 to clear) and IRQ_MASK */
 #define ABQ_IRQ_CAUSE 0x010u
 #define ABQ_IRQ_MASK 0x014u
-#define ABQ_IRQ_CAUSE_ALL_MASK 0x0001FFFFu
+#define ABQ_IRQ_CAUSE_ALL_MASK 0x0007FFFFu
 #define ABQ_IRQ_CAUSE_RING_SHIFT 0u
 #define ABQ_IRQ_CAUSE_RING_MASK 0x00000001u
 #define ABQ_IRQ_CAUSE_DMA_ERROR_SHIFT 1u
@@ -80,6 +80,10 @@
 #define ABQ_IRQ_CAUSE_HIST_DROP_MASK 0x00008000u
 #define ABQ_IRQ_CAUSE_GATE_LATE_SHIFT 16u
 #define ABQ_IRQ_CAUSE_GATE_LATE_MASK 0x00010000u
+#define ABQ_IRQ_CAUSE_DECOY_DONE_SHIFT 17u
+#define ABQ_IRQ_CAUSE_DECOY_DONE_MASK 0x00020000u
+#define ABQ_IRQ_CAUSE_DECOY_OVERRUN_SHIFT 18u
+#define ABQ_IRQ_CAUSE_DECOY_OVERRUN_MASK 0x00040000u
 
 /* Inputs and time base */
 #define ABQ_CH_EN 0x018u
@@ -439,10 +443,11 @@
 #define ABQ_GATE_WIDTH_SHIFT 0u
 #define ABQ_GATE_WIDTH_MASK 0x0000FFFFu
 
-/* Gates emitted, held off and dropped per data input in the last snapshot's interval, saturating */
+/* Gates emitted, held off, dropped and skipped after a change, per data input in the last snapshot's interval, saturating */
 #define ABQ_GATE_GATES(i) (0x860u + 4u * (unsigned)(i))
 #define ABQ_GATE_HELD(i) (0x880u + 4u * (unsigned)(i))
 #define ABQ_GATE_LATE(i) (0x8A0u + 4u * (unsigned)(i))
+#define ABQ_GATE_SKIPPED(i) (0x8C0u + 4u * (unsigned)(i))
 
 /* Sifting (all but SIFT_STAT and the counts are taken at a frame start) */
 #define ABQ_SIFT_CTRL 0x900u
@@ -499,6 +504,44 @@
 #define ABQ_SIFT_INCONCLUSIVE ABQ_SIFT_COUNT(8)
 #define ABQ_SIFT_MODE_DROP ABQ_SIFT_COUNT(9)
 #define ABQ_SIFT_WORDS ABQ_SIFT_COUNT(10)
+
+/* Decoy-state counters (DECOY_CTRL and DECOY_CFG are taken at a frame start) */
+#define ABQ_DECOY_CTRL 0xA00u
+#define ABQ_DECOY_CTRL_ENABLE_SHIFT 0u
+#define ABQ_DECOY_CTRL_ENABLE_MASK 0x00000001u
+#define ABQ_DECOY_CTRL_QUALIFY_SHIFT 1u
+#define ABQ_DECOY_CTRL_QUALIFY_MASK 0x00000002u
+#define ABQ_DECOY_CFG 0xA04u
+#define ABQ_DECOY_CFG_FRAMES_SHIFT 0u
+#define ABQ_DECOY_CFG_FRAMES_MASK 0x0000FFFFu
+#define ABQ_DECOY_STAT 0xA08u
+#define ABQ_DECOY_STAT_HELD_SHIFT 0u
+#define ABQ_DECOY_STAT_HELD_MASK 0x00000001u
+#define ABQ_DECOY_STAT_OPEN_SHIFT 1u
+#define ABQ_DECOY_STAT_OPEN_MASK 0x00000002u
+#define ABQ_DECOY_STAT_COUNTING_SHIFT 2u
+#define ABQ_DECOY_STAT_COUNTING_MASK 0x00000004u
+#define ABQ_DECOY_RELEASE 0xA0Cu
+#define ABQ_DECOY_RELEASE_RELEASE_MASK 0x00000001u
+#define ABQ_DECOY_TBL_ADDR 0xA10u
+#define ABQ_DECOY_TBL_ADDR_ADDR_SHIFT 0u
+#define ABQ_DECOY_TBL_ADDR_ADDR_MASK 0x00000FFFu
+#define ABQ_DECOY_TBL_DATA 0xA14u
+#define ABQ_DECOY_TBL_ENTRY_SHIFT(j) (2u * (unsigned)(j)) /* entry 16 x ADDR + j */
+#define ABQ_DECOY_TBL_ENTRY_MASK(j) (0x3u << ABQ_DECOY_TBL_ENTRY_SHIFT(j))
+#define ABQ_DECOY_TBL_WORDS 4096u
+#define ABQ_DECOY_FRAMES 0xA18u
+#define ABQ_DECOY_FIRST_LO 0xA1Cu
+#define ABQ_DECOY_FIRST_HI 0xA20u
+#define ABQ_DECOY_FIRST_HI_MASK 0x0000FFFFu
+#define ABQ_DECOY_OVERRUN 0xA24u
+#define ABQ_DECOY_COUNT(n) (0xA40u + 4u * (unsigned)(n))
+#define ABQ_DECOY_COUNTS 17u
+#define ABQ_DECOY_DETECT(c) ABQ_DECOY_COUNT(c) /* class c = 0..3 */
+#define ABQ_DECOY_EVENT_B0(c) ABQ_DECOY_COUNT(4u + (unsigned)(c))
+#define ABQ_DECOY_EVENT_B1(c) ABQ_DECOY_COUNT(8u + (unsigned)(c))
+#define ABQ_DECOY_MULTI(c) ABQ_DECOY_COUNT(12u + (unsigned)(c))
+#define ABQ_DECOY_UNCOVERED ABQ_DECOY_COUNT(16)
 
 /* Sifted word in the ring (64 bits, code 13); event n = 0..3 */
 #define ABQ_REC_CODE_SHIFT 60u
