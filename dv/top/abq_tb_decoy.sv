@@ -150,7 +150,8 @@ module abq_tb_decoy
       u_apb.release_bus();
       check_error(error, "DECOY_RELEASE");
       if (irq_rise <= rises[1] + period / 2) begin
-        next_rise(rises[2]);
+        // C's rise may come in the very cycle the release ends, so look past B's
+        next_rise_after(rises[1] + period / 2, rises[2]);
         if (rises[2] < 0) return;
       end else begin
         rises[2] = irq_rise;
@@ -172,10 +173,14 @@ module abq_tb_decoy
   endfunction
 
   task automatic next_rise(output longint cycle);
+    next_rise_after(abq_tb_pkg::cycle, cycle);
+  endtask
+
+  task automatic next_rise_after(input longint after, output longint cycle);
     longint start;
     start = abq_tb_pkg::cycle;
-    while (!rise_seen(start) && abq_tb_pkg::cycle - start < 200000) @(posedge clk);
-    if (!rise_seen(start)) begin
+    while (!rise_seen(after) && abq_tb_pkg::cycle - start < 200000) @(posedge clk);
+    if (!rise_seen(after)) begin
       abq_tb_pkg::fail("decoy sweep: no window closed");
       cycle = -1;
     end else begin
