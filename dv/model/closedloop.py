@@ -176,6 +176,8 @@ def build_loop(case, delays, hits, segment, counts, events, dead_time_drops, exp
     for key in ("lock_limit_us",):
         if key in loop:
             meta[key] = loop[key]
+    if loop.get("lose_lock"):
+        meta["lose_lock"] = 1
 
     expected.items = []
     expected.loop_rows = rows

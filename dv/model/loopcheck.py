@@ -13,6 +13,7 @@ STATE_OPEN_LOOP = 1
 STATE_PULL_IN = 3
 STATE_LOCKED = 4
 STATE_HOLDOVER = 5
+STATE_COAST = 6
 
 # Pilot periods around a missing pilot in which records may carry the unlocked flag: the
 # decision comes half a period late and two good pilots resume LOCKED
@@ -164,6 +165,26 @@ def check_loop(out_dir, meta, seen, regs, events, invariant_problems):
                 seen[index + 1] >> 60 == CODE_FRAME and (seen[index + 1] >> 59) & 1):
             start_positions.append(index)
             start_states.append((seen[index + 1] >> 56) & 7)
+    # A case that loses lock in a dropout runs from the first COAST frame start to the next
+    # LOCKED one in COAST and PULL_IN, where records are flagged and off the tracked grid
+    lost = []
+    if "lose_lock" in meta and lock_cycle is not None:
+        begin = None
+        for position, state in zip(start_positions, start_states):
+            if begin is None and state == STATE_COAST:
+                begin = position
+            elif begin is not None and state == STATE_LOCKED:
+                lost.append((begin, position))
+                begin = None
+        if begin is not None:
+            lost.append((begin, len(seen)))
+        figures.append("lock_lost_spans %s" % " ".join("%d..%d" % span for span in lost))
+        if not lost:
+            failures.append("the case loses lock, but no frame start shows COAST after lock")
+
+    def in_lost(index):
+        return any(first <= index <= last for first, last in lost)
+
     pre_lock = {STATE_OPEN_LOOP: 0, STATE_PULL_IN: 0}
     trace = []
     flag_failures = []
@@ -198,6 +219,17 @@ def check_loop(out_dir, meta, seen, regs, events, invariant_problems):
                     if seen_fields["unlocked"] != wanted:
                         flag_failures.append("%s: unlocked flag %d inside a frame of servo "
                                              "state %d" % (where, seen_fields["unlocked"], before))
+            continue
+
+        if in_lost(seen_index):
+            # Between two frame starts of COAST or PULL_IN every record is flagged
+            slot = bisect.bisect_left(start_positions, seen_index)
+            if 0 < slot < len(start_positions):
+                before, after = start_states[slot - 1], start_states[slot]
+                if before == after and before in (STATE_COAST, STATE_PULL_IN) and \
+                        not seen_fields["unlocked"]:
+                    flag_failures.append("%s: no unlocked flag in a frame of servo state %d" %
+                                         (where, before))
             continue
 
         # Position on the grid, aligned once to whole pilot periods
@@ -284,6 +316,8 @@ def check_loop(out_dir, meta, seen, regs, events, invariant_problems):
         if lock_cycle is None or not later or later[0]["port"] < lock_cycle + LOCK_SETTLE_CYCLES:
             continue
         starts += 1
+        if in_lost(index + 1) and state in (STATE_COAST, STATE_PULL_IN):
+            continue
         if state not in (STATE_LOCKED, STATE_HOLDOVER):
             failures.append("seen word %d: servo state %d after lock" % (index + 1, state))
         dco = (second >> 32) & 0xFFFFFF
