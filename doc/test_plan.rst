@@ -416,7 +416,8 @@ Features and tests
    * - ENABLE cleared and set at RUN = 1, each taken at the next frame start
      - none
      - ``top_decoy_enable_toggle``
-   * - RUN = 0 in mid-frame twice: the partial frame discarded, the window closed and delivered
+   * - RUN = 0 in mid-frame twice: the partial frame discarded, the window closed and
+       delivered, each run marked for the host by RING_WR and FRAME_NUM_LO
      - none
      - ``top_decoy_run_stop``
    * - RUN = 0 pulses of two writes and of 100 cycles inside frames
@@ -470,7 +471,9 @@ Features and tests
    * - RUN = 0 in mid-word with the counters on at LEN 65,536, IDLE and BUSY read back to back (no window completes)
      - none
      - ``top_decoy_run_stop_idle``
-   * - Closed loop after an acquisition, a 200 us pilot dropout bridged in holdover, and the same dropout with HOLDOVER_PILOTS 256, which loses lock (826,800 cycles each)
+   * - Closed loop after an acquisition, a 200 us pilot dropout bridged in holdover, and the
+       same dropout with HOLDOVER_PILOTS 256, which loses lock and runs in COAST and
+       PULL_IN until it locks again (826,800 cycles each)
      - none
      - ``top_decoy_holdover``, ``top_decoy_lock_loss``
    * - Closed loop after an acquisition with QUALIFY set and frame sync off: whole frames
@@ -654,7 +657,11 @@ counters disabled.
 In closed loop the record model places each record on the slot grid
 only within the tracking bound, so there the check applies the same
 rules to the records the host read, with sifting off and the settings
-fixed for the run. Frame sync's verdicts do not show in the records, so
+fixed for the run. The records are held to the tracked grid only while
+the servo is locked or in holdover, so in a case that loses lock the
+records from the first COAST frame start to the next LOCKED one must
+carry the unlocked flag and are left out of the tracking figures.
+Frame sync's verdicts do not show in the records, so
 the closed-loop run with QUALIFY set keeps frame sync off and expects
 no accepted frame. A closed-loop run accepted by frame sync is not run.
 A LEN commit in mid-window (part of DC2) is not run either, because the
