@@ -410,6 +410,10 @@ Features and tests
    * - Windows of one frame, then FRAMES = 7 committed at RUN = 1
      - none
      - ``top_decoy_windows``
+   * - Windows of FRAMES = 0, which acts as 1, then FRAMES = 65,535 committed at RUN = 1,
+       closed by the end of the run with 25 frames
+     - none
+     - ``top_decoy_frames_limits``
    * - LEN 4,096 with class 3 written above LEN and classes 0 to 2 below it
      - none
      - ``top_decoy_len_short``
