@@ -413,6 +413,105 @@ Features and tests
        its registers written
      - ``sift_reset_mid``, ``sift_disabled``, ``csr_sift``
      - ``top_sift_reset``, ``top_sift_disabled``
+   * - A random class table over the four classes, sifting on, windows of four whole frames
+     - none
+     - ``top_decoy_random_table``
+   * - Windows of one frame, then FRAMES = 7 committed at RUN = 1
+     - none
+     - ``top_decoy_windows``
+   * - Windows of FRAMES = 0, which acts as 1, then FRAMES = 65,535 committed at RUN = 1,
+       closed by the end of the run with 25 frames
+     - none
+     - ``top_decoy_frames_limits``
+   * - LEN 4,096 with class 3 written above LEN and classes 0 to 2 below it
+     - none
+     - ``top_decoy_len_short``
+   * - ENABLE cleared and set at RUN = 1, each taken at the next frame start
+     - none
+     - ``top_decoy_enable_toggle``
+   * - RUN = 0 in mid-frame twice: the partial frame discarded, the window closed and
+       delivered, each run marked for the host by RING_WR and FRAME_NUM_LO
+     - none
+     - ``top_decoy_run_stop``
+   * - RUN = 0 pulses of two writes and of 100 cycles inside frames
+     - none
+     - ``top_decoy_run_pulse``
+   * - Offsets armed at RUN = 1 (+1, -1 and a jump): the realigned frames discarded, the window closed
+     - none
+     - ``top_decoy_slip``
+   * - RESTART at RUN = 1 in open loop inside a window, with uncovered records after it
+     - none
+     - ``top_decoy_restart``
+   * - Frame sync with QUALIFY set: +1 and -1 marker steps, a RESTART in a pilot dropout, lock lost and regained, bad and slipping windows discarded
+     - none
+     - ``top_decoy_fsync_relock``
+   * - The same run with QUALIFY clear, every whole frame accepted on its own
+     - none
+     - ``top_decoy_fsync_relock_clear``
+   * - A one-slot marker step at the figure light with the reset FS_TRACK and QUALIFY set (565,000 cycles)
+     - none
+     - ``top_decoy_fsync_figure``
+   * - SIFT_MAP, SIFT_CTRL.ENABLE and GATE_CFG committed in mid-window, each closing it
+     - none
+     - ``top_decoy_sift_commit``
+   * - Sixteen table words rewritten at RUN = 1 at 320 M detections/s and ENABLE written in the next access
+     - none
+     - ``top_decoy_table_enable``
+   * - A result left held: later windows lost and counted in DECOY_OVERRUN, released by RELEASE and by the reader
+     - none
+     - ``top_decoy_overrun``
+   * - One release aimed at each cycle from 3 before to 3 after a window's closing cycle, in 14 rounds
+     - none
+     - ``top_decoy_release_close``
+   * - Table access refused while ENABLE is set or COUNTING reads 1, ADDR held, and words read back while disabled
+     - none
+     - ``top_decoy_table_access``
+   * - SIFT_CTRL.ENABLE clear with sift modes mapped: EVENT and MULTI zero, detections counted
+     - none
+     - ``top_decoy_sift_off``
+   * - Counts at 320 M detections/s for 2 ms with sifting on, LEN 65,536, the ring stream as without the counters (825,500 cycles)
+     - none
+     - ``top_decoy_throughput``
+   * - A bus error and a full ring with the counters on: counts as the slot map's records give them
+     - none
+     - ``top_decoy_bus_error``, ``top_decoy_ring_full``
+   * - Reset in mid-window twice, with a transfer held through it and an ID read in the first cycle after it, then the reset values
+     - none
+     - ``top_decoy_reset``
+   * - Counters from random initial state
+     - none
+     - ``top_decoy_random_init``
+   * - RUN = 0 in mid-word with the counters on at LEN 65,536, IDLE and BUSY read back to back (no window completes)
+     - none
+     - ``top_decoy_run_stop_idle``
+   * - Closed loop after an acquisition, a 200 us pilot dropout bridged in holdover, and the
+       same dropout with HOLDOVER_PILOTS 256, which loses lock and runs in COAST and
+       PULL_IN until it locks again (826,800 cycles each)
+     - none
+     - ``top_decoy_holdover``, ``top_decoy_lock_loss``
+   * - Closed loop after an acquisition with QUALIFY set and frame sync off: whole frames
+       but no accepted frame, no result and DECOY_OVERRUN 0 (712,500 cycles)
+     - none
+     - ``top_decoy_loop_qualify``
+   * - The RUN = 0 sweep of ``top_run_idle_sweep`` with the counters on at LEN 65,536:
+       raw, with an empty sifting unit and with a group open, every record written before
+       IDLE and no result, since no run holds a frame start
+     - none
+     - ``top_decoy_run_idle_sweep``
+   * - FRAME_CFG written again with its value, then FRAMES changed, each in mid-window
+       with QUALIFY set and frame sync locked: the tracking window in progress discarded
+       and the window closed with the tracking windows accepted before it
+     - none
+     - ``top_decoy_fsync_commit``
+   * - Reset in mid-window twice with a DECOY_TBL_DATA read as the first access after it,
+       once held through the reset and once in the first cycle after it: served, and
+       DECOY_TBL_ADDR stepped to 1
+     - none
+     - ``top_decoy_reset_table``
+   * - RUN = 0 pulses and a mid-frame stop with only DECOY_DONE enabled: ``irq`` rises 3
+       cycles after the closing cycle that the model gives for each result
+     - none
+     - ``top_decoy_run_end_irq``
    * - Three runs that start in mid-frame, one of them inside a single frame with no frame
        start, decoded as the host does: RING_WR read before each RUN = 1 marks the run, its
        first words wait for its first frame start, and FRAME_NUM_LO read after RUN = 0 gives
@@ -439,37 +538,39 @@ Features and tests
        and the run state leave the unit exactly two cycles later, with
        class 0
      - ``decoy_passthrough``
-     - the verifiers' top-level tests
+     - ``top_decoy_enable_toggle``, ``top_decoy_run_stop_idle``
    * - Class table: reads back 300 random words across both banks, a
        write answered one cycle after its request, the last write right
        before an enabled frame seen by every lookup of it on both lanes
      - ``decoy_table``
-     - the verifiers' top-level tests
+     - ``top_decoy_table_access``, ``top_decoy_table_enable``,
+       ``top_decoy_len_short``
    * - Windows of one, three and four frames, FRAMES 0 acting as 1, a
        change of FRAMES and another commit closing a window
      - ``decoy_frames``
-     - the verifiers' top-level tests
+     - ``top_decoy_windows``, ``top_decoy_sift_commit``
    * - Every discard reason with QUALIFY clear: realign, epoch restart,
        an unlocked record, an unlocked opening and closing frame start,
        ENABLE off, an uncovered record, and the end of the run
      - ``decoy_discards``, ``decoy_run_pulse``
-     - the verifiers' top-level tests
+     - ``top_decoy_slip``, ``top_decoy_restart``, ``top_decoy_run_stop``,
+       ``top_decoy_run_pulse``
    * - Qualification: good, bad and misaligned verdicts, a missing
        verdict, a discard and a commit inside a tracking window, one at
        its edge, 260 frames with no verdict and the 256th frame's
        discard, QUALIFY cleared by a commit in mid-run
      - ``decoy_qualify``
-     - the verifiers' top-level tests
+     - ``top_decoy_fsync_relock``, ``top_decoy_fsync_figure``
    * - The specification's worked examples: a slip in the second of three
        frames, with QUALIFY clear and set, and a RUN = 0 pulse inside a
        frame, runs with no frame start and records ahead of the first
      - ``decoy_slip_example``, ``decoy_run_pulse``
-     - the verifiers' top-level tests
+     - ``top_decoy_slip``, ``top_decoy_run_pulse``
    * - Held results: overruns while a result is held, a release in the
        closing cycle, a release one cycle late, a release with nothing
        held, and the closing and result cycles of the specification
      - ``decoy_overrun``, ``decoy_release_timing``
-     - the verifiers' top-level tests
+     - ``top_decoy_overrun``, ``top_decoy_release_close``
    * - Per-frame count limit in detections and in groups, and window
        counts saturating, at 4-bit frame counts and 8-bit results
      - ``decoy_limits``, ``decoy_random_narrow``
@@ -477,19 +578,20 @@ Features and tests
    * - Reset in mid-window with a table read in the first cycle after it:
        the table kept, every result register and the window cleared
      - ``decoy_reset_mid``
-     - the verifiers' top-level tests
+     - ``top_decoy_reset``
    * - Random runs of frames with random flags, settings, commits and
        verdicts, one run in six with no release, and from random initial
        state
      - ``decoy_random*``
-     - the verifiers' top-level tests
+     - ``top_decoy_random_table``, ``top_decoy_random_init``
    * - Decoy registers: reset values, every writable bit reaching the
        slot map, read-only status and results, DECOY_TBL_DATA refused
        while ENABLE is written or COUNTING reads 1 and otherwise stepping
        ADDR, and the two interrupt causes
      - ``csr_reset_values``, ``csr_access``, ``csr_decode``, ``csr_irq``,
        ``csr_random*``
-     - the verifiers' top-level tests
+     - ``top_decoy_random_init``, ``top_decoy_reset``, ``top_decoy_table_access``,
+       ``top_decoy_overrun``, ``top_decoy_release_close``
 
 The specification places a commit, a snapshot's take and the fall of RUN in a cycle
 inside the block, and it does not say how many cycles these lie from a port cycle. The
@@ -521,6 +623,64 @@ delay lines of uniform taps spanning 1.006 periods and the ideal skews,
 so the linear tables put a photon within a few picoseconds of its true
 time and the slot phases of the sources' pulses stay where the case puts
 them.
+
+The decoy tests apply the rules of the specification to the model's
+records and closed groups in dv/model/decoy.py. The model finds every
+whole frame, accepts frames alone or by frame sync's tracking windows,
+closes the windows and loads or loses each result against the releases.
+The testbench reads every held result through the registers, logs it
+and releases it, and the check compares the 17 counts, FRAMES, FIRST and
+DECOY_OVERRUN of each result with the model's. The stream is checked
+word for word as in the sifting tests. The release sweep places each
+release against the closing cycle that the interrupt gives (3 cycles
+before ``irq`` rises) and fails if no round releases in the closing
+cycle itself. Results read before the last reset are not checked. In
+``top_decoy_run_end_irq`` only DECOY_DONE drives ``irq``, the reader
+clears the cause with each release, and every rise must fall 3 cycles
+after the model's closing cycle, which spans the record path's latency
+range.
+
+The review findings are covered as follows.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 10 90
+
+   * - Row
+     - Tests
+   * - DC1
+     - ``top_decoy_fsync_relock`` (RESTART with QUALIFY set), ``top_decoy_restart``
+   * - DC2
+     - ``top_decoy_holdover``, ``top_decoy_lock_loss``, ``top_decoy_fsync_relock``,
+       ``top_decoy_fsync_figure``, ``top_decoy_fsync_commit``
+   * - DC3
+     - ``top_decoy_run_idle_sweep``, ``top_decoy_run_stop_idle``, and
+       ``top_run_idle_sweep`` with the counters off
+   * - DC4
+     - ``top_decoy_run_pulse``, ``top_decoy_run_stop``, ``top_decoy_run_end_irq``
+   * - DC5
+     - ``top_decoy_sift_commit``, ``top_decoy_fsync_commit``
+   * - DC6
+     - ``top_decoy_table_enable``
+
+Every other top-level test runs with the counters in their reset state,
+so the release and sifting tests show the stream unchanged with the
+counters disabled.
+
+In closed loop the record model places each record on the slot grid
+only within the tracking bound, so there the check applies the same
+rules to the records the host read, with sifting off and the settings
+fixed for the run. The records are held to the tracked grid only while
+the servo is locked or in holdover, so in a case that loses lock the
+records from the first COAST frame start to the next LOCKED one must
+carry the unlocked flag and are left out of the tracking figures.
+Frame sync's verdicts do not show in the records, so
+the closed-loop run with QUALIFY set keeps frame sync off and expects
+no accepted frame. A closed-loop run accepted by frame sync is not run.
+A LEN commit in mid-window (part of DC2) is not run either, because the
+record model keeps LEN fixed while RUN = 1 and frame sync's model holds
+one FRAME_CFG per case. ``top_decoy_fsync_commit`` commits FRAME_CFG
+with its own value instead.
 
 Cover points
 ------------
