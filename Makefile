@@ -120,7 +120,7 @@ synth: check-filelist
 
 # Layout is taken unit by unit, smallest first, since the whole block is far
 # past what the flow lays out in one piece.
-PNR_UNITS ?= abq_timebase abq_tdc_fe abq_csr abq_slot_map abq_dma abq_servo abq_stats abq_gate_gen \
+PNR_UNITS ?= abq_timebase abq_tdc_fe abq_csr abq_decoy abq_slot_map abq_dma abq_servo abq_stats abq_gate_gen \
   abq_sift abq_frame_sync abq_merge abq_pilot_acq abq_tdc_cal
 EQUIV_UNITS ?= $(PNR_UNITS)
 
