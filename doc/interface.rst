@@ -745,8 +745,9 @@ them and every earlier record the old ones. While RUN = 0 the values
 are taken at once.
 
 The slot map also notes that a commit took a write. Every write to
-FRAME_CFG, GATE_CFG, AP_WINDOW or a shadowed SIFT register with at least
-one byte strobe set counts, also one that writes the value already held.
+FRAME_CFG, GATE_CFG, AP_WINDOW, a shadowed SIFT register, DECOY_CTRL or
+DECOY_CFG with at least one byte strobe set counts, also one that writes
+the value already held.
 The frame start whose commit takes such a write is marked as a change
 of settings, and so is the first frame start after an epoch restart
 (SERVO_CTRL.RESTART or an acquisition hand-off) as a new epoch series.
