@@ -604,8 +604,8 @@ architecture, the sifting and decoy plans and the specification's
 sections on commits, frame offsets, RUN and sifting. Each finding was
 checked against the plan and the plan was changed as stated. The tests
 named here are the unit tests of the decoy counters. The top-level
-tests that must also cover each row are written from the specification
-by the verifiers and are not listed yet.
+tests that cover each row, written from the specification against the
+reference model, are listed by row in the test plan.
 
 .. list-table::
    :header-rows: 1
