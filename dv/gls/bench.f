@@ -4,6 +4,7 @@
 ../top/abq_tb_apb.sv
 ../top/abq_tb_axi_mem.sv
 ../top/abq_tb_host.sv
+../top/abq_tb_decoy.sv
 ../top/abq_tb_dco.sv
 ../top/abq_tb_script.sv
 ../top/tb_abq_top.sv
