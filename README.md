@@ -266,17 +266,18 @@ an inverted output, and setup slack fell in most units (abq_dma from
 - UNCOVERED reads 0 in every decoy result, because an uncovered record
   carries the unlocked flag and so makes its frame not whole. The count
   is kept as the plan asks.
-- The one layout of abq_decoy so far (`make pnr-unit UNIT=abq_decoy`)
-  ran on the RTL before its status outputs were registered and missed
-  setup at the slow corner on two paths straight from the input port
-  to the register file's side, by 53.1 ps from the run state to the
-  busy output and by 42.1 ps from the committed ENABLE to COUNTING
-  (hold +12.7 ps, no DRC). The register file now takes COUNTING and the
-  run state from the slot map's output flops and only the run state
-  inside from the unit's own flops, so no path crosses the unit. It has
-  not been laid out or proved equivalent again. The lookup
-  address still goes from the input port straight to the macros,
-  inside the input budget.
+- abq_decoy's first layout, before its status went to the register
+  file by flops, missed setup at the slow corner on two paths straight
+  from the input port to the register file's side, by 53.1 ps from the
+  run state to the busy output and by 42.1 ps from the committed ENABLE
+  to COUNTING. The register file now takes COUNTING and the run state
+  from the slot map's output flops and only the run state inside from
+  the unit's own flops. The unit's layout then meets, with 18,655 cells,
+  worst setup +286.5 ps, worst hold +16.4 ps, every net routed and no
+  DRC (`make pnr-unit UNIT=abq_decoy`), and it is proved equal to its
+  RTL (`make equiv-unit UNIT=abq_decoy`). It is not yet in the layout
+  table above, and the lookup address still goes from the input port
+  straight to the macros, inside the input budget.
 - The decoy judge takes each frame 8 cycles after its closing frame
   start, which assumes that the sifting unit's tap marks a frame start
   3 cycles after the decoy unit sends it and that frame sync's verdict
