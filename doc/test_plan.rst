@@ -775,9 +775,12 @@ as hit when any test of the set hits it.
      - records passed straight through and held back in the pipeline
      - ``sift_disabled``, ``sift_kinds``, ``top_sift_commit``
    * - ``tap_cg`` (abq_sift)
-     - a group of each outcome (event, squashed, dropped) on each tap
-       lane, a group closed by a frame start and by the end of a run,
-       and a frame start and an end of run passed straight through
+     - a group of each outcome (event, squashed, dropped) on the first
+       tap lane and an event on the second, a group closed by a frame
+       start and by the end of a run, and a frame start and an end of run
+       passed straight through. The second of two groups closed in one
+       cycle was opened by the first lane's record of that cycle, so it is
+       always a single click and has no squashed or dropped bin
      - ``sift_multi_drop``, ``sift_multi_squash``, ``sift_frames``,
        ``sift_run_stop``
    * - ``frame_cg`` (abq_decoy)
@@ -788,8 +791,12 @@ as hit when any test of the set hits it.
      - ``decoy_discards``, ``decoy_limits``, ``decoy_random*``
    * - ``judge_cg`` (abq_decoy)
      - a whole frame alone or tracked, a full stretch, a verdict in hand,
-       each outcome (kept, discarded, added, added and closed) crossed
-       with QUALIFY, and a reconfig mark
+       each outcome (kept, discarded, added, added and closed) with QUALIFY
+       set and added or added and closed with QUALIFY clear, and a reconfig
+       mark. A whole frame with QUALIFY clear is never kept, and it is
+       discarded only after a stretch that no change mark ended, which the
+       slot map never sends, since every QUALIFY change comes with the mark;
+       the judge's proof takes that discard with free inputs
      - ``decoy_qualify``, ``decoy_frames``, ``decoy_random*``
    * - ``result_cg`` (abq_decoy)
      - a window closed full or early, taken or lost, a release in the

@@ -63,11 +63,9 @@ module abq_sift_cover
       bins squashed = {TAP_CODE_SQUASHED};
       bins dropped = {TAP_CODE_DROPPED};
     }
-    cp_second: coverpoint second {
-      bins event_group = {TAP_CODE_EVENT};
-      bins squashed = {TAP_CODE_SQUASHED};
-      bins dropped = {TAP_CODE_DROPPED};
-    }
+    // The second of two groups closed in one cycle was opened by the first
+    // lane's record in that cycle, so it is always a single click
+    cp_second: coverpoint second {bins event_group = {TAP_CODE_EVENT};}
     cp_close: coverpoint {
       frame_start, run_end
     } iff (first >= 0) {
