@@ -161,8 +161,8 @@ coverage:
 	$(coverage_command)
 
 # The calibration alone needs 2^20 pilot edges, about 107 ms of simulated time.
-# The four runs of dv/top/long.list took 804 s, 287 s, 360 s and 347 s here,
-# two at a time beside other jobs.
+# The four runs of dv/top/long.list took 788 s, 179 s, 330 s and 272 s here,
+# four at a time.
 driver-sequence:
 	$(TEST_RUNNER) --out $(BUILD)/driver-sequence --jobs 1 --timeout 14400 --sim $(SIM) \
 	  dv/top/long.list
