@@ -1022,8 +1022,8 @@ cleared by writing 1. Bits not listed read 0 and ignore writes. PSTRB
 applies per byte, also to the W1C bits, and a command bit acts only when
 its byte strobe is set. An unmapped or misaligned address gets PSLVERR.
 PREADY is high in the first cycle in which PENABLE is high, so a
-transfer takes two cycles, except for TBL_DATA and DECOY_TBL_DATA,
-which wait for their tables, and RESID_DATA, which waits until the frozen histogram bank has
+transfer takes two cycles, except for TBL_DATA and a served
+DECOY_TBL_DATA access, which wait for their tables, and RESID_DATA, which waits until the frozen histogram bank has
 drained (see Statistics). A transfer that the requester holds through a
 reset is served
 after it with one wait state, so PREADY rises in the second cycle after
@@ -1507,8 +1507,10 @@ error state, and a write to its RESP bits is ignored.
      - DECOY_TBL_DATA
      - entries 16 ADDR to 16 ADDR + 15, entry 16 ADDR + j in bits
        2j+1:2j. A served access steps ADDR (4,095 wraps to 0). A write
-       takes all 32 bits whatever PSTRB. An access while ENABLE is set
-       or COUNTING reads 1 gets PSLVERR and changes nothing.
+       takes all 32 bits whatever PSTRB. An access gets PSLVERR and
+       changes nothing when, in its setup cycle, ENABLE as written is
+       set or was set in the cycle before, or COUNTING reads 1 (see
+       `Class table`_).
      -
    * - 0xA18
      - DECOY_FRAMES
@@ -2534,17 +2536,42 @@ access that is served steps ADDR by one, and 4,095 wraps to 0. The
 table is not reset, so firmware writes every entry below LEN before it
 sets ENABLE, and after a reset the contents are only what the RAM kept.
 
-A TBL_DATA access is served only while DECOY_CTRL.ENABLE as written is
-0 and no counted frame is open, which means that the ENABLE committed
-for the records now entering the unit is 0 (DECOY_STAT.COUNTING reads
-it). At any other time the access gets PSLVERR, the table is unchanged
-and ADDR does not step. The committed ENABLE outlasts the run, so after
-a run with ENABLE set COUNTING stays 1 until a write of ENABLE = 0 is
-taken, which happens at once while RUN = 0. A served access waits for the table: PREADY
+A TBL_DATA access is served only while no commit of ENABLE = 1 can
+reach the unit. The register file decides in the setup cycle of the
+transfer. The access is served when, in that cycle, DECOY_CTRL.ENABLE
+as written is 0 and was 0 in the cycle before, and DECOY_STAT.COUNTING
+reads 0. COUNTING is the ENABLE committed for the records now entering
+the unit. At any other time the access gets PSLVERR, the table is
+unchanged and ADDR does not step. A refused access does not wait, so
+PREADY and PSLVERR are high in the second cycle of the transfer, the
+first in which PENABLE is high.
+
+The cycle before the setup cycle counts because of the commit's delay.
+A commit of the slot map in cycle c takes ENABLE as written in cycle c,
+and COUNTING shows it from cycle c + 2. Take a write that clears ENABLE
+with its access cycle a. ENABLE as written reads 0 from cycle a + 1, a
+commit in cycle a still takes 1, and COUNTING shows that 1 from cycle
+a + 2. An access whose setup cycle is a + 1 is therefore refused, and
+one whose setup cycle is a + 2 or later is refused exactly when
+COUNTING reads 1 in it. With the three conditions met in the
+setup cycle, no commit can raise COUNTING while the access is on its
+way.
+
+The committed ENABLE outlasts the run, so after a run with ENABLE set
+COUNTING stays 1 until a commit takes ENABLE = 0, and while RUN = 0 a
+write of 0 is committed at once. A served access waits for the table: PREADY
 rises in the fourth cycle of the transfer, after both copies of the
 table are written or the read data is back. A table write therefore
 always lands before an ENABLE write that follows it. A write to
 DECOY_TBL_ADDR is taken at any time.
+
+For example, with ENABLE and COUNTING at 0, firmware writes ENABLE = 1
+with access cycle a1 and ENABLE = 0 right after it, with access cycle
+a0 = a1 + 2, and then starts a TBL_DATA access. A commit in any cycle from a1 + 1 to a0 takes
+ENABLE = 1, COUNTING then reads 1 from two cycles later until a later
+commit takes ENABLE = 0, and every TBL_DATA access until then is
+refused. Without such a commit only an access whose setup cycle is
+a0 + 1 is refused, and one starting in cycle a0 + 2 or later is served.
 
 While ENABLE is committed for a frame, every detection record of that
 frame gets the class of its slot in frame. In other frames no lookup is
@@ -2882,9 +2909,18 @@ Where requests meet
    * - a DECOY_RELEASE that acts in the cycle in which a window closes
      - the held result is freed and the closing window becomes the new
        result, with no overrun
-   * - a TBL_DATA access while DECOY_CTRL.ENABLE is set or
-       DECOY_STAT.COUNTING reads 1
-     - PSLVERR, the table and ADDR unchanged
+   * - a TBL_DATA access whose setup cycle finds DECOY_CTRL.ENABLE
+       as written set, in that cycle or the one before, or
+       DECOY_STAT.COUNTING at 1
+     - PSLVERR, with PREADY in the second cycle of the transfer, and
+       the table and ADDR unchanged
+   * - DECOY_CTRL written with ENABLE = 1 and then 0 within a few
+       cycles of the slot map's commit cycle, with a TBL_DATA access
+       right behind
+     - when the commit took ENABLE = 1, the access and every later one
+       is refused until a commit takes ENABLE = 0. Otherwise only an
+       access whose setup cycle directly follows the access cycle of
+       the write of 0 is refused.
    * - reset in mid-traffic
      - every outstanding AXI write is abandoned, records in flight are
        lost, and the tables are refilled with the linear table
