@@ -878,19 +878,19 @@ a lookup comes straight from the input port's slot bits, the macro
 answers in the next cycle, and the entry select and the class register
 fill the second stage. A register access writes both copies in one cycle
 or reads copy 0, and is acknowledged one cycle later. The register file
-refuses a TBL_DATA access at decode while ENABLE is written or the
-committed ENABLE at the unit's input is set. It reads that ENABLE from
-the slot map's output flop rather than through the unit, so that no
-path crosses the unit from its input port to the register file. With
-ENABLE as written 0 no commit can raise it while an access is on its
-way, so an access never meets a lookup. The table
-still gives lookups priority and holds an access back for a free cycle,
-and the checker's access_alone asserts that no access ever waits. One
-sequence could still meet a lookup: ENABLE written 1 and then 0 within
-a few cycles of a frame start, whose commit of 1 reaches the unit only
-after a TBL_DATA access right behind the second write was let through.
-The access then lands at most a few cycles into the counted frame, and
-access_alone fires. No test writes that sequence.
+refuses a TBL_DATA access at decode while ENABLE as written is set, or
+was set in the cycle before, or the committed ENABLE at the unit's input
+is set. It reads that ENABLE from the slot map's output flop rather than
+through the unit, so that no path crosses the unit from its input port
+to the register file. A commit takes ENABLE as written in its own cycle
+and shows at that flop two cycles later, so a commit of 1 in the access
+cycle of the write that clears ENABLE shows only one cycle after the
+register reads 0. The extra cycle of ENABLE covers exactly that commit,
+and with all three clear no commit can raise the flop while an access
+is on its way, so an access never meets a lookup. The table still gives
+lookups priority and holds an access back for a free cycle, and the
+checker's access_alone asserts that no access ever waits. The register
+file's checker states the refusal and the cycle of its answer.
 
 Counting is split in three, because the records of a frame and its
 groups complete at different times. The record side (abq_decoy_frame)

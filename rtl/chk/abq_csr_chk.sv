@@ -28,6 +28,11 @@ module abq_csr_chk #(
     input logic sift_run_seen,
     input logic dma_error,
 
+    // Decoy table window
+    input logic decoy_enable,
+    input logic decoy_counting,
+    input logic decoy_table_waiting,
+
     // Self-clearing commands
     input logic [PULSES-1:0] pulses
 );
@@ -74,6 +79,36 @@ module abq_csr_chk #(
   assert property (@(posedge clk) disable iff (!rst_n)
       !run && !dma_error && sift_run_seen |-> !dma_idle);
 
+  // DECOY_TBL_DATA is refused in the transfer's second cycle while ENABLE as
+  // written is set or was set in the cycle before, or COUNTING is set, and
+  // is otherwise served in its fourth cycle
+  logic decoy_enable_last;
+  logic decoy_table_setup;
+  logic decoy_table_refused;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      decoy_enable_last <= 1'b0;
+    end else begin
+      decoy_enable_last <= decoy_enable;
+    end
+  end
+
+  assign decoy_table_setup   = psel && !penable && paddr == abq_pkg::REG_DECOY_TBL_DATA;
+  assign decoy_table_refused = decoy_enable || decoy_enable_last || decoy_counting;
+
+  decoy_table_refusal :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      decoy_table_setup && decoy_table_refused |=> pready && pslverr);
+
+  decoy_table_service :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      decoy_table_setup && !decoy_table_refused |=> !pready ##1 !pready ##1 pready && !pslverr);
+
+  // No commit of ENABLE = 1 reaches the decoy counters under an access
+  decoy_table_not_counting :
+  assert property (@(posedge clk) disable iff (!rst_n) decoy_table_waiting |-> !decoy_counting);
+
   // Commands last one cycle
   for (genvar i = 0; i < PULSES; i++) begin : g_pulse
     pulse_one_cycle :
@@ -104,6 +139,9 @@ bind abq_csr abq_csr_chk #(
     .sift_busy(sift.busy),
     .sift_run_seen(sift.run_seen),
     .dma_error(dma.error),
+    .decoy_enable(slot.decoy.enable),
+    .decoy_counting(slot.decoy_enable),
+    .decoy_table_waiting(u_decoy.table_waiting),
     .pulses({
       tdc.preload_load,
       tdc.cal_start,

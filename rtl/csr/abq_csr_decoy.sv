@@ -2,10 +2,11 @@
 //
 // DECOY_CTRL and DECOY_CFG go to the slot map as written, with a pulse on
 // every write, and the slot map commits them with FRAME_CFG. A TBL_DATA
-// access is refused at decode while ENABLE is written or counting, the
-// ENABLE committed at the slot map's output, is set; otherwise it goes to
-// the unit as one request and ends when both copies are written or the
-// read data is back. ADDR steps only after an access the unit served.
+// access is refused at decode while ENABLE as written is set or was set in
+// the cycle before, or counting, the ENABLE committed at the slot map's
+// output, is set. Otherwise it goes to the unit as one request and ends
+// when both copies are written or the read data is back. ADDR steps only
+// after an access the unit served.
 module abq_csr_decoy (
     input logic clk,
     input logic rst_n,
@@ -47,6 +48,7 @@ module abq_csr_decoy (
 
   // Register fields
   logic enable;
+  logic enable_last;
   logic qualify;
   logic [DECOY_FRAMES_W-1:0] frames;
   logic [DECOY_WORD_ADDR_W-1:0] table_addr;
@@ -113,7 +115,19 @@ module abq_csr_decoy (
     end
   end
 
-  assign refused = table_data && (enable || counting);
+  // A commit of ENABLE = 1 in the access cycle of the write that clears it
+  // reaches counting only one cycle after enable falls, so we also refuse
+  // on the ENABLE of the cycle before. Nothing can then raise counting
+  // while the access is on its way.
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      enable_last <= DECOY_CFG_RESET.enable;
+    end else begin
+      enable_last <= enable;
+    end
+  end
+
+  assign refused = table_data && (enable || enable_last || counting);
   assign table_hit = table_data && !refused;
   assign error = hit && ((write && read_only) || refused);
   assign merged = (rdata & ~wmask) | (wdata & wmask);
