@@ -695,6 +695,22 @@ reference model, are listed by row in the test plan.
        other time gets PSLVERR.
      - ``decoy_table`` (the last write right before the enabled frame,
        every class checked on both lanes), checker ``access_alone``
+   * - DC7
+     - ENABLE written 1 and then 0 within a few cycles of a frame start,
+       with a DECOY_TBL_DATA access right behind. The access was decoded
+       while the commit of 1 was still on its way to the unit, so it was
+       served, and the table write landed a few cycles into a counted
+       frame, and access_alone fires on that.
+     - medium
+     - The register file also refuses the access when ENABLE as written
+       was set in the cycle before the setup cycle. A commit takes ENABLE
+       as written in its own cycle and shows in COUNTING two cycles
+       later, so that cycle covers every commit of 1 still on its way.
+       The specification states the rule and the cycle of the PSLVERR
+       answer.
+     - ``csr_decoy_commit``; checkers ``decoy_table_refusal``,
+       ``decoy_table_service``, ``decoy_table_not_counting`` and
+       ``access_alone``
 
 Found in testing
 ----------------

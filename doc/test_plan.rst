@@ -586,12 +586,26 @@ Features and tests
      - ``top_decoy_random_table``, ``top_decoy_random_init``
    * - Decoy registers: reset values, every writable bit reaching the
        slot map, read-only status and results, DECOY_TBL_DATA refused
-       while ENABLE is written or COUNTING reads 1 and otherwise stepping
-       ADDR, and the two interrupt causes
+       while ENABLE as written is set or was set in the cycle before or
+       COUNTING reads 1 and otherwise stepping ADDR, and the two
+       interrupt causes
      - ``csr_reset_values``, ``csr_access``, ``csr_decode``, ``csr_irq``,
        ``csr_random*``
      - ``top_decoy_random_init``, ``top_decoy_reset``, ``top_decoy_table_access``,
        ``top_decoy_overrun``, ``top_decoy_release_close``
+   * - DECOY_CTRL written with ENABLE = 1 and then 0, 0 to 2 cycles
+       apart, and a DECOY_TBL_DATA read or write 0 to 4 cycles behind,
+       with one commit of the bench's stand-in for the slot map at each
+       cycle from 2 before the first write's access cycle to 4 after the
+       second, or a commit in every cycle as while RUN = 0. Each access
+       gets PSLVERR with PREADY in its second cycle exactly when the
+       specification's rule refuses it, and PREADY in its fourth cycle
+       otherwise, with ADDR and the table checked and no served request
+       while COUNTING is 1. The register file's checker asserts the rule
+       (``decoy_table_refusal``, ``decoy_table_service``,
+       ``decoy_table_not_counting``)
+     - ``csr_decoy_commit``, ``csr_random*``
+     - none
 
 The specification places a commit, a snapshot's take and the fall of RUN in a cycle
 inside the block, and it does not say how many cycles these lie from a port cycle. The

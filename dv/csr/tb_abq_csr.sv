@@ -5,7 +5,8 @@
 // reset values, writable bits and access types, a mirror of every RW
 // register, and images of the status the bench drives. It answers the table
 // window itself, with random delays and the refusal rules of the table, and
-// the residual window of the stats unit from its own bin contents.
+// the residual window of the stats unit from its own bin contents. For the
+// decoy commit sweep it stands in for the slot map's commit of ENABLE.
 // +test=NAME runs one group (all by default), and +transfers=N sizes the
 // random mix.
 module tb_abq_csr;
@@ -96,6 +97,13 @@ module tb_abq_csr;
     forever #1 bench.clk = ~bench.clk;
   end
 
+  // Cycle count, read at falling edges to name the cycle in progress
+  initial bench.cycle = 0;
+
+  always @(posedge bench.clk) begin
+    bench.cycle <= bench.cycle + 1;
+  end
+
   initial begin
     repeat (WATCHDOG_CYCLES) @(posedge bench.clk);
     $fatal(1, "watchdog: test ran past %0d cycles", WATCHDOG_CYCLES);
@@ -179,6 +187,17 @@ module tb_abq_csr;
     logic [31:0] frame_high_model;
     int arms_expected;
     int config_writes_expected;
+
+    // ENABLE as written, in the cycle in progress and the one before
+    logic decoy_enable_written;
+    logic decoy_enable_last;
+
+    // Stand-in for the slot map's commit of ENABLE
+    logic decoy_commit_model;
+    logic decoy_commit_every;
+    int decoy_commit_at;
+    logic decoy_committed;
+    logic decoy_counting_next;
 
     // Model of the seed mark
     logic seed_mark_model;
@@ -328,6 +347,40 @@ module tb_abq_csr;
       end
       table_busy  = 1'b0;
       table_acked = 1'b1;
+    endtask
+
+    // DECOY_CTRL.ENABLE as written, from the writes the bus completes
+    task run_decoy_enable_model();
+      forever begin
+        @(posedge bench.clk);
+        if (!bench.rst_n) begin
+          decoy_enable_written = 1'b0;
+          decoy_enable_last = 1'b0;
+        end else begin
+          decoy_enable_last = decoy_enable_written;
+          if (apb.psel && apb.penable && apb.pready && apb.pwrite && apb.paddr == 16'hA00
+              && apb.pstrb[0] && !apb.pslverr) begin
+            decoy_enable_written = apb.pwdata[0];
+          end
+        end
+      end
+    endtask
+
+    // The slot map's commit as the decoy commit sweep drives COUNTING: a
+    // commit in cycle c takes ENABLE as written in cycle c, and COUNTING
+    // shows it from cycle c + 2. It commits in cycle decoy_commit_at, or in
+    // every cycle as while RUN = 0.
+    task run_decoy_commit_model();
+      forever begin
+        @(negedge bench.clk);
+        if (decoy_commit_model) begin
+          slot.decoy_enable   = decoy_counting_next;
+          decoy_counting_next = decoy_committed;
+          if (decoy_commit_every || bench.cycle == decoy_commit_at) begin
+            decoy_committed = slot.decoy.enable;
+          end
+        end
+      end
     endtask
 
     // Residual window responder: answers each request after a random delay
@@ -1932,15 +1985,16 @@ module tb_abq_csr;
       end
     endtask
 
-    // One DECOY_TBL_DATA access, refused while ENABLE is written or a counted
-    // frame is open, and otherwise stepping ADDR
+    // One DECOY_TBL_DATA access, refused while ENABLE as written is set or
+    // was set in the cycle before or a counted frame is open, and otherwise
+    // stepping ADDR
     task decoy_table_step();
       logic [31:0] rdata;
       logic [31:0] wdata;
       logic slverr;
       logic refused;
       int unsigned addr;
-      refused = mirror[16'hA00][0] || slot.decoy_enable;
+      refused = decoy_enable_written || decoy_enable_last || slot.decoy_enable;
       addr = mirror[16'hA10] & 32'hFFF;
       if ($urandom_range(0, 1) == 0) begin
         wdata = $urandom;
@@ -1958,6 +2012,110 @@ module tb_abq_csr;
       expect_equal("DECOY_TBL_ADDR at its interface", 32'(decoy.table_addr), mirror[16'hA10]);
     endtask
 
+    // DECOY_CTRL written with ENABLE = 1 and then 0, a TBL_DATA access
+    // behind them, and one commit swept from two cycles before the first
+    // write's access cycle to four after the second, or a commit in every
+    // cycle. The expected answer comes from the cycles alone: ENABLE as
+    // written is 1 from a1 + 1 to a0 for the access cycles a1 and a0 of the
+    // two writes, a commit in cycle c shows in COUNTING from c + 2, and the
+    // access with setup cycle s is refused when ENABLE was 1 in s or s - 1
+    // or COUNTING is 1 in s.
+    task decoy_commit_case(logic every, int gap, int behind, int offset, logic write);
+      int a1;
+      int a0;
+      int s;
+      int commit;
+      logic refused;
+      logic slverr;
+      logic [31:0] rdata;
+      logic [31:0] wdata;
+      int waits;
+      int unsigned addr;
+      string commit_text;
+      string case_name;
+
+      decoy_commit_every = 1'b0;
+      decoy_commit_at = -1;
+      decoy_committed = 1'b0;
+      decoy_counting_next = 1'b0;
+      idle(3);
+      expect_equal("COUNTING before the case", 32'(slot.decoy_enable), 0);
+
+      a1 = bench.cycle + 3;
+      commit = a1 + offset;
+      decoy_commit_every = every;
+      decoy_commit_at = every ? -1 : commit;
+      idle(2);
+      write_expect(16'hA00, 32'h1, 4'h1, 1'b0);
+      idle(gap);
+      write_expect(16'hA00, 32'h0, 4'h1, 1'b0);
+      a0 = a1 + 2 + gap;
+      idle(behind);
+      s = bench.cycle;
+      expect_equal("setup cycle of the access", 32'(s), 32'(a0 + 1 + behind));
+
+      refused = written_between(s, a1, a0) || written_between(s - 1, a1, a0);
+      if (every) begin
+        refused = refused || written_between(s - 2, a1, a0);
+      end else begin
+        refused = refused || (written_between(commit, a1, a0) && s >= commit + 2);
+      end
+
+      commit_text = every ? "in every cycle" : $sformatf("in %0d", commit);
+      case_name = $sformatf("ENABLE written in cycles %0d and %0d, commit %s, setup in %0d", a1, a0,
+                            commit_text, s);
+      addr = mirror[16'hA10] & 32'hFFF;
+      wdata = $urandom;
+      apb_transfer(write, 16'hA14, wdata, 4'hF, rdata, slverr, waits);
+      checks++;
+      if (slverr !== refused || waits != (refused ? 0 : 2)) begin
+        fail($sformatf(
+             "DECOY_TBL_DATA %s, %s: PSLVERR %0b after %0d waits, expected %0b",
+             write ? "write" : "read",
+             case_name,
+             slverr,
+             waits,
+             refused
+             ));
+      end
+      if (!refused) begin
+        if (write) begin
+          decoy_table_model[addr] = wdata;
+        end else begin
+          expect_equal("DECOY_TBL_DATA read", rdata, decoy_table_model.exists(addr
+                       ) ? decoy_table_model[addr] : 32'h0);
+        end
+        mirror[16'hA10] = (addr + 1) & 32'hFFF;
+      end
+      expect_equal("DECOY_TBL_ADDR at its interface", 32'(decoy.table_addr), mirror[16'hA10]);
+    endtask
+
+    function logic written_between(int cycle, int a1, int a0);
+      return cycle >= a1 + 1 && cycle <= a0;
+    endfunction
+
+    task test_decoy_commit();
+      $display("test decoy_commit");
+      apply_reset(2);
+      slot.run_state = 1'b0;
+      decoy.run_inside = 1'b0;
+      bench.decoy_meetings = 0;
+      decoy_commit_model = 1'b1;
+      for (int gap = 0; gap <= 2; gap++) begin
+        for (int behind = 0; behind <= 4; behind++) begin
+          for (int write = 0; write < 2; write++) begin
+            for (int offset = -2; offset <= gap + 6; offset++) begin
+              decoy_commit_case(1'b0, gap, behind, offset, 1'(write));
+            end
+            decoy_commit_case(1'b1, gap, behind, 0, 1'(write));
+          end
+        end
+      end
+      decoy_commit_model = 1'b0;
+      slot.decoy_enable  = 1'b0;
+      expect_equal("table accesses that met COUNTING", 32'(bench.decoy_meetings), 0);
+    endtask
+
     // Random mix of accesses against the mirror
     task test_random();
       int index;
@@ -1965,6 +2123,7 @@ module tb_abq_csr;
       logic slverr;
       $display("test random (%0d transfers)", transfers);
       apply_reset(2);
+      bench.decoy_meetings = 0;
       clear_pulse_counts();
       config_writes_expected = 0;
       for (int n = 0; n < transfers; n++) begin
@@ -2005,6 +2164,7 @@ module tb_abq_csr;
       end
       expect_equal("config write pulses", 32'(pulse_count[PULSE_CONFIG_WRITE]),
                    32'(config_writes_expected));
+      expect_equal("table accesses that met COUNTING", 32'(bench.decoy_meetings), 0);
     endtask
 
     // Config write pulses: one per taken write with a strobe to FRAME_CFG,
@@ -2328,6 +2488,13 @@ module tb_abq_csr;
       slot.run_state = 1'b0;
       decoy.run_inside = 1'b0;
       slot.decoy_enable = 1'b0;
+      decoy_enable_written = 1'b0;
+      decoy_enable_last = 1'b0;
+      decoy_commit_model = 1'b0;
+      decoy_commit_every = 1'b0;
+      decoy_commit_at = -1;
+      decoy_committed = 1'b0;
+      decoy_counting_next = 1'b0;
       decoy.result_held = 1'b0;
       decoy.window_open = 1'b0;
       decoy.result_frames = '0;
@@ -2373,6 +2540,8 @@ module tb_abq_csr;
         run_monitors();
         run_table_responder();
         run_resid_responder();
+        run_decoy_enable_model();
+        run_decoy_commit_model();
       join_none
       @(negedge bench.clk);
 
@@ -2395,6 +2564,7 @@ module tb_abq_csr;
       if (selected("gate")) test_gate();
       if (selected("sift")) test_sift();
       if (selected("config_write")) test_config_write();
+      if (selected("decoy_commit")) test_decoy_commit();
       if (selected("random")) test_random();
 
       idle(4);
@@ -2410,7 +2580,8 @@ module tb_abq_csr;
   endclass
 
   // The decoy counters' side of the table window: every request is
-  // answered a cycle later, as both copies of the table do
+  // answered a cycle later, as both copies of the table do. A request that
+  // meets COUNTING would meet a lookup in the unit, so it is counted.
   logic [31:0] decoy_words[DECOY_TABLE_DEPTH/DECOY_ENTRIES_PER_WORD];
 
   initial begin
@@ -2422,6 +2593,9 @@ module tb_abq_csr;
       decoy.table_ack <= 1'b0;
     end else begin
       decoy.table_ack <= decoy.table_request;
+      if (decoy.table_request && slot.decoy_enable) begin
+        bench.decoy_meetings <= bench.decoy_meetings + 1;
+      end
       if (decoy.table_request) begin
         if (decoy.table_write) decoy_words[decoy.table_addr] <= decoy.table_wdata;
         decoy.table_rdata <= decoy_words[decoy.table_addr];

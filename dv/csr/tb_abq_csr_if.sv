@@ -4,4 +4,6 @@ interface tb_abq_csr_if;
   logic rst_n;
   logic irq;
   logic preset;
+  int   cycle;
+  int   decoy_meetings;
 endinterface
