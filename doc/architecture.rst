@@ -821,6 +821,20 @@ ever in flight. Ends that fall due while a writeback is in flight are
 met by one report, which keeps the state bounded when runs are shorter
 than a writeback's round trip.
 
+AWVALID, WVALID and BREADY are ANDed with rst_n at the port, as PREADY
+and PSLVERR are in the register file. A synchronous reset changes no
+flop before the edge that ends its first cycle, so in that cycle only
+this gate keeps the ports quiet, and it cannot move behind a flop. The
+path from rst_n is one gate, and its delay comes from the reset net.
+Synthesis buffers rst_n for every synchronous reset it feeds and puts
+the gate on one of the shared branches of its polarity. We tried
+keeping the complements in the flops, so that the gate would take rst_n
+rather than its inverse, but synthesis then built a positive branch of
+146 sinks for it and the unit's three port paths lost about 75 ps in its
+estimate, so the gates stay as they are. A shorter path needs a branch
+of the reset net of its own for these five gates, which synthesis has
+to give, since in the RTL they are all one net.
+
 The ring proof (``formal/dma_ring.sby``) takes admission, the AXI engine
 and the report unit with 32-byte blocks (the block size is a parameter
 of the DMA, 256 bytes by default), 4-bit ring positions, a 4-beat
