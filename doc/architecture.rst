@@ -230,12 +230,15 @@ group's base, so skipping words changes nothing in the sums. A group
 with no marked word still issues one step without a read, so every
 offset gets its score and the peak rule is unchanged. The 16 results of
 a group leave through a shift register at one per cycle, so in
-all-offsets mode groups end at least 16 cycles apart. The window moves
-by one row every 16 groups in all-offsets mode and every group in
-pilot-aligned mode, where the row fetch makes a group take at least two
-cycles. A sparse all-offsets scan takes 65,536 cycles (6.5 frames) and
-a sparse pilot-aligned one about 512. A histogram with every word
-counted still takes the dense times.
+all-offsets mode groups end at least 16 cycles apart. Each lane's
+28-bit accumulator adds its two 14-bit halves side by side, the high
+half for both values of the low half's carry, so the carry runs through
+half the width in the cycle that also loads the shift register. The
+window moves by one row every 16 groups in all-offsets mode and every
+group in pilot-aligned mode, where the row fetch makes a group take at
+least two cycles. A sparse all-offsets scan takes 65,536 cycles (6.5
+frames) and a sparse pilot-aligned one about 512. A histogram with
+every word counted still takes the dense times.
 
 With the scan down to 7 frames, all-offsets acquisition can count for 57
 frames. The true offset then scores the number of marker hits, about

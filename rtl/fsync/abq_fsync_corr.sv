@@ -350,13 +350,37 @@ module abq_fsync_corr
   end
 
   // Lane accumulators
+  //
+  // We sum the high half for both carries out of the low half, so the carry
+  // ripples through one half only. A sweep's first step picks the lane sum
+  // after the adder, which keeps that select off the carry path.
+  localparam int unsigned LOW_W = SCORE_W / 2;
+  localparam int unsigned HIGH_W = SCORE_W - LOW_W;
+
   score_t [CORR_LANES-1:0] accumulator;
   score_t [CORR_LANES-1:0] sweep_score;
 
   always_comb begin
     for (int lane = 0; lane < CORR_LANES; lane++) begin
-      sweep_score[lane] = (tag_sum.first ? score_t'(0) : accumulator[lane])
-                        + score_t'(lane_sum[lane]);
+      automatic score_t addend = score_t'(lane_sum[lane]);
+      automatic logic [LOW_W:0] low_sum;
+      automatic logic [HIGH_W-1:0] high_sum;
+      // Its low bit only makes the carry in
+      /* verilator lint_off UNUSEDSIGNAL */
+      automatic logic [HIGH_W:0] high_sum_carry;
+      /* verilator lint_on UNUSEDSIGNAL */
+
+      low_sum = {1'b0, accumulator[lane][LOW_W-1:0]} + {1'b0, addend[LOW_W-1:0]};
+      high_sum = accumulator[lane][SCORE_W-1:LOW_W] + addend[SCORE_W-1:LOW_W];
+      high_sum_carry = {accumulator[lane][SCORE_W-1:LOW_W], 1'b1} + {addend[SCORE_W-1:LOW_W], 1'b1};
+
+      if (tag_sum.first) begin
+        sweep_score[lane] = addend;
+      end else if (low_sum[LOW_W]) begin
+        sweep_score[lane] = {high_sum_carry[HIGH_W:1], low_sum[LOW_W-1:0]};
+      end else begin
+        sweep_score[lane] = {high_sum, low_sum[LOW_W-1:0]};
+      end
     end
   end
 
