@@ -390,6 +390,9 @@ are taken in the window-end cycle, the leads and their scaled versions
 one cycle later, and the comparisons with the margin one cycle after
 that, so the decision keeps its old timing and no stage has more than
 one 33-bit subtraction ahead of a compare or a multiply by ACCUMULATE.
+The threshold MIN_PEAK x WINDOW is formed in the decision cycle from
+copies of the two settings taken in the cycle before, so its multiply
+starts at a register and not at the unit's input ports.
 A slip arms d +/- 1 or d +/- 2, wrapped at LEN in the control with one
 17-bit add and one compare.
 

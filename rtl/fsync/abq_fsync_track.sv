@@ -220,19 +220,21 @@ module abq_fsync_track
   end
 
   // Leads, scaled by ACCUMULATE against the minimum peak scaled by WINDOW
-  logic          scale_valid;
-  margin_t       scale_margin;
-  lead_t         minus_over_zero;
-  lead_t         minus_over_plus;
-  lead_t         plus_over_zero;
-  lead_t         plus_over_minus;
-  lead_t         scale_far_minus;
-  lead_t         scale_far_plus;
-  scaled_t       scaled_zero;
-  scaled_t       scaled_minus_lead;
-  scaled_t       scaled_plus_lead;
-  scaled_t       threshold;
-  logic    [7:0] accumulate_frames;
+  logic           scale_valid;
+  margin_t        scale_margin;
+  lead_t          minus_over_zero;
+  lead_t          minus_over_plus;
+  lead_t          plus_over_zero;
+  lead_t          plus_over_minus;
+  lead_t          scale_far_minus;
+  lead_t          scale_far_plus;
+  scaled_t        scaled_zero;
+  scaled_t        scaled_minus_lead;
+  scaled_t        scaled_plus_lead;
+  scaled_t        threshold;
+  logic    [15:0] threshold_peak;
+  logic    [ 7:0] threshold_frames;
+  logic    [ 7:0] accumulate_frames;
 
   assign accumulate_frames = accumulate == '0 ? 8'd1 : accumulate;
 
@@ -268,8 +270,13 @@ module abq_fsync_track
     scaled_plus_lead <= (scaled_t'(judge_side_plus) - scaled_t'(judge_zero)) * $signed(
         {1'b0, accumulate_frames}
     );
-    threshold <= scaled_t'({1'b0, min_peak} * {1'b0, window_frames});
+    threshold_peak <= min_peak;
+    threshold_frames <= window_frames;
   end
+
+  // We register MIN_PEAK and WINDOW as they arrive and multiply them in the
+  // decision cycle, so the multiply does not sit behind the ports
+  assign threshold = scaled_t'({1'b0, threshold_peak} * {1'b0, threshold_frames});
 
   // Decision: a clear lead is positive, so at most one side wins
   lead_t margin_lead;
