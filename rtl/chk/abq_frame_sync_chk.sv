@@ -51,7 +51,14 @@ module abq_frame_sync_chk (
     input logic result_reload,
     input logic results_waiting,
     input logic scan_start,
-    input logic scan_busy
+    input logic scan_busy,
+
+    // Correlator lane accumulators
+    input logic sum_valid,
+    input logic sum_first,
+    input logic [abq_fsync_pkg::CORR_LANES-1:0][abq_fsync_pkg::TREE_W-1:0] lane_sum,
+    input abq_fsync_pkg::score_t [abq_fsync_pkg::CORR_LANES-1:0] accumulator,
+    input abq_fsync_pkg::score_t [abq_fsync_pkg::CORR_LANES-1:0] sweep_score
 );
   import abq_pkg::*;
   import abq_fsync_pkg::*;
@@ -213,6 +220,16 @@ module abq_frame_sync_chk (
   assert property (@(posedge clk) disable iff (!rst_n) hist_clear |-> !scan_busy)
   else $error("frame sync: clear during a scan");
 
+  // Split lane accumulators add as one full-width sum
+  for (genvar lane = 0; lane < CORR_LANES; lane++) begin : g_lane_sum
+    assert property (@(posedge clk) disable iff (!rst_n)
+        sum_valid |-> sweep_score[lane]
+                      == (sum_first ? score_t'(0) : accumulator[lane])
+                         + score_t'($signed(lane_sum[lane])))
+    else $error("frame sync: lane %0d sweep score %0d not the sum of its parts", lane,
+                sweep_score[lane]);
+  end
+
   // Every lost update gets its pulse, so the owed count never saturates
   assert property (@(posedge clk) disable iff (!rst_n) drops_owed != '1)
   else $error("frame sync: histogram drop pulses owed past the counter");
@@ -296,5 +313,10 @@ bind abq_frame_sync abq_frame_sync_chk u_frame_sync_chk (
     .result_reload  (u_corr.tag_sum.valid && u_corr.tag_sum.last),
     .results_waiting(u_corr.shift_valid[abq_fsync_pkg::CORR_LANES-1:1] != '0),
     .scan_start     (scan_start),
-    .scan_busy      (scan_busy)
+    .scan_busy      (scan_busy),
+    .sum_valid      (u_corr.tag_sum.valid),
+    .sum_first      (u_corr.tag_sum.first),
+    .lane_sum       (u_corr.lane_sum),
+    .accumulator    (u_corr.accumulator),
+    .sweep_score    (u_corr.sweep_score)
 );
