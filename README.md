@@ -191,7 +191,7 @@ at a time, and gave the same figures as before.
 | decoy counters left disabled (reset state) | the stream word for word as without the unit, only later by its two cycles, and every release, gate and sifting test unchanged | every other top-level test runs with the counters disabled and passes unchanged | `make test` |
 | synthesis at 384 MHz, slow corner, 15% (390.6 ps) held back on every path | every register path keeps 390 ps, every port meets its budget | 737,527 cells; by the synthesis estimate one register path runs past the margin, in frame sync's correlator from a tag sum to an accumulator (65.5 ps), and one port path, `rst_n` to `m_axi_wvalid`, by 29.3 ps (misses, see known issues); the gate walker and calibration lookup paths of earlier runs are gone; by the router's timing of the same netlist every register and port endpoint keeps the margin (worst +261.9 ps) | `make synth` (6 minutes) |
 | gate-level test of the synthesized block, from X | passes, control outputs known after reset | `top_smoke` passes, no X on the control outputs | `make gls` (on the netlist of `make synth`) |
-| layout at 384 MHz, unit by unit, slow and fast corners | every net routed, no DRC, no negative setup or hold slack | all fourteen units meet: every net routed, no DRC, worst setup +8.5 ps (abq_frame_sync), worst hold +13.5 ps (abq_stats) | `make pnr` (table below) |
+| layout at 384 MHz, unit by unit, slow and fast corners | every net routed, no DRC, no negative setup or hold slack | all fourteen units meet: every net routed, no DRC, worst setup +48.2 ps (abq_dma), worst hold +13.5 ps (abq_stats) | `make pnr` (table below) |
 | each routed unit equal to its RTL | every unit proved | all fourteen proved, abq_gate_gen whole in 864 s | `make equiv` (table below) |
 | proofs (merge order, no loss or duplicate; the ring never writes past the host read pointer; one whole table per event; frame-sync progress; saturation; no gate emitted twice or three in a cycle; sifting loses, duplicates and reorders no event and its queue never overflows; the decoy counters count every record and group once in its frame and a window takes whole frames only) | decided | all eight pass: the ring by k-induction of depth 1 over the admission, AXI and report units (unbounded), merge by k-induction (36-bit times), tables unbounded, progress by k-induction of depth 4 at full size, saturation by k-induction of depth 4, the gate walker and output stage by k-induction of depth 6, the sifting group stage, packer and queue at full size by k-induction of depth 8 (the first 65,533 kept records) and PDR (the queue, unbounded), the decoy counters at small size by bounded checks of 16 cycles (counting) and 13 cycles (the judge) | `make formal` |
 | line and branch coverage of the RTL, and the cover points | 90% each, every cover point hit | 98.0% of lines (1532/1564), 97.9% of branches (1896/1936), 195 of 195 cover bins; no line or branch of rtl/decoy missed, and the gate generator's missed lines leave functions by `return` | `make coverage` |
@@ -214,7 +214,8 @@ since gained definitions that these units do not read
 (build/units/<unit>.rtl.commit records the commit and the uncommitted
 files). The layouts of this round ran one to three at a time on 3
 threads each, beside simulations on a shared machine, so the run times
-are rough.
+are rough. The last layout of abq_frame_sync ran on 2 threads, on a
+machine loaded well past its 8 cores.
 
 | Unit | Cells | Setup slack WC | Hold slack BC | DRC, unrouted nets | Layout run | Equivalence |
 |---|---|---|---|---|---|---|
@@ -228,21 +229,25 @@ are rough.
 | abq_servo | 31,088 | +73.0 ps | +13.6 ps | 0, 0 | 1052 s | proved (117 s) |
 | abq_stats | 64,086 | +797.6 ps | +13.5 ps | 0, 0 | 480 s | proved (68 s) |
 | abq_merge | 78,114 | +83.7 ps | +26.8 ps | 0, 0 | 799 s | proved (112 s) |
-| abq_frame_sync | 82,793 | +8.5 ps | +24.2 ps | 0, 0 | 2612 s | proved (214 s) |
+| abq_frame_sync | 84,870 | +70.1 ps | +18.0 ps | 0, 0 | 2435 s | proved (306 s) |
 | abq_gate_gen | 89,684 | +73.5 ps | +16.3 ps | 0, 0 | about 2,400 s | proved (864 s) |
 | abq_pilot_acq | 108,921 | +56.9 ps | +19.5 ps | 0, 0 | 799 s | proved (204 s) |
 | abq_tdc_cal | 196,386 | +185.1 ps | +19.9 ps | 0, 0 | 2077 s | proved (573 s) |
 
-The worst setup path of abq_frame_sync now runs from FS_TRACK's WINDOW
-to the tracking threshold (+8.5 ps, +45.0 ps before the verdict output
-was added), and abq_dma's from RING_RD to the admission's free-space
-difference. The first layout of abq_decoy missed setup by 53.1 ps and
-42.1 ps on two paths from its input port straight to the register
-file's status (the run state to the busy output, the committed ENABLE
-to COUNTING), which the port budgets leave no time for. The register
-file now takes COUNTING and the run state from the slot map's output
-flops and only the run state inside the unit from the unit's own flops,
-with the cycles unchanged, and the second layout meets. The first layout
+The worst setup path of abq_frame_sync used to run from FS_TRACK's
+WINDOW through the MIN_PEAK x WINDOW multiply to the tracking threshold
+(+8.5 ps, +45.0 ps before the verdict output was added). The threshold
+is now multiplied in the decision cycle from registered copies of the
+two settings, and the worst path (+70.1 ps) runs from OFFSET_ACTIVE to
+the offset that a slip arms. abq_dma's worst path runs from RING_RD to
+the admission's free-space difference. The first layout of abq_decoy
+missed setup by 53.1 ps and 42.1 ps on two paths from its input port
+straight to the register file's status (the run state to the busy
+output, the committed ENABLE to COUNTING), which the port budgets leave
+no time for. The register file now takes COUNTING and the run state
+from the slot map's output flops and only the run state inside the unit
+from the unit's own flops, with the cycles unchanged, and the second
+layout meets. The first layout
 of abq_csr with the decoy bank missed by 171.7 ps on a path from the
 APB address to the slot map's DECOY write pulse, which is now
 registered.
@@ -294,14 +299,20 @@ an inverted output, and setup slack fell in most units (abq_dma from
   (133.2 ps to `m_axi_wvalid`, 47.0 ps to `pready` and `pslverr`) and
   33.8 ps in the correlator, where the router's timing of that netlist
   gave +463.9 ps or more on those port paths, and the correlator path
-  gave 19.8 ps and 140.3 ps in two earlier runs. No fix of the
-  correlator's accumulator was tried. The port paths from `rst_n` come
+  gave 19.8 ps and 140.3 ps in two earlier runs. These figures come
+  from before the correlator's lane accumulators were split into two
+  14-bit halves, with the high half summed for both carries of the low
+  one, and `make synth` has not been run since. By the router's timing
+  of the unit's own layout, the worst path into the accumulators went
+  from +545.0 ps (from the sweep tag's first flag) to +1,115.3 ps, above
+  the 390.6 ps that the margin takes. The port paths from `rst_n` come
   from the outputs that the reset gates in the same cycle
   (`m_axi_awvalid`, `m_axi_wvalid`, `m_axi_bready`, `pslverr`, `pready`),
   behind the reset's fan-out tree.
-- abq_frame_sync's layout keeps only +8.5 ps of setup slack, on the
-  path from FS_TRACK's WINDOW to the tracking threshold (+45.0 ps before
-  the verdict output was added).
+- abq_frame_sync's layout keeps +70.1 ps of setup slack, on the path
+  from the slot map's OFFSET_ACTIVE input to the offset that a slip
+  arms. About 600 ps of that path are hold buffers, which the router
+  adds to meet the 52 ps hold budget of the unit's inputs.
 - UNCOVERED reads 0 in every decoy result, because an uncovered record
   carries the unlocked flag and so makes its frame not whole. The count
   is kept as the plan asks.
