@@ -230,12 +230,15 @@ group's base, so skipping words changes nothing in the sums. A group
 with no marked word still issues one step without a read, so every
 offset gets its score and the peak rule is unchanged. The 16 results of
 a group leave through a shift register at one per cycle, so in
-all-offsets mode groups end at least 16 cycles apart. The window moves
-by one row every 16 groups in all-offsets mode and every group in
-pilot-aligned mode, where the row fetch makes a group take at least two
-cycles. A sparse all-offsets scan takes 65,536 cycles (6.5 frames) and
-a sparse pilot-aligned one about 512. A histogram with every word
-counted still takes the dense times.
+all-offsets mode groups end at least 16 cycles apart. Each lane's
+28-bit accumulator adds its two 14-bit halves side by side, the high
+half for both values of the low half's carry, so the carry runs through
+half the width in the cycle that also loads the shift register. The
+window moves by one row every 16 groups in all-offsets mode and every
+group in pilot-aligned mode, where the row fetch makes a group take at
+least two cycles. A sparse all-offsets scan takes 65,536 cycles (6.5
+frames) and a sparse pilot-aligned one about 512. A histogram with
+every word counted still takes the dense times.
 
 With the scan down to 7 frames, all-offsets acquisition can count for 57
 frames. The true offset then scores the number of marker hits, about
@@ -387,6 +390,9 @@ are taken in the window-end cycle, the leads and their scaled versions
 one cycle later, and the comparisons with the margin one cycle after
 that, so the decision keeps its old timing and no stage has more than
 one 33-bit subtraction ahead of a compare or a multiply by ACCUMULATE.
+The threshold MIN_PEAK x WINDOW is formed in the decision cycle from
+copies of the two settings taken in the cycle before, so its multiply
+starts at a register and not at the unit's input ports.
 A slip arms d +/- 1 or d +/- 2, wrapped at LEN in the control with one
 17-bit add and one compare.
 
