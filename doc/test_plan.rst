@@ -508,6 +508,15 @@ Features and tests
        DECOY_TBL_ADDR stepped to 1
      - none
      - ``top_decoy_reset_table``
+   * - DECOY_CTRL written with ENABLE = 1 and then 0 back to back, with two DECOY_TBL_DATA
+       writes and a read right behind, at every setup cycle from 16 before to 48 after the
+       port cycle of the record that places a frame start, 65 points at 320 M detections/s
+       (LEN 2,048, 56,000 cycles). Every access must be served or refused by the rule with
+       PREADY in the stated cycle, the table words and DECOY_TBL_ADDR read back as the
+       rule leaves them, and each frame whose commit took ENABLE = 1 counted as the model
+       gives it, all under one commit cycle
+     - none
+     - ``top_decoy_enable_pulse``
    * - RUN = 0 pulses and a mid-frame stop with only DECOY_DONE enabled: ``irq`` rises 3
        cycles after the closing cycle that the model gives for each result
      - none

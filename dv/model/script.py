@@ -107,6 +107,33 @@ class Script:
     def step_wr_err(self, name, value):
         self.write(name, value, expect_error=True)
 
+    def step_burst(self, label, *accesses):
+        """Transfers back to back with the bus held, each ["wr", name, value] or ["rd", name].
+        The testbench logs how each ended and the model judges it. Writes of registers other
+        than the table windows must be served and go into the timelines."""
+        parts = ["burst", str(label)]
+        for access in accesses:
+            name = self.regmap.canonical(access[1])
+            address = self.regmap.lookup(name)
+            table = name in ("TBL_DATA", "DECOY_TBL_DATA")
+            lo, hi = self.access(table)
+            if access[0] == "wr":
+                word = encode(name, access[2], self.current.get(name, 0))
+                parts += ["w", "%04x" % address, "%08x" % word]
+                if table:
+                    self.events.append(Event("burst_write", lo, hi, name=name, value=word,
+                                             label=str(label)))
+                else:
+                    self.current[name] = word
+                    self.events.append(Event("write", lo, hi, name=name, value=word,
+                                             error=False))
+            elif access[0] == "rd":
+                parts += ["r", "%04x" % address, "00000000"]
+                self.events.append(Event("burst_read", lo, hi, name=name, label=str(label)))
+            else:
+                raise ValueError("a burst access is wr or rd, not %r" % (access[0],))
+        self.lines.append(" ".join(parts))
+
     def step_rd(self, name, expect, mask="0xFFFFFFFF"):
         address = self.regmap.lookup(name)
         canonical = self.regmap.canonical(name)

@@ -81,6 +81,14 @@ module abq_tb_script
         cycle_bound += value;
         return 1;
       end
+      "burst": begin
+        if (count < 4 || (count - 1) % 3 != 0) return 0;
+        for (int i = 2; i <= count; i += 3) begin
+          if (words[i] != "w" && words[i] != "r") return 0;
+          if (!numbers(words, i + 1, i + 2, 1)) return 0;
+        end
+        return 1;
+      end
       "axi", "host", "decoy": begin
         if (count == 1 && words[1] == "error_clear") return 1;
         return count == 2 && numbers(words, 2, 2, 0);
@@ -240,6 +248,23 @@ module abq_tb_script
                          last_refused,
                          error === 1'b0 ? u_apb.setup_cycle : -1
                          ));
+      end
+      // Transfers back to back with the bus held, each logged with its setup cycle, the
+      // cycle in which PREADY was high, PSLVERR and the read data; the model judges them
+      "burst": begin
+        u_apb.acquire();
+        for (int i = 2; i < words.size(); i += 3) begin
+          u_apb.transfer(words[i] == "w", APB_ADDR_W'(number(words[i+1], 1)),
+                         32'(number(words[i+2], 1)), 4'hF, data, error);
+          if (error !== 1'b0 && error !== 1'b1) begin
+            abq_tb_pkg::fail($sformatf("%s: burst access 0x%s ended with PSLVERR unknown", where,
+                                       words[i+1]));
+          end
+          abq_tb_pkg::seen($sformatf("event burst %s %0d %0d %0d %0d %08h", words[1], (i - 2) / 3,
+                                     u_apb.setup_cycle, abq_tb_pkg::cycle - 1, error === 1'b1,
+                                     words[i] == "w" ? 32'h0 : data));
+        end
+        u_apb.release_bus();
       end
       "rd": begin
         u_apb.read(APB_ADDR_W'(number(words[1], 1)), data, error);
