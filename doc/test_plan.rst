@@ -498,6 +498,12 @@ Features and tests
        IDLE and no result, since no run holds a frame start
      - none
      - ``top_decoy_run_idle_sweep``
+   * - The RUN = 0 sweep with runs that hold two whole frames of LEN 4,096 and stop in the
+       third, raw and with a group open, at every offset of the sweep (142 runs, 454,000
+       cycles): the record and IDLE rules of ``top_decoy_run_idle_sweep``, and at each
+       RUN = 0 position a result of the two whole frames, closed by the end of the run
+     - none
+     - ``top_decoy_run_frames_sweep``
    * - FRAME_CFG written again with its value, then FRAMES changed, each in mid-window
        with QUALIFY set and frame sync locked: the tracking window in progress discarded
        and the window closed with the tracking windows accepted before it

@@ -1,6 +1,7 @@
 """Decoy-state counters: per-frame tallies from the model's records and closed groups, the
 windows they make and the results firmware reads."""
 
+import bisect
 import sys
 from dataclasses import dataclass, field as dataclass_field
 
@@ -727,6 +728,106 @@ def apply_outside_frames(expected, items, script):
     expected.meta["decoy"] = "0 results, 0 lost"
     expected.meta["decoy_expected"] = "decoy_expected.json"
     print("decoy model: no frame start inside a run, so no result")
+
+
+def apply_runs(expected, variants, script):
+    """Runs of the RUN = 0 sweep that hold whole frames. The sweep's model gives the records,
+    frame starts and groups of each run under every distance K of RUN's fall from a port
+    cycle. The frames are placed so that the results are the same under every K; the
+    settings and the table stay fixed over the sweep."""
+    import datapath
+
+    events = segment_events(script)
+    writes = [e for e in events if e.kind == "write" and not e.error]
+    runs_at = sorted((e.lo - 1, e.value & 1) for e in writes if e.name == "RUN")
+    rises = [cycle for cycle, value in runs_at if value]
+    falls = [cycle for cycle, value in runs_at if not value]
+    if not rises:
+        raise ValueError("the sweep holds no run")
+    late = [e for e in writes if e.name in CHANGE_REGISTERS and e.name != "SIFT_CTRL" and
+            e.hi >= rises[0]]
+    if late:
+        raise ValueError("%s written during the sweep" % late[0].name)
+    for rise, fall in zip(rises, falls):
+        inside = [e for e in writes if e.name in CHANGE_REGISTERS and rise <= e.lo - 1 <= fall]
+        if inside:
+            raise ValueError("%s written inside the run at %d" % (inside[0].name, rise))
+    values = {"DECOY_CTRL": RESET_CTRL, "DECOY_CFG": 1}
+    for event in writes:
+        if event.name in values:
+            values[event.name] = event.value
+    config = settings_of(values["DECOY_CTRL"], values["DECOY_CFG"])
+    if not config.enable or config.qualify:
+        raise ValueError("the sweep's runs count with ENABLE set and QUALIFY clear")
+    written_at = {}
+    current = {"DECOY_CTRL": RESET_CTRL, "RUN": 0}
+    for event in events:
+        if event.kind == "write" and event.name in current and not event.error:
+            current[event.name] = event.value
+        if event.kind == "decoy_read" or event.kind == "write" and event.name == "DECOY_TBL_DATA":
+            if current["RUN"] & 1:
+                raise ValueError("table access during a run")
+            written_at[id(event)] = (current["DECOY_CTRL"] & 1, 0)
+    history, touched = table_history(events, lambda lo, hi, written: written,
+                                     lambda event: written_at[id(event)], reset_address(script))
+    length = int(expected.meta["frame_length"])
+    if not all(touched[:-(-length // ENTRIES_PER_WORD)]):
+        raise ValueError("the table is not written below LEN")
+    table = history[-1][2]
+
+    def run_of(item):
+        return bisect.bisect_right(rises, item["cycle"])
+
+    def close_window(tally):
+        cycle = tally.end[3]
+        return (cycle + datapath.LATENCY_MIN + CLOSE_DELAY,
+                cycle + datapath.LATENCY_MAX + 1 + CLOSE_DELAY, cycle)
+
+    def run_end_window(tally):
+        fall = min([f for f in falls if f >= tally.cycle], default=None)
+        if fall is None:
+            raise ValueError("the run of frame %d never ends" % tally.frame)
+        return (fall + CLOSE_DELAY, fall + RUN_FALL_SLACK + CLOSE_DELAY, fall)
+
+    chosen = None
+    for variant in variants:
+        result = variant["result"]
+        tallies, loose = frame_tallies(result.members, result.groups, lambda tally: table,
+                                       run_of)
+        closes, reasons = judge(tallies, lambda tally: config, lambda tally: False, {},
+                                close_window, run_end_window)
+        key = [(c["first"], c["frames"], c["counts"]) for c in closes if c["frames"]]
+        if chosen is None:
+            chosen = (key, tallies, loose, closes, reasons)
+        elif key != chosen[0]:
+            raise ValueError("the results depend on the cycle of RUN's fall (K %s against %s)" %
+                             (variant["k"], variants[0]["k"]))
+    _, tallies, loose, closes, reasons = chosen
+    actions = [("read", e.lo, e.hi, bool(e.value)) for e in events
+               if e.kind == "decoy" and e.key == "read"]
+    if any(e.kind == "decoy" and e.key == "enable" and e.value for e in script.events):
+        raise ValueError("the sweep reads each result in the script, with the reader off")
+    outcomes, reads = results(closes, actions, lambda cycle: False, 0)
+    summary = {
+        "irq_log": False,
+        "frames": [{"frame": t.frame, "cycle": t.cycle, "reason": r, "counts": t.counts(),
+                    "records": t.records, "groups": t.groups,
+                    "end": None if t.end is None else t.end[0]}
+                   for t, r in zip(tallies, reasons)],
+        "loose": {"records": loose.records, "groups": loose.groups},
+        "closes": closes,
+        "outcomes": outcomes,
+        "reads": reads,
+        "sweep": False,
+        "verdicts": {},
+    }
+    expected.decoy = summary
+    expected.meta["decoy"] = "%d results, %d lost" % (
+        sum(1 for o in outcomes if o["loaded"]), sum(1 for o in outcomes if not o["loaded"]))
+    expected.meta["decoy_expected"] = "decoy_expected.json"
+    print("decoy model: %d runs, %d frames, %d whole, %d results, the same under every K" % (
+        len(rises), len(tallies), sum(1 for r in reasons if r is None),
+        sum(1 for o in outcomes if o["loaded"])))
 
 
 def _apply_loop(case, expected, script):

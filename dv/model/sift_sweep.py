@@ -51,6 +51,9 @@ COMMIT_PATTERN = [
 ]
 # Cycles by which a record has surely reached the DMA from its port cycle
 FIRST_OWED = 60
+# A run that holds whole frames starts this many cycles before its first frame start,
+# beyond a record's latency
+FRAME_RUN_LEAD = datapath.LATENCY_MAX + 50
 # A register is put back to its first value this many cycles into the rest frame
 RESTORE_AT = 70
 
@@ -283,28 +286,44 @@ def plan_run_stop(case, delays):
                     sweeps.append((chosen, parity, offset))
     for scenario, parity, offset in sweeps:
         pattern = [tuple(entry) for entry in scenario["pattern"]]
-        # Keep every frame start out of the run and away from RUN's edges
-        while True:
-            start_slot = slot
-            stop_slot = slot + pattern[-1][0] + int(800 / per_slot)
-            boundary = -(-(start_slot - int(500 / per_slot)) // length) * length
-            if boundary > stop_slot:
-                break
-            slot = boundary + int(600 / per_slot)
+        whole = int(scenario.get("frames", 0))
+        if whole:
+            # The run holds whole frames, each with the pattern, and ends in the frame after
+            # them. Its frame starts lie more than a record latency inside the run.
+            boundary = -(-slot // length) * length
+            pad = int(spec["pad_slots"])
+            for number in range(whole):
+                for place, phase, inputs in pattern:
+                    pulses.append([boundary + number * length + pad + place, inputs, phase])
+            rise = port_of(case, delays, boundary, 0.5, pattern[0][2][0]) - FRAME_RUN_LEAD
+            slot = boundary + whole * length + pad
+            stop_slot = slot + pattern[-1][0] + int((last_offset + 100) / per_slot)
+            if stop_slot >= boundary + (whole + 1) * length:
+                raise datapath.CaseError("the run of %s meets the frame start after it" %
+                                         scenario["name"])
         for place, phase, inputs in pattern:
             pulses.append([slot + place, inputs, phase])
         last = pattern[-1]
         reference = port_of(case, delays, slot + last[0], last[1], last[2][0])
         first = port_of(case, delays, slot + pattern[0][0], pattern[0][1],
                         pattern[0][2][0])
+        if whole:
+            first = port_of(case, delays, boundary + pad + pattern[0][0], pattern[0][1],
+                            pattern[0][2][0])
+            if reference + first_offset - datapath.LATENCY_MAX - 20 < port_of(
+                    case, delays, slot - pad, 0.5, pattern[0][2][0]):
+                raise datapath.CaseError("the last frame start of %s is too close to RUN = 0" %
+                                         scenario["name"])
+        else:
+            rise = first - 200
         label = "stop%d" % len(points)
         stop = reference + offset
         points.append({"label": label, "offset": offset, "reference": reference,
                        "stop": stop, "scenario": scenario["name"], "first": first,
-                       "parity": parity})
-        steps.append(["wait_cycle", first - 250])
+                       "parity": parity, "frames": whole})
+        steps.append(["wait_cycle", rise - 50])
         steps.append(["wr", "SIFT_CTRL", scenario["sift_ctrl"]])
-        steps.append(["wait_cycle", first - 200])
+        steps.append(["wait_cycle", rise])
         steps.append(["mark", "open_" + label])
         steps.append(["wr", "RUN", 1])
         steps.append(["wait_cycle", stop - 40])
@@ -337,7 +356,12 @@ def plan_run_stop(case, delays):
                       "post_" + label])
         steps.append(["poll_until", "DMA_STAT", "0x1", "0x1", points[-1].get("stop2", stop) +
                       int(spec.get("idle_by", 500)), "idle_" + label])
-        slot += spacing
+        if whole:
+            # The result of the run's whole frames, which its end closed
+            steps.append(["decoy", "read", 1])
+            slot = boundary + (whole + 3) * length
+        else:
+            slot += spacing
     return {"pulses": pulses, "steps": steps, "points": points, "hidden": {"RUN", "SIFT_CTRL"},
             "length": length, "last_cycle": points[-1]["stop"] + 600}
 
@@ -383,6 +407,8 @@ def run_stop_variants(expected, script, plan):
             items += members[number]
             ends.append((len(items), (fall, fall)))
         result = sifting.sift_items(items, lambda item: settings[id(item)], ends, latency=0)
+        # The decoy counters take the records and groups of each run
+        result.members = items
         add_variant(variants, k, result)
     return variants
 
@@ -543,7 +569,10 @@ def generate(case, case_path, out_dir):
         if kind != "run_stop":
             raise datapath.CaseError("the decoy counters are modelled only in the RUN = 0 sweep")
         try:
-            decoy.apply_outside_frames(expected, expected.items, build_script)
+            if any(point["frames"] for point in plan["points"]):
+                decoy.apply_runs(expected, found["variants"], build_script)
+            else:
+                decoy.apply_outside_frames(expected, expected.items, build_script)
         except ValueError as error:
             raise datapath.CaseError("decoy model: %s" % error)
 
