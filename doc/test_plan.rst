@@ -426,6 +426,15 @@ Features and tests
    * - LEN 4,096 with class 3 written above LEN and classes 0 to 2 below it
      - none
      - ``top_decoy_len_short``
+   * - LEN 4,096 written in mid-window at RUN = 1 after frames of LEN 8,192, then 8,192
+       again, each taken at the next frame start, which closes the window; the second taken
+       on a boundary of LEN 8,192
+     - none
+     - ``top_decoy_len_commit``
+   * - The same with the second commit halfway through a frame of LEN 8,192, so that the new
+       frame starts at slot 4,096 and lasts 4,096 slots
+     - none
+     - ``top_decoy_len_commit_half``
    * - ENABLE cleared and set at RUN = 1, each taken at the next frame start
      - none
      - ``top_decoy_enable_toggle``
@@ -692,10 +701,10 @@ carry the unlocked flag and are left out of the tracking figures.
 Frame sync's verdicts do not show in the records, so
 the closed-loop run with QUALIFY set keeps frame sync off and expects
 no accepted frame. A closed-loop run accepted by frame sync is not run.
-A LEN commit in mid-window (part of DC2) is not run either, because the
-record model keeps LEN fixed while RUN = 1 and frame sync's model holds
-one FRAME_CFG per case. ``top_decoy_fsync_commit`` commits FRAME_CFG
-with its own value instead.
+The record model takes a LEN commit at RUN = 1 in open loop without
+offsets armed, and ``top_decoy_len_commit`` runs one in mid-window with
+the counters on. Frame sync's model holds one FRAME_CFG per case, so
+``top_decoy_fsync_commit`` commits FRAME_CFG with its own value instead.
 
 Cover points
 ------------

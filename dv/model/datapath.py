@@ -183,14 +183,38 @@ class Numbering:
     def __init__(self, length, offset):
         self.length = length
         self.regimes = [{"start": -1, "offset": offset, "frame0": 0, "hold": None,
-                         "realign": False}]
+                         "realign": False, "length": length}]
 
     def _regime_frame(self, regime, slots):
-        floor_start = (regime["start"] - regime["offset"]) // self.length
-        return regime["frame0"] + (slots - regime["offset"]) // self.length - floor_start
+        length = regime["length"]
+        floor_start = (regime["start"] - regime["offset"]) // length
+        return regime["frame0"] + (slots - regime["offset"]) // length - floor_start
 
     def next_boundary(self, slot, offset):
         return slot + ((offset - slot) % self.length)
+
+    def commit_length(self, slot, length):
+        """LEN committed by the frame start at absolute slot A0 = slot, a boundary of the
+        numbering in effect. The mapped slot is m = A mod LEN, so the records from A0 on
+        get s = (A - d) mod LEN under the new LEN, and the frame that A0 opens ends at the
+        next A with m = d."""
+        regime = self.regimes[-1]
+        if regime["hold"] is not None or (slot - regime["offset"]) % regime["length"]:
+            raise CaseError("LEN committed at slot %d, which is not a frame start" % slot)
+        if regime["offset"] >= length:
+            raise CaseError("a LEN commit below the offset in effect is not modelled")
+        frame = int(self._regime_frame(regime, np.array([slot]))[0])
+        self.regimes.append({"start": slot, "offset": regime["offset"], "frame0": frame,
+                             "hold": None, "realign": False, "opens": True, "length": length})
+        self.length = length
+
+    def length_at(self, slots):
+        """LEN in effect for each absolute slot."""
+        slots = np.asarray(slots, dtype=np.int64)
+        lengths = np.full(slots.size, self.regimes[0]["length"], dtype=np.int64)
+        for regime in self.regimes[1:]:
+            lengths[slots >= regime["start"]] = regime["length"]
+        return lengths
 
     def arm(self, slot, offset):
         regime = self.regimes[-1]
@@ -202,7 +226,7 @@ class Numbering:
         else:
             held = self._regime_frame(regime, np.array([new - 1]))[0]
         self.regimes.append({"start": new, "offset": offset, "frame0": int(held) + 1,
-                             "hold": None, "realign": True})
+                             "hold": None, "realign": True, "length": self.length})
 
     def frame_and_slot(self, slots):
         slots = np.asarray(slots, dtype=np.int64)
@@ -216,12 +240,12 @@ class Numbering:
                 mask &= slots < upper
             part = slots[mask]
             frame = self._regime_frame(regime, part)
-            position = (part - regime["offset"]) % self.length
+            position = (part - regime["offset"]) % regime["length"]
             if regime["hold"] is not None:
                 held = part >= regime["hold"]
                 last = self._regime_frame(regime, np.array([regime["hold"] - 1]))[0]
                 frame = np.where(held, last, frame)
-                position = np.where(held, self.length - 1, position)
+                position = np.where(held, regime["length"] - 1, position)
             frames[mask] = frame
             in_frame[mask] = position
         return frames, in_frame
@@ -235,15 +259,20 @@ class Numbering:
             if regime["hold"] is not None:
                 upper = regime["hold"] if upper is None else min(upper, regime["hold"])
             limit = last_slot + 1 if upper is None else min(upper, last_slot + 1)
-            if regime["realign"]:
+            length = regime["length"]
+            if regime["realign"] or regime.get("opens"):
                 first = regime["start"]
             else:
-                first = self.next_boundary(max(regime["start"] + 1, 0), regime["offset"])
+                start = max(regime["start"] + 1, 0)
+                first = start + ((regime["offset"] - start) % length)
             slot = first
             while slot < limit:
                 frame = int(self._regime_frame(regime, np.array([slot]))[0])
                 result.append((slot, frame, regime["realign"] and slot == regime["start"]))
-                slot += self.length
+                if slot == regime["start"] and regime.get("opens"):
+                    slot += (regime["offset"] - slot) % length or length
+                else:
+                    slot += length
         return result
 
 
@@ -530,18 +559,24 @@ def build(case, delays, hits, script):
         expected.meta["dco_word"] = str(epochs.dco_word(shift))
         expected.meta["epoch_cycles"] = "%.4f" % (256 * period / float(1 << 22) / FINE)
     length_line = segment.timeline("FRAME_CFG", lambda w: 256 * ((w & 0xFF) + 1))
+    length_writes = []
     for event in segment.writes:
         if event.name != "FRAME_CFG":
             continue
         if (event.value ^ segment.value_before(event, "FRAME_CFG")) & 0xFF:
             if segment.value_before(event, "RUN") & 1:
-                raise CaseError("FRAME_CFG LEN changes while RUN = 1")
+                # Taken by the next frame start
+                length_writes.append((event.lo, event.hi, 256 * ((event.value & 0xFF) + 1),
+                                      256 * ((segment.value_before(event, "FRAME_CFG") & 0xFF) +
+                                             1)))
+                continue
             if first_pilot_cycle is not None and event.hi >= first_pilot_cycle:
                 raise CaseError("FRAME_CFG LEN changes after the pilot starts")
-    length = int(length_line.values[-1])
-    if length & (length - 1):
-        raise CaseError("LEN %d is not a power of two; the model's frame arithmetic needs one" %
-                        length)
+    length = length_writes[0][3] if length_writes else int(length_line.values[-1])
+    for value in [length] + [write[2] for write in length_writes]:
+        if value & (value - 1):
+            raise CaseError("LEN %d is not a power of two; the model's frame arithmetic needs "
+                            "one" % value)
 
     # Offsets: taken at once while RUN = 0 before epoch 0, armed otherwise
     offset = 0
@@ -573,6 +608,29 @@ def build(case, delays, hits, script):
             raise CaseError("OFFSET_ARM at cycles %d..%d lands next to a frame boundary" %
                             (low, high))
         numbering.arm(int(window[1]), value)
+    if length_writes and arms:
+        raise CaseError("offsets armed in a case that commits LEN at RUN = 1 are not modelled")
+
+    # LEN written at RUN = 1, each taken by the first frame start whose commit comes surely
+    # after the write
+    for low, high, value, _ in length_writes:
+        if epochs is None or high < first_pilot_cycle:
+            raise CaseError("LEN written at RUN = 1 before epoch 0 is not modelled")
+        slot = int(epochs.map(np.array([int(counts.count(low - LATENCY_MAX)) * FINE]))[0][0])
+        for start, frame, realign in numbering.boundaries(slot + 4 * 65536):
+            if start < slot:
+                continue
+            cycle = int(counts.cycle_of_count(-(-int(epochs.slot_time(np.array([start]))[0]) //
+                                               FINE)))
+            if cycle + LATENCY_MAX + 1 < low:
+                continue
+            if cycle + LATENCY_MIN <= high:
+                raise CaseError("LEN written at cycles %d..%d next to the frame start at %d" %
+                                (low, high, cycle))
+            numbering.commit_length(start, value)
+            break
+        else:
+            raise CaseError("no frame start takes the LEN written at cycle %d" % low)
 
     # Slot map
     detections = inputs_out < PILOT_INPUT
@@ -656,7 +714,9 @@ def build(case, delays, hits, script):
         items.append({"kind": "det", "words": [word], "frame": frame,
                       "cycle": int(ports[event_index]), "time": int(times[event_index]),
                       "code": int(codes[event_index]), "gap": int(gaps[event_index]),
-                      "optional": False, "mapped": int(slots[event_index]) % length,
+                      "optional": False,
+                      "mapped": int(slots[event_index]) % int(
+                          numbering.length_at([slots[event_index]])[0]),
                       "covered": bool(covered[event_index]), "commit": window})
 
     # Frame starts between the last record of a frame and the first of the next
@@ -689,7 +749,7 @@ def build(case, delays, hits, script):
     expected.meta["dead_time_drops"] = " ".join(str(int(v)) for v in dead_time_drops)
     expected.meta["first_pilot_cycle"] = ("-" if first_pilot_cycle is None
                                           else str(first_pilot_cycle))
-    expected.meta["frame_length"] = str(length)
+    expected.meta["frame_length"] = str(max([length] + [w[2] for w in length_writes]))
     expected.meta["run_gaps"] = str(sum(1 for change in run.changes() if change[3] == 0))
     expected.meta["offset"] = str(offset)
     expected.counts = counts
