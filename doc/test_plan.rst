@@ -502,6 +502,13 @@ Features and tests
        but no accepted frame, no result and DECOY_OVERRUN 0 (712,500 cycles)
      - none
      - ``top_decoy_loop_qualify``
+   * - From cold with QUALIFY set: calibration of the data inputs, acquisition and lock,
+       frame sync's lock and tracking in windows of 4 frames of LEN 8,192, the
+       transmitter's marker stepped by one slot in mid-run, the slipping window discarded
+       and the decoy window closed, tracking realigned, and every result equal to the one
+       that frame sync's verdicts over the records read give (226,000 cycles)
+     - none
+     - ``top_decoy_loop_fsync``
    * - The RUN = 0 sweep of ``top_run_idle_sweep`` with the counters on at LEN 65,536:
        raw, with an empty sifting unit and with a group open, every record written before
        IDLE and no result, since no run holds a frame start
@@ -698,9 +705,16 @@ fixed for the run. The records are held to the tracked grid only while
 the servo is locked or in holdover, so in a case that loses lock the
 records from the first COAST frame start to the next LOCKED one must
 carry the unlocked flag and are left out of the tracking figures.
-Frame sync's verdicts do not show in the records, so
-the closed-loop run with QUALIFY set keeps frame sync off and expects
-no accepted frame. A closed-loop run accepted by frame sync is not run.
+Frame sync's verdicts do not show in the records, but tracking judges
+its windows from the records it takes, which are the records the host
+reads. With frame sync on, the check therefore follows tracking over the
+records read from each realignment frame start, by the rules of the
+specification, and judges the decoy windows with those verdicts. Each
+realignment must follow a slip or a loss of lock, and each slip must be
+realigned. The grid check aligns the records again at each realignment,
+by whole pilot periods for a lock and by one or two slots for a slip.
+``top_decoy_loop_qualify`` keeps frame sync off and expects no accepted
+frame, and ``top_decoy_loop_fsync`` runs frame sync from cold.
 The record model takes a LEN commit at RUN = 1 in open loop without
 offsets armed, and ``top_decoy_len_commit`` runs one in mid-window with
 the counters on. Frame sync's model holds one FRAME_CFG per case, so

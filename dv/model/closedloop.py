@@ -126,8 +126,14 @@ def build_loop(case, delays, hits, segment, counts, events, dead_time_drops, exp
     for line in (length_line, marker_line, gate_line, window_line):
         if chosen.size and line.lo.size and line.hi[-1] >= int(ports[chosen[0]]) - LATENCY_MAX:
             raise CaseError("%s changes while records flow" % line.name)
-    if segment.register("OFFSET_ARM") or segment.register("FS_CTRL"):
-        raise CaseError("frame offsets are not modelled in closed loop")
+    if segment.register("OFFSET_ARM"):
+        raise CaseError("offsets armed by firmware are not modelled in closed loop")
+    # Frame sync arms its own offsets. The records carry their grid positions whatever the
+    # offset, so the check realigns at each realignment frame start
+    frame_sync = any(e.name == "FS_CTRL" and field("FS_CTRL", e.value, "ENABLE")
+                     for e in segment.writes)
+    if segment.register("FS_CTRL") and not frame_sync:
+        raise CaseError("FS_CTRL written with frame sync left off")
     ap_window = int(window_line.values[-1])
 
     rows = []
@@ -144,6 +150,8 @@ def build_loop(case, delays, hits, segment, counts, events, dead_time_drops, exp
 
     meta = expected.meta
     meta["closed_loop"] = 1
+    if frame_sync:
+        meta["frame_sync"] = 1
     meta["slot_ps"] = "%.6f" % (slot_u * U_PS)
     meta["frame_length"] = int(length_line.values[-1])
     meta["marker_len"] = int(marker_line.values[-1])

@@ -853,10 +853,13 @@ def _apply_loop(case, expected, script):
     config = settings_of(values["DECOY_CTRL"], values["DECOY_CFG"])
     if not config.enable:
         raise ValueError("the closed-loop decoy check runs with ENABLE set")
-    # With QUALIFY set frames are taken only by frame sync's verdicts, which the records
-    # do not show, so frame sync stays off and no frame is ever accepted
-    if config.qualify and any(e.name == "FS_CTRL" and e.value & 1 for e in writes):
-        raise ValueError("the closed-loop decoy check with QUALIFY set runs with frame sync off")
+    # With QUALIFY set frames are taken only by frame sync's verdicts. Tracking judges its
+    # windows from the records it takes, which are the records the host reads, so the check
+    # follows tracking over them from each realignment frame start.
+    tracking = None
+    enables = [e for e in writes if e.name == "FS_CTRL" and e.value & 1]
+    if enables:
+        tracking = tracking_settings(writes, enables)
     current = {"DECOY_CTRL": RESET_CTRL, "RUN": 0}
     written_at = {}
     for event in events:
@@ -874,9 +877,109 @@ def _apply_loop(case, expected, script):
     if not any(e.kind == "decoy" and e.key == "enable" and e.value for e in script.events):
         raise ValueError("the closed-loop decoy check needs the reader on")
     expected.decoy = {"derive": True, "frames_cfg": config.frames, "qualify": config.qualify,
-                      "table": pack_table(history[-1][2][:length]), "length": length}
+                      "table": pack_table(history[-1][2][:length]), "length": length,
+                      "tracking": tracking,
+                      "expect_verdicts": list(case.get("decoy_expect", {}).get("verdicts", []))}
     expected.meta["decoy"] = "checked against the records read"
     print("decoy model: closed loop, results checked against the records the host reads")
+
+
+def tracking_settings(writes, enables):
+    """Frame sync's settings for tracking, fixed from its ENABLE write on."""
+    from registers import RESET_VALUES, field
+
+    if len(enables) != 1:
+        raise ValueError("the closed-loop decoy check sets FS_CTRL.ENABLE once")
+    names = ["FS_CTRL", "FS_TEST", "FS_TRACK", "FRAME_CFG"] + ["MARKER%d" % n for n in range(32)]
+    late = [e for e in writes if e.name in names and e.lo > enables[0].lo]
+    if late:
+        raise ValueError("%s written after frame sync is enabled" % late[0].name)
+    values = {name: RESET_VALUES.get(name, 0) for name in names}
+    for event in writes:
+        if event.name in values:
+            values[event.name] = event.value
+    if field("FS_CTRL", values["FS_CTRL"], "ALL_OFFSETS"):
+        raise ValueError("the closed-loop decoy check follows pilot-aligned frame sync")
+    marker_len = field("FRAME_CFG", values["FRAME_CFG"], "MARKER_LEN")
+    bits = [(values["MARKER%d" % (j // 32)] >> (j % 32)) & 1 for j in range(marker_len)]
+    return {"marker": bits, "marker_len": marker_len,
+            "accumulate": max(1, field("FS_CTRL", values["FS_CTRL"], "ACCUMULATE")),
+            "min_peak": field("FS_TEST", values["FS_TEST"], "MIN_PEAK"),
+            "window": max(1, field("FS_TRACK", values["FS_TRACK"], "WINDOW")),
+            "bad": max(1, field("FS_TRACK", values["FS_TRACK"], "BAD"))}
+
+
+def track_records(records, settings):
+    """Frame sync's tracking over the records it takes, from each realignment frame start:
+    the verdict of every window as {closing frame: (first frame, good)}, each window as
+    (first, closing, verdict name) in order, and what disagrees with the realignments the
+    records show. Tracking stops at a slip or at the BAD-th bad window in a row, and starts
+    again at the next realignment frame start."""
+    import frames
+
+    weights = [1 if bit else -1 for bit in settings["marker"]]
+    marker_len = settings["marker_len"]
+    cfg = {"min_peak": settings["min_peak"], "window": settings["window"],
+           "accumulate": settings["accumulate"]}
+    shifts = (-2, -1, 0, 1, 2)
+    verdicts = {}
+    windows = []
+    tracking = False
+    first = None
+    sums = dict.fromkeys(shifts, 0)
+    count = 0
+    frames_seen = 0
+    bad_run = 0
+    problems = []
+    waiting = None
+    for item in records:
+        if item["kind"] == "frame":
+            word = item["words"][0]
+            if (word >> 58) & 1:
+                if tracking:
+                    problems.append("frame %d is a realignment, but no window slipped or lost "
+                                    "lock before it" % item["frame"])
+                waiting = None
+                tracking = True
+                first = item["frame"]
+                sums = dict.fromkeys(shifts, 0)
+                count = frames_seen = bad_run = 0
+                continue
+            if not tracking:
+                continue
+            frames_seen += 1
+            if frames_seen < settings["window"]:
+                continue
+            step, bad = frames.window_decision(sums, count, cfg)
+            name = "slip%+d" % step if step else "bad" if bad else "good"
+            verdicts[item["frame"]] = (first, not step and not bad)
+            windows.append((first, item["frame"], name))
+            first = item["frame"]
+            sums = dict.fromkeys(shifts, 0)
+            count = frames_seen = 0
+            if step:
+                tracking = False
+                waiting = item["frame"]
+            elif bad:
+                bad_run += 1
+                if bad_run == settings["bad"]:
+                    tracking = False
+            else:
+                bad_run = 0
+            continue
+        word = item["words"][0]
+        if not tracking or not (word >> 59) & 1 or (word >> 56) & 1:
+            continue
+        slot = (word >> 28) & 0xFFFF
+        for shift in shifts:
+            position = slot - shift
+            sums[shift] += weights[position] if 0 <= position < marker_len else 0
+        if slot < marker_len:
+            count += 1
+    if waiting is not None and records and records[-1]["kind"] == "frame" and \
+            records[-1]["frame"] > waiting + 2:
+        problems.append("the slip at frame %d is never realigned" % waiting)
+    return verdicts, windows, problems
 
 
 def derive(summary, words):
@@ -916,9 +1019,12 @@ def derive(summary, words):
     records = [r for r in records if not r.get("loose")]
     config = Settings(enable=1, qualify=summary.get("qualify", 0), frames=summary["frames_cfg"])
     tallies, _ = frame_tallies(records, [], lambda tally: table, lambda item: 0)
-    closes, reasons = judge(tallies, lambda tally: config, lambda tally: False, {},
+    verdicts, windows, problems = {}, [], []
+    if summary.get("tracking"):
+        verdicts, windows, problems = track_records(records, summary["tracking"])
+    closes, reasons = judge(tallies, lambda tally: config, lambda tally: False, verdicts,
                             lambda tally: (0, 0, 0), lambda tally: (0, 0, 0))
-    return [c for c in closes if c["frames"]], tallies, reasons
+    return [c for c in closes if c["frames"]], tallies, reasons, windows, problems
 
 
 def write(out_dir, summary):
@@ -1052,7 +1158,8 @@ def check_derived(summary, entries, seen):
     words = [entry[1] for entry in entries if entry[0] == "word"]
     if any(word >> 60 == 0xE for word in words):
         failures.append("the ring holds drop markers, so its records are not every record")
-    wanted, tallies, reasons = derive(summary, words)
+    wanted, tallies, reasons, windows, problems = derive(summary, words)
+    failures += problems
     counted = {}
     for reason in reasons:
         counted[reason or "whole"] = counted.get(reason or "whole", 0) + 1
@@ -1060,6 +1167,23 @@ def check_derived(summary, entries, seen):
                                                            for item in sorted(counted.items())))
     if summary.get("qualify") and not counted.get("whole"):
         failures.append("no whole frame in the records read, so QUALIFY has nothing to refuse")
+    if summary.get("tracking"):
+        names = {}
+        for first, closing, name in windows:
+            names[name] = names.get(name, 0) + 1
+        print("tracking windows of frame sync over the records read: %s" %
+              (", ".join("%s %d" % item for item in sorted(names.items())) or "none"))
+        for first, closing, name in windows:
+            print("  frames %d to %d: %s" % (first, closing - 1, name))
+        for name in summary.get("expect_verdicts", []):
+            if not any(window[2].startswith(name) for window in windows):
+                failures.append("no %s tracking window in the records read" % name)
+        print("results the records give:")
+        for result in wanted:
+            print("  %-20s first %d, %d frames" % (result["reason"], result["first"],
+                                                   result["frames"]))
+        if not wanted:
+            failures.append("no window of frames accepted by frame sync")
     polled = [r for r in seen if r["label"] == "poll"]
     for number in range(max(len(polled), len(wanted))):
         if number >= len(polled):

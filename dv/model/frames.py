@@ -142,7 +142,8 @@ class Capture:
                 first = restart["shift"] + regime["offset"]
                 restart["first"] = first
                 self.regimes.append({"start": first - 1, "offset": regime["offset"],
-                                     "frame0": int(held), "hold": None, "realign": False})
+                                     "frame0": int(held), "hold": None, "realign": False,
+                                     "length": self.length})
                 restart["applied"] = True
 
         self.saved = (base_epochs, base_numbering)

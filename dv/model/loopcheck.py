@@ -179,6 +179,13 @@ def check_loop(out_dir, meta, seen, regs, events, invariant_problems):
     def in_lost(index):
         return any(first <= index <= last for first, last in lost)
 
+    # Frame sync moves the numbering at each realignment frame start: a lock by a multiple
+    # of 256 slots and a slip by one or two, so the grid is aligned again after each
+    frame_sync = "frame_sync" in meta
+    realigns = [position for position in start_positions if (seen[position] >> 58) & 1]
+    realigns_passed = 0
+    shifts = []
+
     pre_lock = {STATE_OPEN_LOOP: 0, STATE_PULL_IN: 0}
     trace = []
     flag_failures = []
@@ -229,6 +236,16 @@ def check_loop(out_dir, meta, seen, regs, events, invariant_problems):
         # Position on the grid, aligned once to whole pilot periods
         mapped = seen_fields["frame"] * length + seen_fields["slot"]
         position = mapped + seen_fields["phase"] / 4096.0
+        passed = bisect.bisect_left(realigns, seen_index)
+        if frame_sync and alignment is not None and passed != realigns_passed:
+            # A lock moves the grid by whole pilot periods and a slip by one or two slots
+            moved = round(position - row["ideal"]) - alignment
+            shifts.append(moved)
+            if moved % 256 not in (0, 1, 2, 254, 255):
+                flag_failures.append("%s: the numbering moves by %d slots at a realignment" %
+                                     (where, moved))
+            alignment += moved
+        realigns_passed = passed
         if alignment is None:
             alignment = 256 * round((position - row["ideal"]) / 256.0)
             figures.append("grid_alignment_slots %d" % alignment)
@@ -301,7 +318,7 @@ def check_loop(out_dir, meta, seen, regs, events, invariant_problems):
             continue
         state = (second >> 56) & 7
         unlocked = (first >> 56) & 1
-        if (first >> 58) & 1:
+        if (first >> 58) & 1 and not frame_sync:
             failures.append("seen word %d: realign flag without a new offset" % index)
         if unlocked != int(state not in (STATE_OPEN_LOOP, STATE_LOCKED)):
             failures.append("seen word %d: unlocked flag %d with servo state %d" %
@@ -325,6 +342,9 @@ def check_loop(out_dir, meta, seen, regs, events, invariant_problems):
             failures.append("seen word %d: phase error %d u outside LOCK_WIN while locked" %
                             (index + 1, error))
     figures.append("frame_starts_after_lock %d" % starts)
+    if frame_sync:
+        figures.append("realignments %d, numbering moved by %s slots" % (
+            len(realigns), " ".join(str(s) for s in shifts) or "nothing"))
 
     # Steering word at the plant and the frequency read back
     strobes = [e.split() for e in events if e.split()[0] == "dco" and len(e.split()) >= 3]
