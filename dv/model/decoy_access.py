@@ -1,7 +1,5 @@
 """Class-table accesses against a commit of DECOY_CTRL.ENABLE = 1 swept over a frame start."""
 
-import os
-
 import checker
 import datapath
 import decoy
@@ -73,7 +71,8 @@ def plan(case, delays):
     table_steps.append(["wr", "DECOY_TBL_ADDR", base_word])
     table_steps += [["wr", "DECOY_TBL_DATA", "0x%08X" % value] for value in init]
     return {"pulses": pulses, "quiet": quiet, "steps": steps, "table_steps": table_steps,
-            "points": points, "table_spec": spec["table"], "length": length, "frame_cycles": frame_cycles,
+            "points": points, "table_spec": spec["table"], "length": length,
+            "frame_cycles": frame_cycles,
             "input": deciding_input, "last_cycle": points[-1]["port"] + 3 * int(frame_cycles)}
 
 

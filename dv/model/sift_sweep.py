@@ -301,6 +301,15 @@ def plan_run_stop(case, delays):
             if stop_slot >= boundary + (whole + 1) * length:
                 raise datapath.CaseError("the run of %s meets the frame start after it" %
                                          scenario["name"])
+        else:
+            # Keep every frame start out of the run and away from RUN's edges
+            while True:
+                start_slot = slot
+                stop_slot = slot + pattern[-1][0] + int(800 / per_slot)
+                boundary = -(-(start_slot - int(500 / per_slot)) // length) * length
+                if boundary > stop_slot:
+                    break
+                slot = boundary + int(600 / per_slot)
         for place, phase, inputs in pattern:
             pulses.append([slot + place, inputs, phase])
         last = pattern[-1]
@@ -320,7 +329,9 @@ def plan_run_stop(case, delays):
         stop = reference + offset
         points.append({"label": label, "offset": offset, "reference": reference,
                        "stop": stop, "scenario": scenario["name"], "first": first,
-                       "parity": parity, "frames": whole})
+                       "parity": parity})
+        if whole:
+            points[-1]["frames"] = whole
         steps.append(["wait_cycle", rise - 50])
         steps.append(["wr", "SIFT_CTRL", scenario["sift_ctrl"]])
         steps.append(["wait_cycle", rise])
@@ -569,7 +580,7 @@ def generate(case, case_path, out_dir):
         if kind != "run_stop":
             raise datapath.CaseError("the decoy counters are modelled only in the RUN = 0 sweep")
         try:
-            if any(point["frames"] for point in plan["points"]):
+            if any(point.get("frames") for point in plan["points"]):
                 decoy.apply_runs(expected, found["variants"], build_script)
             else:
                 decoy.apply_outside_frames(expected, expected.items, build_script)
