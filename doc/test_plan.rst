@@ -428,7 +428,7 @@ Features and tests
      - ``top_decoy_len_short``
    * - LEN 4,096 written in mid-window at RUN = 1 after frames of LEN 8,192, then 8,192
        again, each taken at the next frame start, which closes the window; the second taken
-       on a boundary of LEN 8,192
+       on a boundary of LEN 8,192 (31,000 cycles)
      - none
      - ``top_decoy_len_commit``
    * - The same with the second commit halfway through a frame of LEN 8,192, so that the new
@@ -533,7 +533,7 @@ Features and tests
    * - DECOY_CTRL written with ENABLE = 1 and then 0 back to back, with two DECOY_TBL_DATA
        writes and a read right behind, at every setup cycle from 16 before to 48 after the
        port cycle of the record that places a frame start, 65 points at 320 M detections/s
-       (LEN 2,048, 56,000 cycles). Every access must be served or refused by the rule with
+       (LEN 2,048, 55,000 cycles). Every access must be served or refused by the rule with
        PREADY in the stated cycle, the table words and DECOY_TBL_ADDR read back as the
        rule leaves them, and each frame whose commit took ENABLE = 1 counted as the model
        gives it, all under one commit cycle
@@ -683,7 +683,8 @@ The review findings are covered as follows.
      - ``top_decoy_fsync_relock`` (RESTART with QUALIFY set), ``top_decoy_restart``
    * - DC2
      - ``top_decoy_holdover``, ``top_decoy_lock_loss``, ``top_decoy_fsync_relock``,
-       ``top_decoy_fsync_figure``, ``top_decoy_fsync_commit``
+       ``top_decoy_fsync_figure``, ``top_decoy_fsync_commit``, ``top_decoy_loop_fsync``,
+       ``top_decoy_len_commit``
    * - DC3
      - ``top_decoy_run_idle_sweep``, ``top_decoy_run_stop_idle``, and
        ``top_run_idle_sweep`` with the counters off
@@ -692,7 +693,7 @@ The review findings are covered as follows.
    * - DC5
      - ``top_decoy_sift_commit``, ``top_decoy_fsync_commit``
    * - DC6
-     - ``top_decoy_table_enable``
+     - ``top_decoy_table_enable``, ``top_decoy_enable_pulse``
 
 Every other top-level test runs with the counters in their reset state,
 so the release and sifting tests show the stream unchanged with the
