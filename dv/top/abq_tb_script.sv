@@ -197,6 +197,7 @@ module abq_tb_script
     longint refused;
     longint first_refused;
     longint last_refused;
+    logic [APB_ADDR_W-1:0] address;
     abq_tb_pkg::split_words(line, words);
     where = $sformatf("script.txt:%0d", line_number);
     case (words[0])
@@ -254,15 +255,21 @@ module abq_tb_script
       "burst": begin
         u_apb.acquire();
         for (int i = 2; i < words.size(); i += 3) begin
-          u_apb.transfer(words[i] == "w", APB_ADDR_W'(number(words[i+1], 1)),
-                         32'(number(words[i+2], 1)), 4'hF, data, error);
+          address = APB_ADDR_W'(number(words[i+1], 1));
+          u_apb.transfer(words[i] == "w", address, 32'(number(words[i+2], 1)), 4'hF, data, error);
           if (error !== 1'b0 && error !== 1'b1) begin
-            abq_tb_pkg::fail($sformatf("%s: burst access 0x%s ended with PSLVERR unknown", where,
-                                       words[i+1]));
+            abq_tb_pkg::fail(
+                $sformatf("%s: burst access 0x%s ended with PSLVERR unknown", where, words[i+1]));
           end
-          abq_tb_pkg::seen($sformatf("event burst %s %0d %0d %0d %0d %08h", words[1], (i - 2) / 3,
-                                     u_apb.setup_cycle, abq_tb_pkg::cycle - 1, error === 1'b1,
-                                     words[i] == "w" ? 32'h0 : data));
+          abq_tb_pkg::seen($sformatf(
+                           "event burst %s %0d %0d %0d %0d %08h",
+                           words[1],
+                           (i - 2) / 3,
+                           u_apb.setup_cycle,
+                           abq_tb_pkg::cycle - 1,
+                           error === 1'b1,
+                           words[i] == "w" ? 32'h0 : data
+                           ));
         end
         u_apb.release_bus();
       end
