@@ -426,6 +426,15 @@ Features and tests
    * - LEN 4,096 with class 3 written above LEN and classes 0 to 2 below it
      - none
      - ``top_decoy_len_short``
+   * - LEN 4,096 written in mid-window at RUN = 1 after frames of LEN 8,192, then 8,192
+       again, each taken at the next frame start, which closes the window; the second taken
+       on a boundary of LEN 8,192 (31,000 cycles)
+     - none
+     - ``top_decoy_len_commit``
+   * - The same with the second commit halfway through a frame of LEN 8,192, so that the new
+       frame starts at slot 4,096 and lasts 4,096 slots
+     - none
+     - ``top_decoy_len_commit_half``
    * - ENABLE cleared and set at RUN = 1, each taken at the next frame start
      - none
      - ``top_decoy_enable_toggle``
@@ -493,11 +502,24 @@ Features and tests
        but no accepted frame, no result and DECOY_OVERRUN 0 (712,500 cycles)
      - none
      - ``top_decoy_loop_qualify``
+   * - From cold with QUALIFY set: calibration of the data inputs, acquisition and lock,
+       frame sync's lock and tracking in windows of 4 frames of LEN 8,192, the
+       transmitter's marker stepped by one slot in mid-run, the slipping window discarded
+       and the decoy window closed, tracking realigned, and every result equal to the one
+       that frame sync's verdicts over the records read give (226,000 cycles)
+     - none
+     - ``top_decoy_loop_fsync``
    * - The RUN = 0 sweep of ``top_run_idle_sweep`` with the counters on at LEN 65,536:
        raw, with an empty sifting unit and with a group open, every record written before
        IDLE and no result, since no run holds a frame start
      - none
      - ``top_decoy_run_idle_sweep``
+   * - The RUN = 0 sweep with runs that hold two whole frames of LEN 4,096 and stop in the
+       third, raw and with a group open, at every offset of the sweep (142 runs, 454,000
+       cycles): the record and IDLE rules of ``top_decoy_run_idle_sweep``, and at each
+       RUN = 0 position a result of the two whole frames, closed by the end of the run
+     - none
+     - ``top_decoy_run_frames_sweep``
    * - FRAME_CFG written again with its value, then FRAMES changed, each in mid-window
        with QUALIFY set and frame sync locked: the tracking window in progress discarded
        and the window closed with the tracking windows accepted before it
@@ -508,6 +530,15 @@ Features and tests
        DECOY_TBL_ADDR stepped to 1
      - none
      - ``top_decoy_reset_table``
+   * - DECOY_CTRL written with ENABLE = 1 and then 0 back to back, with two DECOY_TBL_DATA
+       writes and a read right behind, at every setup cycle from 16 before to 48 after the
+       port cycle of the record that places a frame start, 65 points at 320 M detections/s
+       (LEN 2,048, 55,000 cycles). Every access must be served or refused by the rule with
+       PREADY in the stated cycle, the table words and DECOY_TBL_ADDR read back as the
+       rule leaves them, and each frame whose commit took ENABLE = 1 counted as the model
+       gives it, all under one commit cycle
+     - none
+     - ``top_decoy_enable_pulse``
    * - RUN = 0 pulses and a mid-frame stop with only DECOY_DONE enabled: ``irq`` rises 3
        cycles after the closing cycle that the model gives for each result
      - none
@@ -666,7 +697,8 @@ The review findings are covered as follows.
      - ``top_decoy_fsync_relock`` (RESTART with QUALIFY set), ``top_decoy_restart``
    * - DC2
      - ``top_decoy_holdover``, ``top_decoy_lock_loss``, ``top_decoy_fsync_relock``,
-       ``top_decoy_fsync_figure``, ``top_decoy_fsync_commit``
+       ``top_decoy_fsync_figure``, ``top_decoy_fsync_commit``, ``top_decoy_loop_fsync``,
+       ``top_decoy_len_commit``
    * - DC3
      - ``top_decoy_run_idle_sweep``, ``top_decoy_run_stop_idle``, and
        ``top_run_idle_sweep`` with the counters off
@@ -675,7 +707,7 @@ The review findings are covered as follows.
    * - DC5
      - ``top_decoy_sift_commit``, ``top_decoy_fsync_commit``
    * - DC6
-     - ``top_decoy_table_enable``
+     - ``top_decoy_table_enable``, ``top_decoy_enable_pulse``
 
 Every other top-level test runs with the counters in their reset state,
 so the release and sifting tests show the stream unchanged with the
@@ -688,13 +720,20 @@ fixed for the run. The records are held to the tracked grid only while
 the servo is locked or in holdover, so in a case that loses lock the
 records from the first COAST frame start to the next LOCKED one must
 carry the unlocked flag and are left out of the tracking figures.
-Frame sync's verdicts do not show in the records, so
-the closed-loop run with QUALIFY set keeps frame sync off and expects
-no accepted frame. A closed-loop run accepted by frame sync is not run.
-A LEN commit in mid-window (part of DC2) is not run either, because the
-record model keeps LEN fixed while RUN = 1 and frame sync's model holds
-one FRAME_CFG per case. ``top_decoy_fsync_commit`` commits FRAME_CFG
-with its own value instead.
+Frame sync's verdicts do not show in the records, but tracking judges
+its windows from the records it takes, which are the records the host
+reads. With frame sync on, the check therefore follows tracking over the
+records read from each realignment frame start, by the rules of the
+specification, and judges the decoy windows with those verdicts. Each
+realignment must follow a slip or a loss of lock, and each slip must be
+realigned. The grid check aligns the records again at each realignment,
+by whole pilot periods for a lock and by one or two slots for a slip.
+``top_decoy_loop_qualify`` keeps frame sync off and expects no accepted
+frame, and ``top_decoy_loop_fsync`` runs frame sync from cold.
+The record model takes a LEN commit at RUN = 1 in open loop without
+offsets armed, and ``top_decoy_len_commit`` runs one in mid-window with
+the counters on. Frame sync's model holds one FRAME_CFG per case, so
+``top_decoy_fsync_commit`` commits FRAME_CFG with its own value instead.
 
 Cover points
 ------------
