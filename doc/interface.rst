@@ -626,17 +626,20 @@ dt x R, the slot is bits [49:41] and the in-slot phase bits [40:29]. A
 slot of 256 or more has 256 subtracted and adds one to k.
 The mapped slot is
 
-   m = 256 x (k mod LEN/256) + slot,   0 <= m < LEN
+   m = (256 x k + slot - z) mod LEN,   0 <= m < LEN
 
-where k is the number of the epoch counted from epoch 0 (the slot map
-counts epochs itself, so LEN/256 need not be a power of two) and LEN = 256 x (FRAME_CFG.LEN_PILOTS_M1 + 1) is the frame length in
-slots, up to 65,536.
+where k is the number of the epoch counted from epoch 0 and LEN = 256 x
+(FRAME_CFG.LEN_PILOTS_M1 + 1) is the frame length in slots, up to 65,536.
+The origin z is 0 from epoch 0 of each epoch series on, so that m = 256
+x (k mod LEN/256) + slot, until a frame start takes a new LEN and moves
+it (see `Configuration commit`_). The slot map forms m by counting, so
+LEN/256 need not be a power of two.
 
 An event that no epoch covers is mapped just before the first epoch it
 can see. That is an event before epoch 0, or one whose dt does not fit
-in 18 bits. It gets m = 256 x ((k - 1) mod LEN/256) + 255 for
-the epoch k it was compared with, or m = LEN - 1 when there is no epoch
-yet, phase 0 and the servo-unlocked flag.
+in 18 bits. It gets the m of slot 255 of epoch k - 1, (256 x k - 1 - z)
+mod LEN, for the epoch k it was compared with, or m = LEN - 1 when there
+is no epoch yet, phase 0 and the servo-unlocked flag.
 
 An event at exactly E_0 belongs to slot 0 of epoch 0, with phase 0. Equal
 times go by input number, so detections tied with the first pilot come
@@ -743,6 +746,27 @@ A write changes the register at once, and the slot map takes the new
 values at the next frame start, so every record of the new frame uses
 them and every earlier record the old ones. While RUN = 0 the values
 are taken at once.
+
+A new LEN starts a whole frame of the new length at the frame start
+that takes it. That frame start keeps m = d, where d is the offset in
+effect from there on, and m counts on modulo the new LEN from it. So z
+becomes 256 x k + slot - d for the epoch k and slot of that frame start,
+and the next frame starts LEN slots later. An offset in effect that is
+not below the new LEN becomes 0 (see `Frame offsets`_), and the new
+frame then starts with m = 0 wherever the old frame ended, which need
+not be slot 0 of an epoch.
+
+For example, take d = 1,000 and frames of LEN 4,096, and write LEN =
+8,192 in mid-frame. Say the next frame start lies at slot 232 of epoch
+307, which is m = 5,096 of a LEN of 8,192 counted from epoch 0. It keeps
+m = 1,000 and starts a frame of 8,192 slots, so a detection 8,191 slots
+later has s = 8,191 and one 8,192 slots later starts the next frame with
+s = 0.
+
+A LEN taken while RUN = 0 does the same at the next frame boundary of
+the numbering in effect, which stays where it was. If RUN rises before
+that boundary, a detection n slots before it gets s = LEN - n, or 0 when
+n is larger than LEN.
 
 The slot map also notes that a commit took a write. Every write to
 FRAME_CFG, GATE_CFG, AP_WINDOW, a shadowed SIFT register, DECOY_CTRL or
