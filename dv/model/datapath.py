@@ -178,43 +178,49 @@ class CountMap:
 
 class Numbering:
     """Frame numbering over the absolute slot A (256 per epoch from epoch 0, A = -1 before it).
-    A regime holds from its start A0 with offset d and frame number frame0 at A0."""
+    A regime holds from its start A0 with offset d, frame number frame0 at A0, and the A
+    where the mapped slot m = (A - zero) mod LEN is 0."""
 
     def __init__(self, length, offset):
         self.length = length
         self.regimes = [{"start": -1, "offset": offset, "frame0": 0, "hold": None,
-                         "realign": False, "length": length}]
+                         "realign": False, "length": length, "zero": 0}]
 
     def _regime_frame(self, regime, slots):
         length = regime["length"]
-        floor_start = (regime["start"] - regime["offset"]) // length
-        return regime["frame0"] + (slots - regime["offset"]) // length - floor_start
+        phase = regime["zero"] + regime["offset"]
+        floor_start = (regime["start"] - phase) // length
+        return regime["frame0"] + (slots - phase) // length - floor_start
 
     def next_boundary(self, slot, offset):
-        return slot + ((offset - slot) % self.length)
+        return slot + ((offset + self.regimes[-1]["zero"] - slot) % self.length)
 
     def commit_length(self, slot, length):
         """LEN committed by the frame start at absolute slot A0 = slot, a boundary of the
-        numbering in effect. The mapped slot is m = A mod LEN, so the records from A0 on
-        get s = (A - d) mod LEN under the new LEN, and the frame that A0 opens ends at the
-        next A with m = d."""
+        numbering in effect. A whole frame of the new LEN starts there: A0 keeps m = d, with
+        d = 0 when the offset in effect is not below the new LEN, and m counts on modulo the
+        new LEN, so the records from A0 on get s = (A - A0) mod LEN."""
         regime = self.regimes[-1]
-        if regime["hold"] is not None or (slot - regime["offset"]) % regime["length"]:
+        if regime["hold"] is not None or \
+                (slot - regime["zero"] - regime["offset"]) % regime["length"]:
             raise CaseError("LEN committed at slot %d, which is not a frame start" % slot)
-        if regime["offset"] >= length:
-            raise CaseError("a LEN commit below the offset in effect is not modelled")
+        offset = regime["offset"] if regime["offset"] < length else 0
         frame = int(self._regime_frame(regime, np.array([slot]))[0])
-        self.regimes.append({"start": slot, "offset": regime["offset"], "frame0": frame,
-                             "hold": None, "realign": False, "opens": True, "length": length})
+        self.regimes.append({"start": slot, "offset": offset, "frame0": frame, "hold": None,
+                             "realign": False, "opens": True, "length": length,
+                             "zero": slot - offset})
         self.length = length
 
-    def length_at(self, slots):
-        """LEN in effect for each absolute slot."""
-        slots = np.asarray(slots, dtype=np.int64)
-        lengths = np.full(slots.size, self.regimes[0]["length"], dtype=np.int64)
-        for regime in self.regimes[1:]:
-            lengths[slots >= regime["start"]] = regime["length"]
-        return lengths
+    def _regime_index(self, slots):
+        starts = np.array([r["start"] for r in self.regimes[1:]], dtype=np.int64)
+        return np.searchsorted(starts, np.asarray(slots, dtype=np.int64), side="right")
+
+    def mapped(self, slots):
+        """Mapped slot m of each absolute slot."""
+        index = self._regime_index(slots)
+        lengths = np.array([r["length"] for r in self.regimes], dtype=np.int64)[index]
+        zeros = np.array([r["zero"] for r in self.regimes], dtype=np.int64)[index]
+        return (np.asarray(slots, dtype=np.int64) - zeros) % lengths
 
     def arm(self, slot, offset):
         regime = self.regimes[-1]
@@ -226,7 +232,8 @@ class Numbering:
         else:
             held = self._regime_frame(regime, np.array([new - 1]))[0]
         self.regimes.append({"start": new, "offset": offset, "frame0": int(held) + 1,
-                             "hold": None, "realign": True, "length": self.length})
+                             "hold": None, "realign": True, "length": self.length,
+                             "zero": regime["zero"]})
 
     def frame_and_slot(self, slots):
         slots = np.asarray(slots, dtype=np.int64)
@@ -240,7 +247,7 @@ class Numbering:
                 mask &= slots < upper
             part = slots[mask]
             frame = self._regime_frame(regime, part)
-            position = (part - regime["offset"]) % regime["length"]
+            position = (part - regime["zero"] - regime["offset"]) % regime["length"]
             if regime["hold"] is not None:
                 held = part >= regime["hold"]
                 last = self._regime_frame(regime, np.array([regime["hold"] - 1]))[0]
@@ -264,15 +271,12 @@ class Numbering:
                 first = regime["start"]
             else:
                 start = max(regime["start"] + 1, 0)
-                first = start + ((regime["offset"] - start) % length)
+                first = start + ((regime["zero"] + regime["offset"] - start) % length)
             slot = first
             while slot < limit:
                 frame = int(self._regime_frame(regime, np.array([slot]))[0])
                 result.append((slot, frame, regime["realign"] and slot == regime["start"]))
-                if slot == regime["start"] and regime.get("opens"):
-                    slot += (regime["offset"] - slot) % length or length
-                else:
-                    slot += length
+                slot += length
         return result
 
 
@@ -715,8 +719,7 @@ def build(case, delays, hits, script):
                       "cycle": int(ports[event_index]), "time": int(times[event_index]),
                       "code": int(codes[event_index]), "gap": int(gaps[event_index]),
                       "optional": False,
-                      "mapped": int(slots[event_index]) % int(
-                          numbering.length_at([slots[event_index]])[0]),
+                      "mapped": int(numbering.mapped([slots[event_index]])[0]),
                       "covered": bool(covered[event_index]), "commit": window})
 
     # Frame starts between the last record of a frame and the first of the next

@@ -143,7 +143,7 @@ class Capture:
                 restart["first"] = first
                 self.regimes.append({"start": first - 1, "offset": regime["offset"],
                                      "frame0": int(held), "hold": None, "realign": False,
-                                     "length": self.length})
+                                     "length": self.length, "zero": restart["shift"]})
                 restart["applied"] = True
 
         self.saved = (base_epochs, base_numbering)
