@@ -431,10 +431,18 @@ Features and tests
        on a boundary of LEN 8,192 (31,000 cycles)
      - none
      - ``top_decoy_len_commit``
-   * - The same with the second commit halfway through a frame of LEN 8,192, so that the new
-       frame starts at slot 4,096 and lasts 4,096 slots
+   * - The same with the second commit 4,096 slots from a boundary of LEN 8,192 counted from
+       epoch 0, where a whole frame of 8,192 slots starts
      - none
      - ``top_decoy_len_commit_half``
+   * - The same with frame offset 1,000, so that each commit keeps m = 1,000 at its frame
+       start
+     - none
+     - ``top_decoy_len_commit_offset``
+   * - The same with frame offset 5,000, which becomes 0 when LEN 4,096 is taken, so that
+       the new frames start with m = 0 at slot 136 of an epoch
+     - none
+     - ``top_decoy_len_commit_drop``
    * - ENABLE cleared and set at RUN = 1, each taken at the next frame start
      - none
      - ``top_decoy_enable_toggle``
@@ -698,7 +706,8 @@ The review findings are covered as follows.
    * - DC2
      - ``top_decoy_holdover``, ``top_decoy_lock_loss``, ``top_decoy_fsync_relock``,
        ``top_decoy_fsync_figure``, ``top_decoy_fsync_commit``, ``top_decoy_loop_fsync``,
-       ``top_decoy_len_commit``
+       ``top_decoy_len_commit``, ``top_decoy_len_commit_half``,
+       ``top_decoy_len_commit_offset``, ``top_decoy_len_commit_drop``
    * - DC3
      - ``top_decoy_run_idle_sweep``, ``top_decoy_run_stop_idle``, and
        ``top_run_idle_sweep`` with the counters off
@@ -732,7 +741,13 @@ by whole pilot periods for a lock and by one or two slots for a slip.
 frame, and ``top_decoy_loop_fsync`` runs frame sync from cold.
 The record model takes a LEN commit at RUN = 1 in open loop without
 offsets armed, and ``top_decoy_len_commit`` runs one in mid-window with
-the counters on. Frame sync's model holds one FRAME_CFG per case, so
+the counters on. The model starts a whole frame of the new LEN at the
+committing frame start, with m = d there, and not at the next m = d
+counted from epoch 0, so the half, offset and drop variants each commit
+at a point where the two differ. A LEN taken while RUN = 0 after epoch 0
+is not modelled at the top level. Only the slot map's own bench checks
+that rule, in ``slot_run``, which takes two LEN writes while RUN = 0 and
+raises RUN right after the second. Frame sync's model holds one FRAME_CFG per case, so
 ``top_decoy_fsync_commit`` commits FRAME_CFG with its own value instead.
 
 Cover points

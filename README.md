@@ -322,9 +322,11 @@ an inverted output, and setup slack fell in most units (abq_dma from
   verifiers who read no RTL. Their proof is bounded: 16 cycles for the
   counting and 13 for the judge, because the judge's part grows hard for
   the solver beyond that.
-- Gaps in the top-level decoy tests: a LEN commit in mid-window is not
-  tested (the record model keeps LEN fixed while RUN = 1, and
-  `top_decoy_fsync_commit` rewrites FRAME_CFG with its own value);
+- Gaps in the top-level decoy tests: a LEN commit in mid-window runs
+  only in open loop with frame sync off and no offset armed in the run,
+  and a LEN taken while RUN = 0 after epoch 0 is not modelled at the top
+  level
+  (`top_decoy_fsync_commit` rewrites FRAME_CFG with its own value);
   QUALIFY set in closed loop runs only with frame sync off, where no
   frame is accepted; the closed-loop expectations are worked out from
   the records the host read; and the closing cycle of a window is
