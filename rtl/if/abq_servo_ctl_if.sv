@@ -42,6 +42,26 @@ interface abq_servo_ctl_if;
   logic lock_gained_pulse;
   logic lock_lost_pulse;
 
+  // Second pilot. SELECT as the register holds it; the servo reports the
+  // active pilot with a pulse whenever it changes, and the register file
+  // then loads it into SELECT.
+  logic pilot_select;
+  logic protect;
+  logic auto_switch;
+  logic switch_request;
+  logic [SWITCH_MISSES_W-1:0] switch_misses;
+  logic [QUALIFY_N_W-1:0] qualify_n;
+  logic [AVG_LOG2_W-1:0] avg_log2;
+  logic pilot_active;
+  logic pilot_active_load;
+  standby_state_e standby_state;
+  logic switch_pulse;
+  logic switch_refused_pulse;
+  logic [31:0] switch_count;
+  logic [31:0] standby_miss_count;
+  logic signed [PILOT_OFFSET_W-1:0] offset_a;
+  logic signed [PILOT_OFFSET_W-1:0] offset_b;
+
   modport csr(
       output span_ppm,
       output dwell_us,
@@ -78,7 +98,23 @@ interface abq_servo_ctl_if;
       input lock_loss_count,
       input epoch_count,
       input lock_gained_pulse,
-      input lock_lost_pulse
+      input lock_lost_pulse,
+      output pilot_select,
+      output protect,
+      output auto_switch,
+      output switch_request,
+      output switch_misses,
+      output qualify_n,
+      output avg_log2,
+      input pilot_active,
+      input pilot_active_load,
+      input standby_state,
+      input switch_pulse,
+      input switch_refused_pulse,
+      input switch_count,
+      input standby_miss_count,
+      input offset_a,
+      input offset_b
   );
   modport acq(
       input span_ppm,
@@ -95,7 +131,8 @@ interface abq_servo_ctl_if;
       output acq_done_pulse,
       output acq_fail_pulse,
       output acq_freq_ppb,
-      output acq_phase
+      output acq_phase,
+      input pilot_select
   );
   modport servo(
       input bw_hz,
@@ -118,6 +155,22 @@ interface abq_servo_ctl_if;
       output lock_loss_count,
       output epoch_count,
       output lock_gained_pulse,
-      output lock_lost_pulse
+      output lock_lost_pulse,
+      input pilot_select,
+      input protect,
+      input auto_switch,
+      input switch_request,
+      input switch_misses,
+      input qualify_n,
+      input avg_log2,
+      output pilot_active,
+      output pilot_active_load,
+      output standby_state,
+      output switch_pulse,
+      output switch_refused_pulse,
+      output switch_count,
+      output standby_miss_count,
+      output offset_a,
+      output offset_b
   );
 endinterface

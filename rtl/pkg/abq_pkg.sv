@@ -2,9 +2,13 @@
 package abq_pkg;
 
   // Inputs
-  localparam int unsigned NUM_INPUTS = 9;
+  localparam int unsigned NUM_INPUTS = 10;
   localparam int unsigned NUM_DATA_INPUTS = 8;
   localparam int unsigned PILOT_INPUT = 8;
+  localparam int unsigned PILOT_B_INPUT = 9;
+  localparam int unsigned NUM_PILOTS = 2;
+  // CAL_CTRL.CH_MASK keeps nine bits; its top bit selects both pilots
+  localparam int unsigned CH_MASK_W = 9;
   localparam int unsigned INPUT_W = 4;
   localparam int unsigned DATA_INPUT_W = $clog2(NUM_DATA_INPUTS);
 
@@ -50,6 +54,15 @@ package abq_pkg;
   localparam logic [PERIOD_W-1:0] PERIOD_NOMINAL = 32'h9D49_5183;
   localparam int unsigned DCO_W = 24;
   localparam int unsigned PHASE_ERR_W = 32;
+
+  // Second pilot: standby detector and switch
+  localparam int unsigned SWITCH_MISSES_W = 8;
+  localparam int unsigned SWITCH_MISSES_FLOOR = 4;
+  localparam int unsigned QUALIFY_N_W = 16;
+  localparam int unsigned AVG_LOG2_W = 4;
+  localparam int unsigned AVG_LOG2_MAX = 12;
+  localparam int unsigned PILOT_OFFSET_W = 32;
+  localparam int unsigned PILOT_OFFSET_FRAC_W = 8;
 
   // Buses
   localparam int unsigned APB_ADDR_W = 16;
@@ -151,7 +164,15 @@ package abq_pkg;
     logic locked;
     logic signed [PHASE_ERR_W-1:0] phase_error;
     logic signed [DCO_W-1:0] dco_word;
+    logic pilot_b;
   } epoch_bundle_t;
+
+  // Standby pilot detector
+  typedef enum logic [1:0] {
+    STANDBY_ABSENT = 2'd0,
+    STANDBY_SEEDING = 2'd1,
+    STANDBY_QUALIFIED = 2'd2
+  } standby_state_e;
 
   // Record layout, fields from the top
   localparam int unsigned REC_INPUT_LSB = 60;
@@ -167,6 +188,7 @@ package abq_pkg;
   localparam logic [INPUT_W-1:0] REC_CODE_DROP = 4'hE;
   localparam int unsigned FRAME_FLAG_SECOND = 3;
   localparam int unsigned FRAME_FLAG_REALIGN = 2;
+  localparam int unsigned FRAME_FLAG_PILOT_B = 1;
   localparam int unsigned DROP_RING_FULL = 0;
   localparam int unsigned DROP_BUFFER_FULL = 1;
   localparam int unsigned DROP_BUS_ERROR = 2;
@@ -381,6 +403,13 @@ package abq_pkg;
   localparam logic [APB_ADDR_W-1:0] REG_LOCK_LOSS = 16'h0328;
   localparam logic [APB_ADDR_W-1:0] REG_PHOTON_CFG = 16'h032C;
   localparam logic [APB_ADDR_W-1:0] REG_EPOCH_COUNT = 16'h0330;
+  localparam logic [APB_ADDR_W-1:0] REG_PILOT_SEL = 16'h0334;
+  localparam logic [APB_ADDR_W-1:0] REG_PILOT_SWITCH_CFG = 16'h0338;
+  localparam logic [APB_ADDR_W-1:0] REG_PILOT_STAT = 16'h033C;
+  localparam logic [APB_ADDR_W-1:0] REG_SWITCH_COUNT = 16'h0340;
+  localparam logic [APB_ADDR_W-1:0] REG_STANDBY_MISS = 16'h0344;
+  localparam logic [APB_ADDR_W-1:0] REG_PILOT_OFFSET_A = 16'h0348;
+  localparam logic [APB_ADDR_W-1:0] REG_PILOT_OFFSET_B = 16'h034C;
 
   localparam logic [APB_ADDR_W-1:0] REG_FRAME_CFG = 16'h0400;
   localparam logic [APB_ADDR_W-1:0] REG_GATE_CFG = 16'h0404;
@@ -407,6 +436,7 @@ package abq_pkg;
   localparam logic [APB_ADDR_W-1:0] REG_RESID_ADDR = 16'h06C8;
   localparam logic [APB_ADDR_W-1:0] REG_RESID_DATA = 16'h06CC;
   localparam logic [APB_ADDR_W-1:0] REG_STATS_HIST_DROP = 16'h06D0;
+  localparam logic [APB_ADDR_W-1:0] REG_STATS_PILOT0 = 16'h06D4;
 
   localparam logic [APB_ADDR_W-1:0] REG_RING_BASE_LO = 16'h0700;
   localparam logic [APB_ADDR_W-1:0] REG_RING_BASE_HI = 16'h0704;
@@ -462,7 +492,7 @@ package abq_pkg;
   localparam logic [31:0] VERSION_VALUE = 32'h0001_0000;
 
   // Interrupt causes
-  localparam int unsigned IRQ_W = 19;
+  localparam int unsigned IRQ_W = 20;
   localparam int unsigned IRQ_RING = 0;
   localparam int unsigned IRQ_DMA_ERROR = 1;
   localparam int unsigned IRQ_RING_DROP = 2;
@@ -482,5 +512,6 @@ package abq_pkg;
   localparam int unsigned IRQ_GATE_LATE = 16;
   localparam int unsigned IRQ_DECOY_DONE = 17;
   localparam int unsigned IRQ_DECOY_OVERRUN = 18;
+  localparam int unsigned IRQ_PILOT_SWITCH = 19;
 
 endpackage
