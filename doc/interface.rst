@@ -617,6 +617,204 @@ jitter reaches the grid only through the loop. At BW_HZ = 1000 the loop's
 noise bandwidth is about 3.3 kHz, so 30 ps RMS of pilot jitter leaves
 30 ps x sqrt(2 x 3.3 kHz x 102.4 ns), about 0.8 ps RMS.
 
+Second pilot
+~~~~~~~~~~~~
+
+Links that carry the pilot on two paths give the block a second pilot
+input, so the slot grid survives the fade of one path. Input 8 is pilot
+A and input 9 is pilot B. Both come from the transmitter's one clock, so
+they have the same period and differ only by a path delay that can take
+any value and drifts slowly. The loop follows one of them, the active
+pilot, and a standby detector measures the other against the loop's own
+epochs. When the active pilot fails, or firmware asks, the loop switches
+to the standby and applies its offset, so the slot grid, slot numbers and
+frame numbers go on without a step beyond the tracking figures.
+
+Pilot B has its own front end, calibration tables, skew, dead-time mask
+and counts, and goes through the merge like pilot A. Neither pilot makes
+a record. CAL_CTRL.CH_MASK bit 8 selects both pilot inputs, so a mask of
+0x1FF calibrates and swaps all ten inputs.
+
+With PILOT_SEL at its reset value (SELECT = A, PROTECT = 0) input 9 is
+ignored by the acquisition and the servo, and the block behaves as it
+did with one pilot. Input 9's events still reach the merge, the
+calibration and STATS_PILOT1.
+
+Offsets and the active pilot
+............................
+
+Each pilot p has an offset D_p in fine units, signed, in [-T_p/2,
+T_p/2), where T_p = 256 x F is the pilot period of the loop. Pilot p's
+event of period k is expected at E_k + D_p. The active pilot's offset
+is frozen, and the loop measures
+
+   e_k = t + A - E_k - D_active
+
+for the event nearest E_k + D_active, so the epochs stay where they were
+across a switch. PILOT_OFFSET_A and PILOT_OFFSET_B read D_A and D_B in
+1/256 fine unit (signed 24.8).
+
+ACQ_CTRL.START, SERVO_CTRL.RESTART and the first pilot of open loop or
+of a closed loop started without a hand-off use the pilot named by
+PILOT_SEL.SELECT. The acquisition samples SELECT at START, runs only on
+that input's events and hands the pilot over with its result. A hand-off
+or a start from the first pilot makes that pilot active with offset 0,
+sets the other pilot's offset to 0 and puts the standby in ABSENT. Open
+loop steps the epochs from the first pilot of the pilot named by SELECT
+when it starts, and takes no further notice of either pilot.
+
+In LOCKED and HOLDOVER the active pilot's candidates lie within LOCK_WIN
+of E_k + D_active, and the decision for period k is made once W has
+passed the later of E_k + T_p/2 and E_k + D_active + LOCK_WIN. With
+D_active = 0 that is the decision time of one pilot. An event lies in at
+most one period's window, and events of a later period wait for that
+period's decision, because with a negative offset the window of period
+k opens before the decision of period k - 1.
+
+The next bundle must be published before W reaches E_{k+1}, so a late
+decision bounds LOCK_WIN. While PROTECT is set or D_active is not 0, a
+LOCK_WIN above LOCK_WIN_MAX acts as LOCK_WIN_MAX (see the table below).
+
+PULL_IN and COAST use windows of half a period around E_k and always run
+with D_active = 0. When the loop enters PULL_IN on a loss of lock, or
+COAST at the end of holdover, with D_active not 0, it rebases: the
+epochs move by D_active, D_active becomes 0, and the other pilot's offset
+is reduced by the same amount and wrapped into [-T_p/2, T_p/2). A rebase
+is an epoch restart at the slot map, exactly as a hand-off is. No record
+is mapped across it, slot numbers never decrease, the frame number
+continues and the next frame starts at the first m = d after the new
+epoch 0 (see Frames). The grid therefore moves at a rebase, and frame
+sync must find the frame offset again. Records are flagged unlocked in
+PULL_IN and COAST in any case.
+
+The standby
+...........
+
+While PROTECT is set and the loop is LOCKED or HOLDOVER, a second phase
+detector watches the other pilot against the same epochs, with a queue
+of its own as large as the active's (a full queue drops the event and
+counts a standby miss). PILOT_STAT.STANDBY reads its state.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 16 84
+
+   * - State
+     - Behaviour
+   * - ABSENT
+     - the first standby event seeds D = (t - E_j) wrapped into
+       [-T_p/2, T_p/2), where E_j is the newest epoch not after t, and
+       the detector enters SEEDING with no measurement counted
+   * - SEEDING
+     - at each decision of the active pilot for period k, the standby
+       event nearest E_k + D within LOCK_WIN gives the measurement
+       m = t + A - E_k - D, and D moves towards it. No event in the window is
+       a standby miss. QUALIFY_N measurements since the seed make the
+       standby QUALIFIED. Misses in between are allowed.
+   * - QUALIFIED
+     - measured as in SEEDING. The standby can now take over.
+
+In SEEDING and QUALIFIED, SWITCH_MISSES consecutive standby misses
+return the detector to ABSENT. The n-th measurement after the seed
+(n = 1, 2, ...) adds m >>> s to D with s = min(1 + floor(log2 n),
+AVG_LOG2), so the gain starts at 1/2, halves each time the count of
+measurements doubles, and stays at 2^-AVG_LOG2 once it gets there. D
+starts as the running mean of its measurements and then becomes an
+exponential average. D is kept in fine units with 16 fraction bits. An
+offset that drifts past +/-T_p/2 wraps by T_p, which only moves the
+standby's association by one period. A QUALIFY_N below 2^AVG_LOG2 acts
+as 2^AVG_LOG2.
+
+The standby detector stops, and its state returns to ABSENT, when
+PROTECT is written 0, when the loop leaves LOCKED and HOLDOVER, and at a
+switch. Its offset stays readable until the next seed.
+
+At 30 ps RMS pilot jitter and AVG_LOG2 = 8 the standby's offset has an
+error of about 1.3 ps RMS from the jitter of its own events, and the
+loop's epochs add their own noise (about 0.8 ps RMS at BW_HZ = 1000), so
+a switch leaves a step of about 2 ps RMS in the grid. The steps of
+successive switches are independent, so n switches add up to about
+2 x sqrt(n) ps RMS. The floor of 4 on SWITCH_MISSES keeps switches rare
+under random missing pilots: at 1% missing on both pilots a run of four
+misses comes about once in 10^8 periods.
+
+Switching
+.........
+
+A switch is made only at a decision of the active pilot, and only to a
+QUALIFIED standby. It is made in one of two ways.
+
+- Automatic, while PILOT_SEL.AUTO and PROTECT are set and the loop is
+  LOCKED or HOLDOVER: the active pilot has had no candidate within
+  LOCK_WIN at SWITCH_MISSES consecutive decisions, this one included,
+  and the standby is QUALIFIED at this decision. SWITCH_MISSES below 4
+  acts as 4.
+- Manual: writing PILOT_SEL.SWITCH = 1 requests a switch. The request is
+  judged at the next decision of the loop. It is taken if the loop is
+  LOCKED or HOLDOVER and the standby is QUALIFIED. Otherwise it is
+  refused: PILOT_STAT.SWITCH_REFUSED is set and nothing changes. A
+  request written while the loop is in any other state is refused in the
+  cycle after the write.
+
+The decision at which a switch is made still applies the old active's
+outcome to the loop, so exactly one pilot outcome reaches the loop per
+period. If that decision loses lock (the lock rules of Closed loop act
+first), no switch is made. From period k + 1 on the loop measures the
+new active pilot with its offset frozen, and the old active becomes the
+standby in ABSENT. A switch in HOLDOVER returns the loop to LOCKED at
+once, because the new pilot is already qualified. The lock state, the
+miss and bad-pilot runs, the gains and the gear are otherwise kept, and
+the first measured pilot of the new active clears the runs as any
+measured pilot does. The new pilot's events that already went by when
+the switch is made do not count, so if its event for period k + 1 has
+gone, that period is a miss.
+
+At every switch SELECT is set to the new active pilot, SWITCH_COUNT
+counts one (saturating), and the PILOT_SWITCH cause is set. The active
+pilot reads in PILOT_STAT.ACTIVE, and the first word of every frame-start
+record carries it in bit 57 (0 for A, 1 for B).
+
+SWITCH_MISSES must be below LOCK_N and below HOLDOVER_PILOTS. If it is
+not, the lock rules act first, as with one pilot: LOCK_N bad pilots lose
+lock into PULL_IN, HOLDOVER_PILOTS misses into COAST.
+
+In COAST, two agreeing pilots of either input (of input 9, or of input 8
+when B is active, only while PROTECT is set) restart PULL_IN. When both
+inputs agree at the same decision, the pilot named by SELECT wins. The
+winner becomes the active pilot with offset 0 and is written into
+SELECT.
+
+Configuration and reset
+.......................
+
+PILOT_SEL and PILOT_SWITCH_CFG are not shadowed, because the servo is
+not framed. A write is seen by the servo from the second cycle after
+its transfer completes. A write of SELECT never switches, so a
+read-modify-write of PILOT_SEL is harmless. If the hardware sets SELECT
+at a switch in the cycle in which a write of PILOT_SEL is taken, SELECT
+takes the hardware's value and the other fields take the written ones.
+A write of PROTECT = 0 stops the standby detector and never changes the
+active pilot, so the loop goes on with the pilot it follows.
+
+Reset returns PILOT_SEL and PILOT_SWITCH_CFG to their reset values, the
+active pilot to A, the standby to ABSENT, both offsets to 0 and
+SWITCH_COUNT and STANDBY_MISS to 0. RESTART and ACQ START clear both
+offsets and the standby too, but keep the counts.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 70
+
+   * - Quantity
+     - Value
+   * - LOCK_WIN_MAX
+     - to be stated by the servo's timing
+   * - latest decision
+     - E_k + T_p/2 or E_k + D_active + LOCK_WIN, the later
+   * - gate generator
+     - LATE begins at a merge backlog stated in `Which epoch a gate uses`_
+       for the latest decision
+
 Slot mapping
 ------------
 
@@ -837,6 +1035,9 @@ record is.
    * - realign
      - 58 (first)
      - the frame started at a new offset
+   * - pilot
+     - 57 (first)
+     - the active pilot of the newest epoch: 0 for A, 1 for B
    * - unlocked
      - 56 (first)
      - no epoch yet, or the servo state is neither OPEN_LOOP nor LOCKED
@@ -1060,11 +1261,11 @@ error state, and a write to its RESP bits is ignored.
      -
    * - 0x010
      - IRQ_CAUSE
-     - W1C, [18:0] causes (see `Interrupts`_)
+     - W1C, [19:0] causes (see `Interrupts`_)
      - 0
    * - 0x014
      - IRQ_MASK
-     - [18:0] enables
+     - [19:0] enables
      - 0
    * - 0x018
      - CH_EN
@@ -1225,6 +1426,41 @@ error state, and a write to its RESP bits is ignored.
      - EPOCH_COUNT
      - RO, epochs published
      -
+   * - 0x334
+     - PILOT_SEL
+     - [0] SELECT (0 pilot A, 1 pilot B; set by the hardware to the new
+       active pilot at every switch and COAST recovery), [1] PROTECT,
+       [2] AUTO, [3] SWITCH (SC). See `Second pilot`_.
+     - 0, 0, 1
+   * - 0x338
+     - PILOT_SWITCH_CFG
+     - [7:0] SWITCH_MISSES (values below 4 act as 4), [23:8] QUALIFY_N
+       (values below 2^AVG_LOG2 act as 2^AVG_LOG2), [27:24] AVG_LOG2
+       (0 acts as 1, values above 12 act as 12)
+     - 4, 256, 8
+   * - 0x33C
+     - PILOT_STAT
+     - [0] ACTIVE (RO, 0 pilot A, 1 pilot B), [2:1] STANDBY (RO, 0
+       ABSENT, 1 SEEDING, 2 QUALIFIED), [4] SWITCH_REFUSED (W1C, set
+       when a SWITCH request is refused)
+     - 0
+   * - 0x340
+     - SWITCH_COUNT
+     - RO, switches of the active pilot, saturating
+     - 0
+   * - 0x344
+     - STANDBY_MISS
+     - RO, standby misses (no event in the window, or a full standby
+       queue), saturating
+     - 0
+   * - 0x348
+     - PILOT_OFFSET_A
+     - RO, D_A in 1/256 fine unit, signed
+     - 0
+   * - 0x34C
+     - PILOT_OFFSET_B
+     - RO, D_B in 1/256 fine unit, signed
+     - 0
    * - 0x400
      - FRAME_CFG
      - shadowed [7:0] LEN_PILOTS_M1 (LEN = 256 x (value + 1)),
@@ -1620,6 +1856,9 @@ is registered, so it follows the registers by one cycle.
    * - 18
      - DECOY_OVERRUN
      - a decoy window was lost because a result was held
+   * - 19
+     - PILOT_SWITCH
+     - the servo switched its active pilot
 
 Frame sync
 ----------
