@@ -18,7 +18,7 @@ from datapath import (CaseError, LATENCY_MAX, build, ideal_table,  # noqa: E402
 from registers import RegisterMap  # noqa: E402
 import sifting  # noqa: E402
 from script import Script, linear_table  # noqa: E402
-from stimulus import (NUM_INPUTS, TICKS_PER_U, generate_hits, make_taps,  # noqa: E402
+from stimulus import (NUM_DATA_INPUTS, TICKS_PER_U, case_taps, generate_hits,  # noqa: E402
                       write_hits, write_taps)
 
 WORDS_PER_BLOCK = 32
@@ -113,15 +113,13 @@ def generate(case_path, out_dir):
         return importlib.import_module(case["extension"]).generate(case, case_path, out_dir)
     rng = np.random.default_rng(int(case["seed"]))
     regmap = RegisterMap()
-    taps_cfg = case.get("taps", {})
-    delays = make_taps(rng, taps_cfg.get("spread", 0.4), taps_cfg.get("span_min", 1.1),
-                       taps_cfg.get("span_max", 1.4))
+    delays = case_taps(rng, case)
     script = Script(regmap, case["script"], table_values(delays), ideal_skew(delays),
                     case.get("ring"))
 
     removal = removal_windows(script)
     for first, last in case.get("quiet", []):
-        for index in range(NUM_INPUTS - 1):
+        for index in range(NUM_DATA_INPUTS):
             removal[index].append((first, last))
     hits = generate_hits(rng, case, delays, removal)
     if len(hits) and hits.cycle.max() > script.end_cycle:

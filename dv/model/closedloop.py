@@ -3,6 +3,7 @@
 import numpy as np
 
 from datapath import (FINE, LATENCY_MAX, LATENCY_MIN, CaseError, Expected, sign_extend)
+from pilots import Pilots, offset_truth_u
 from registers import field
 from stimulus import (NUM_INPUTS, PILOT_INPUT, TAPS, TICKS_PER_CYCLE, TICKS_PER_PS, TICKS_PER_U,
                       code_of, pilot_grid)
@@ -35,7 +36,8 @@ def calibration_run(hits, delays, event, segment, ready_cycle):
     meta = {}
     built = []
     for index in range(NUM_INPUTS):
-        if not (mask >> index) & 1:
+        # The mask's top bit selects both pilots
+        if not (mask >> min(index, PILOT_INPUT)) & 1:
             continue
         mine = (hits.input_id == index) & (hits.cycle >= max(segment.start, ready_cycle))
         port = hits.cycle[mine]
@@ -68,7 +70,7 @@ def calibration_run(hits, delays, event, segment, ready_cycle):
         if len(spans) == 1:
             meta["span_taps_%d" % index] = spans.pop()
         meta["cal_spread_%d" % index] = int(spread.max())
-    if built:
+    if built and not any(result is None for result in inputs.values()):
         meta["cal_done"] = "%d %d" % (max(b[0] for b in built) + DONE_AFTER,
                                       max(b[1] for b in built) + DONE_AFTER)
     return {"inputs": inputs, "meta": meta}
@@ -135,12 +137,18 @@ def build_loop(case, delays, hits, segment, counts, events, dead_time_drops, exp
     true_ticks = hits.cycle[hit_index] * TICKS_PER_CYCLE - hits.elapsed[hit_index]
     ideal = (times[chosen] - grid_u) / slot_u
     true_position = (true_ticks - origin) / period * 256.0
+    second = "pilot_b" in case
+    if second:
+        # Pilot B's timestamp grid, which the epochs follow after a rebase onto it
+        offsets = offset_truth_u(case, delays, segment, times[chosen], grid_u)
+        ideal_b = ideal - offsets / slot_u
     for position, event_index in enumerate(chosen.tolist()):
-        rows.append("det %d %d %d %.4f %.4f %d %d %d\n" % (
+        rows.append("det %d %d %d %.4f %.4f %d %d %d%s\n" % (
             inputs[event_index], times[event_index], events["spread"][event_index],
             ideal[position], true_position[position],
             int(events["gap"][event_index] < ap_window), ports[event_index],
-            events["code"][event_index]))
+            events["code"][event_index],
+            " %.4f" % ideal_b[position] if second else ""))
 
     meta = expected.meta
     meta["closed_loop"] = 1
@@ -153,7 +161,30 @@ def build_loop(case, delays, hits, segment, counts, events, dead_time_drops, exp
     meta["track_rms_ps"] = loop.get("rms_ps", TRACK_RMS_PS)
     lock_window = field("LOCK_CFG", segment.timeline("LOCK_CFG").values[-1], "LOCK_WIN")
     meta["lock_window"] = lock_window
-    for first, last in missing_pilots(hits, origin, period):
+    if "pilot_b" in case or segment.register("PILOT_SEL"):
+        pilots = Pilots(case, hits, segment)
+        gaps = pilots.gaps()
+        meta["grid_pilot"] = pilots.initial
+        for low, high, active in pilots.intervals:
+            meta.setdefault("pilot_active", []).append("%d %d %d" % (low, high, active))
+        for switch in pilots.switches:
+            meta.setdefault("pilot_switch", []).append("%d %d %d %s" % (
+                switch["lo"], switch["hi"], switch["to"], switch["kind"]))
+        for low, high in pilots.refusals:
+            meta.setdefault("pilot_refusal", []).append("%d %d" % (low, high))
+        meta["switch_count_expect"] = len(pilots.switches)
+        for label, cycle, tolerance_ps in case.get("pilot_switch", {}).get("offset_reads", []):
+            wanted = offset_truth_u(case, delays, segment,
+                                    [grid_u + (cycle - origin / TICKS_PER_CYCLE) * FINE],
+                                    grid_u)[0]
+            meta.setdefault("reg_near", []).append("%s %.1f %.1f" % (
+                label, wanted * 256, tolerance_ps / U_PS * 256))
+        window = case.get("pilot_switch", {}).get("window_us")
+        if window:
+            meta["switch_window_us"] = window
+    else:
+        gaps = missing_pilots(hits, origin, period)
+    for first, last in gaps:
         meta.setdefault("pilot_gaps", []).append("%d %d" % (first, last))
 
     # Steering word and frequency that the pilot offset implies
@@ -165,9 +196,9 @@ def build_loop(case, delays, hits, segment, counts, events, dead_time_drops, exp
                                         loop.get("dco_tolerance", 3.0))
     meta["freq_ppb_expect"] = "%.1f %.1f" % ((seed / true_period - 1.0) * 1e9,
                                              loop.get("freq_tolerance_ppb", 250.0))
-    pilots = np.nonzero(inputs == PILOT_INPUT)[0]
-    if pilots.size:
-        meta["first_uncovered_before"] = int(times[pilots[0]])
+    first_pilots = np.nonzero(inputs == int(meta.get("grid_pilot", PILOT_INPUT)))[0]
+    if first_pilots.size:
+        meta["first_uncovered_before"] = int(times[first_pilots[0]])
     # ACQ_FREQ is the winning hypothesis f_h, so positive for a pilot period above SLOT_PERIOD
     meta["acq_freq_expect"] = "%.1f %.1f" % ((true_period / seed - 1.0) * 1e9,
                                              loop.get("freq_tolerance_ppb", 250.0))

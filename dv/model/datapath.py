@@ -4,7 +4,8 @@ import numpy as np
 
 from registers import RESET_VALUES, field
 from script import linear_table
-from stimulus import NUM_INPUTS, PILOT_INPUT, TAPS, TICKS_PER_CYCLE, TICKS_PER_U, code_of
+from stimulus import (NUM_DATA_INPUTS, NUM_INPUTS, PILOT_INPUT, TAPS, TICKS_PER_CYCLE, TICKS_PER_U,
+                       code_of)
 
 FINE = 4096
 TIME_MASK = (1 << 60) - 1
@@ -363,7 +364,7 @@ def build(case, delays, hits, script):
     pointer = {"input": 0, "bank": 0, "addr": 0}
     for event in segment.events:
         if event.kind == "table_read":
-            if pointer["input"] <= 8 and pointer["addr"] <= 191:
+            if pointer["input"] < NUM_INPUTS and pointer["addr"] <= 191:
                 pointer["addr"] = 0 if pointer["addr"] == 191 else pointer["addr"] + 1
             continue
         if event.kind != "write":
@@ -373,7 +374,7 @@ def build(case, delays, hits, script):
                        "bank": field("TBL_ADDR", event.value, "BANK"),
                        "addr": field("TBL_ADDR", event.value, "ADDR")}
         elif event.name == "TBL_DATA":
-            refused = (pointer["input"] > 8 or pointer["addr"] > 191 or
+            refused = (pointer["input"] >= NUM_INPUTS or pointer["addr"] > 191 or
                        pointer["bank"] == active)
             if refused != event.error:
                 raise CaseError("TBL_DATA write at input %d bank %d address %d is %s" %
@@ -702,7 +703,7 @@ def removal_windows(script):
     """Port cycles, per input, in which a hit would meet a register change or the table fill
     in a way the model cannot place. The stimulus leaves them empty."""
     windows = {index: [] for index in range(NUM_INPUTS)}
-    data_inputs = range(NUM_INPUTS - 1)
+    data_inputs = range(NUM_DATA_INPUTS)
     margin = 8
 
     def add(inputs, first, last):

@@ -23,6 +23,8 @@ MISS_BEFORE = 1
 MISS_AFTER = 5
 # Records that may still use an epoch published before the lock was seen
 LOCK_SETTLE_CYCLES = 400
+# Cycles either side of a change of the active pilot in which a frame start may name either
+ACTIVE_MARGIN = 1500
 
 
 def read_rows(out_dir):
@@ -33,12 +35,13 @@ def read_rows(out_dir):
             parts = line.split()
             if not parts:
                 continue
-            if parts[0] != "det" or len(parts) != 9:
+            if parts[0] != "det" or len(parts) not in (9, 10):
                 raise ValueError("%s:%d: cannot read %r" % (path, number, line.rstrip()))
             rows.append({"input": int(parts[1]), "time": int(parts[2]), "spread": int(parts[3]),
                          "ideal": float(parts[4]), "true": float(parts[5]),
                          "afterpulse": int(parts[6]), "port": int(parts[7]),
-                         "code": int(parts[8])})
+                         "code": int(parts[8]),
+                         "ideal_b": float(parts[9]) if len(parts) == 10 else None})
     return rows
 
 
@@ -74,6 +77,58 @@ def pair_records(rows, records):
     if len(rows) != len(records):
         return pairs, index
     return pairs, None
+
+
+def active_pilot(meta, cycle):
+    """The model's active pilot at a cycle, or None near a change."""
+    for text in meta["pilot_active"]:
+        low, high, pilot = (float(v) for v in text.split())
+        if low + ACTIVE_MARGIN <= cycle <= high - ACTIVE_MARGIN:
+            return int(pilot)
+    return None
+
+
+def switch_windows(meta, errors, ports, peak_bound, rms_bound, figures):
+    """Tracking figures over the window around each switch the model expects."""
+    failures = []
+    if "switch_window_us" not in meta:
+        return failures
+    half = float(meta["switch_window_us"][0]) * CLOCK_MHZ / 2
+    for text in meta.get("pilot_switch", []):
+        low, high = (int(v) for v in text.split()[:2])
+        centre = (low + high) / 2
+        inside = (ports >= centre - half) & (ports <= centre + half)
+        if not inside.any():
+            failures.append("no record within the window around the switch at cycle %d" % centre)
+            continue
+        values = errors[inside]
+        rms = float(np.sqrt(np.mean(values ** 2)))
+        peak = float(np.max(np.abs(values)))
+        figures.append("switch_window %d..%d records %d rms_ps %.2f peak_ps %.2f" % (
+            centre - half, centre + half, values.size, rms, peak))
+        if rms > rms_bound or peak > peak_bound:
+            failures.append("around the switch at cycle %d: %.2f ps RMS, %.2f ps peak (bounds "
+                            "%.1f and %.1f)" % (centre, rms, peak, rms_bound, peak_bound))
+    return failures
+
+
+def check_switches(meta, seen, regs, figures):
+    """Switch count and the pilot bit's changes against the model's switches."""
+    failures = []
+    wanted = int(meta.get("switch_count_expect", ["0"])[0])
+    if "switch_count" in regs:
+        figures.append("register switch_count %d (model %d)" % (regs["switch_count"], wanted))
+        if regs["switch_count"] != wanted:
+            failures.append("SWITCH_COUNT reads %d, the model switches %d times" %
+                            (regs["switch_count"], wanted))
+    bits = [(seen[i] >> 57) & 1 for i in range(len(seen) - 1)
+            if seen[i] >> 60 == CODE_FRAME and not (seen[i] >> 59) & 1 and
+            seen[i + 1] >> 60 == CODE_FRAME and (seen[i + 1] >> 59) & 1]
+    changes = sum(1 for a, b in zip(bits, bits[1:]) if a != b)
+    figures.append("pilot_bit_changes %d" % changes)
+    for text in meta.get("pilot_switch", []):
+        figures.append("model_switch %s" % text)
+    return failures
 
 
 def check_loop(out_dir, meta, seen, regs, events, invariant_problems):
@@ -147,6 +202,7 @@ def check_loop(out_dir, meta, seen, regs, events, invariant_problems):
         first_pilot_time = int(meta["first_uncovered_before"][0])
     alignment = None
     errors = []
+    error_ports = []
     true_errors = []
     other_slot = 0
     true_other_slot = 0
@@ -162,10 +218,14 @@ def check_loop(out_dir, meta, seen, regs, events, invariant_problems):
     # A case that loses lock in a dropout runs from the first COAST frame start to the next
     # LOCKED one in COAST and PULL_IN, where records are flagged and off the tracked grid
     lost = []
+    # A lock loss into PULL_IN (a rebase) starts a lost span too in the second pilot's cases
+    losing = (STATE_COAST, STATE_PULL_IN) if "grid_pilot" in meta else (STATE_COAST,)
     if "lose_lock" in meta and lock_cycle is not None:
         begin = None
         for position, state in zip(start_positions, start_states):
-            if begin is None and state == STATE_COAST:
+            later_rows = [row for row, (at, _) in pairs if at > position]
+            settled = later_rows and later_rows[0]["port"] >= lock_cycle + LOCK_SETTLE_CYCLES
+            if begin is None and state in losing and settled:
                 begin = position
             elif begin is not None and state == STATE_LOCKED:
                 lost.append((begin, position))
@@ -178,6 +238,21 @@ def check_loop(out_dir, meta, seen, regs, events, invariant_problems):
 
     def in_lost(index):
         return any(first <= index <= last for first, last in lost)
+
+    # The grid the epochs follow: the acquired pilot's, and after each lost span the grid of
+    # the pilot that recovered the lock, which the frame start ending the span names
+    grid_pilot = int(meta.get("grid_pilot", ["8"])[0])
+    grids = [(-1, grid_pilot)]
+    for first, last in lost:
+        if last < len(seen) - 1:
+            grids.append((last, 9 if (seen[last] >> 57) & 1 else 8))
+
+    def grid_at(index):
+        chosen = grid_pilot
+        for begin, pilot in grids:
+            if index > begin:
+                chosen = pilot
+        return chosen
 
     pre_lock = {STATE_OPEN_LOOP: 0, STATE_PULL_IN: 0}
     trace = []
@@ -216,6 +291,7 @@ def check_loop(out_dir, meta, seen, regs, events, invariant_problems):
             continue
 
         if in_lost(seen_index):
+            alignment = None
             # Between two frame starts of COAST or PULL_IN every record is flagged
             slot = bisect.bisect_left(start_positions, seen_index)
             if 0 < slot < len(start_positions):
@@ -226,19 +302,27 @@ def check_loop(out_dir, meta, seen, regs, events, invariant_problems):
                                          (where, before))
             continue
 
-        # Position on the grid, aligned once to whole pilot periods
+        # Position on the grid, aligned once to whole pilot periods per locked run
         mapped = seen_fields["frame"] * length + seen_fields["slot"]
         position = mapped + seen_fields["phase"] / 4096.0
+        ideal = row["ideal"]
+        if grid_at(seen_index) == 9:
+            if row["ideal_b"] is None:
+                failures.append("the grid is pilot B's, but the model has no pilot B")
+                break
+            ideal = row["ideal_b"]
         if alignment is None:
-            alignment = 256 * round((position - row["ideal"]) / 256.0)
-            figures.append("grid_alignment_slots %d" % alignment)
-        error_ps = (position - row["ideal"] - alignment) * slot_ps
+            alignment = 256 * round((position - ideal) / 256.0)
+            figures.append("grid_alignment_slots %d (pilot %s)" %
+                           (alignment, "B" if grid_at(seen_index) == 9 else "A"))
+        error_ps = (position - ideal - alignment) * slot_ps
         bound = peak_bound + row["spread"] * u_ps + slot_ps / 4096
         errors.append(error_ps)
+        error_ports.append(row["port"])
         trace.append("%d %d %.2f %d\n" % (row["port"], math.floor(row["ideal"] / 256.0), error_ps,
                                           seen_fields["unlocked"]))
         true_errors.append((position - row["true"] - alignment) * slot_ps)
-        if math.floor(row["ideal"] + alignment) != mapped:
+        if math.floor(ideal + alignment) != mapped:
             other_slot += 1
         if math.floor(row["true"] + alignment) != mapped:
             true_other_slot += 1
@@ -285,15 +369,18 @@ def check_loop(out_dir, meta, seen, regs, events, invariant_problems):
         if rms > rms_bound:
             failures.append("phase error %.2f ps RMS after lock, the bound is %.1f ps" %
                             (rms, rms_bound))
+        failures.extend(switch_windows(meta, values, np.array(error_ports), peak_bound,
+                                       rms_bound, figures))
     if before_epoch:
         figures.append("records_before_first_pilot %d" % before_epoch)
     if pre_lock[STATE_OPEN_LOOP] or pre_lock[STATE_PULL_IN]:
         figures.append("records_before_lock open_loop %d pull_in %d" %
                        (pre_lock[STATE_OPEN_LOOP], pre_lock[STATE_PULL_IN]))
 
-    # Frame starts after lock: state, flag, steering word and phase error
+    # Frame starts after lock: state, flag, pilot, steering word and phase error
     dco_expect, dco_tolerance = (float(v) for v in meta["dco_expect"][0].split())
     starts = 0
+    pilot_failures = []
     for index in range(len(seen) - 1):
         first, second = seen[index], seen[index + 1]
         if not (first >> 60 == CODE_FRAME and not (first >> 59) & 1 and
@@ -301,6 +388,14 @@ def check_loop(out_dir, meta, seen, regs, events, invariant_problems):
             continue
         state = (second >> 56) & 7
         unlocked = (first >> 56) & 1
+        following = [row for row, (position, _) in pairs if position > index]
+        if "pilot_active" in meta and following:
+            wanted = active_pilot(meta, following[0]["port"])
+            if wanted is not None and (first >> 57) & 1 != int(wanted == 9):
+                pilot_failures.append("seen word %d: frame start names pilot %s, the model has "
+                                      "%s (cycle %d)" % (index, "B" if (first >> 57) & 1 else "A",
+                                                         "B" if wanted == 9 else "A",
+                                                         following[0]["port"]))
         if (first >> 58) & 1:
             failures.append("seen word %d: realign flag without a new offset" % index)
         if unlocked != int(state not in (STATE_OPEN_LOOP, STATE_LOCKED)):
@@ -325,6 +420,11 @@ def check_loop(out_dir, meta, seen, regs, events, invariant_problems):
             failures.append("seen word %d: phase error %d u outside LOCK_WIN while locked" %
                             (index + 1, error))
     figures.append("frame_starts_after_lock %d" % starts)
+    failures.extend(pilot_failures[:10])
+    if len(pilot_failures) > 10:
+        failures.append("%d more frame starts with the wrong pilot" % (len(pilot_failures) - 10))
+    if "pilot_active" in meta:
+        failures.extend(check_switches(meta, seen, regs, figures))
 
     # Steering word at the plant and the frequency read back
     strobes = [e.split() for e in events if e.split()[0] == "dco" and len(e.split()) >= 3]
@@ -363,6 +463,17 @@ def check_loop(out_dir, meta, seen, regs, events, invariant_problems):
         elif regs[name] & int(mask, 16) != int(value, 16) & int(mask, 16):
             failures.append("register %s reads %08x, expected %s under mask %s" %
                             (name, regs[name], value, mask))
+    for rule in meta.get("reg_near", []):
+        name, value, tolerance = rule.split()
+        if name not in regs:
+            failures.append("register %s was not logged" % name)
+            continue
+        signed = regs[name] - (1 << 32) if regs[name] >> 31 else regs[name]
+        figures.append("register %s %d, truth %.0f (+/- %.0f)" % (name, signed, float(value),
+                                                                float(tolerance)))
+        if abs(signed - float(value)) > float(tolerance):
+            failures.append("register %s reads %d, the truth is %.0f within %.0f" %
+                            (name, signed, float(value), float(tolerance)))
 
     print("summary: expected %d records, seen %d records, %d frame starts, %d drop markers" %
           (len(rows), len(records), sum(1 for w in seen if w >> 60 == CODE_FRAME) // 2,

@@ -11,9 +11,9 @@ PKG_PATH = os.path.join(os.path.dirname(os.path.abspath(__file__)), "..", "..", 
 # Field layout: register -> field -> (lsb, width)
 FIELDS = {
     "RUN": {"RUN": (0, 1)},
-    "IRQ_CAUSE": {"CAUSE": (0, 19)},
-    "IRQ_MASK": {"MASK": (0, 19)},
-    "CH_EN": {"CH_EN": (0, 9)},
+    "IRQ_CAUSE": {"CAUSE": (0, 20)},
+    "IRQ_MASK": {"MASK": (0, 20)},
+    "CH_EN": {"CH_EN": (0, 10)},
     "DEAD_TIME": {"CYCLES": (0, 8)},
     "PRELOAD_LO": {"VALUE": (0, 32)},
     "PRELOAD_HI": {"VALUE": (0, 16)},
@@ -31,6 +31,9 @@ FIELDS = {
     "SLOT_PERIOD": {"VALUE": (0, 32)},
     "LOCK_CFG": {"LOCK_N": (0, 8), "LOCK_WIN": (16, 16)},
     "PHOTON_CFG": {"PHOTON_COUNT": (0, 16), "PHOTON_SHIFT": (16, 8)},
+    "PILOT_SEL": {"SELECT": (0, 1), "PROTECT": (1, 1), "AUTO": (2, 1), "SWITCH": (3, 1)},
+    "PILOT_SWITCH_CFG": {"SWITCH_MISSES": (0, 8), "QUALIFY_N": (8, 16), "AVG_LOG2": (24, 4)},
+    "PILOT_STAT": {"ACTIVE": (0, 1), "STANDBY": (1, 2), "SWITCH_REFUSED": (4, 1)},
     "FRAME_CFG": {"LEN_PILOTS_M1": (0, 8), "MARKER_LEN": (8, 11), "FRAMES": (24, 8)},
     "GATE_CFG": {"GATE_START": (0, 12), "GATE_END": (16, 12)},
     "AP_WINDOW": {"CYCLES": (0, 16)},
@@ -53,7 +56,7 @@ FIELDS = {
                "PILOT_LOCK": (3, 1), "FRAME_LOCK": (4, 1), "CAL_BUSY": (5, 1),
                "ACQ_BUSY": (6, 1), "OFFSET_PENDING": (7, 1), "BURSTS_OUTSTANDING": (8, 5)},
     "CAL_STAT": {"DONE": (0, 1), "BUSY": (1, 1), "TABLES_READY": (2, 1),
-                 "ACTIVE_BANK": (16, 9)},
+                 "ACTIVE_BANK": (16, 10)},
     "LOCK_STAT": {"PILOT_LOCK": (0, 1), "STATE": (1, 3)},
     "SIFT_STAT": {"ACTIVE": (0, 1), "BUSY": (1, 1)},
     "DECOY_CTRL": {"ENABLE": (0, 1), "QUALIFY": (1, 1)},
@@ -72,14 +75,16 @@ COMMAND_BITS = {
     "ACQ_CTRL": 0x3,
     "SERVO_CTRL": 0x2,
     "DMA_ERR": 0x1,
-    "IRQ_CAUSE": 0x7FFFF,
+    "IRQ_CAUSE": 0xFFFFF,
+    "PILOT_SEL": 0x8,
+    "PILOT_STAT": 0x10,
     "DECOY_RELEASE": 0x1,
 }
 
 RESET_VALUES = {
     "RUN": 0,
     "IRQ_MASK": 0,
-    "CH_EN": 0x1FF,
+    "CH_EN": 0x3FF,
     "DEAD_TIME": 8,
     "PRELOAD_LO": 0,
     "PRELOAD_HI": 0,
@@ -92,6 +97,8 @@ RESET_VALUES = {
     "SLOT_PERIOD": 0x9D495183,
     "LOCK_CFG": 64 | (236 << 16),
     "PHOTON_CFG": 1024 | (10 << 16),
+    "PILOT_SEL": 0x4,
+    "PILOT_SWITCH_CFG": 4 | (256 << 8) | (8 << 24),
     "FRAME_CFG": 0xFF | (1024 << 8) | (64 << 24),
     "GATE_CFG": 0,
     "AP_WINDOW": 0,
@@ -113,17 +120,18 @@ RESET_VALUES = {
     "DECOY_TBL_ADDR": 0,
 }
 RESET_VALUES.update(sifting.RESET_VALUES)
-for _i in range(9):
+for _i in range(10):
     RESET_VALUES["SKEW%d" % _i] = 0
 for _i, _word in enumerate((0xF4F4F4F4, 0x2004F4F4, 0xF4042040, 0xF4F4F4F4)):
     RESET_VALUES["TEMPLATE%d" % _i] = _word
 
 # Registers repeated per input or per word, as (base register, count)
 INDEXED = {
-    "SKEW": ("SKEW0", 9),
-    "OVF_COUNT": ("OVF_COUNT0", 9),
-    "DT_DROP": ("DT_DROP0", 9),
-    "SPAN_TAPS": ("SPAN_TAPS0", 9),
+    "SKEW": ("SKEW0", 10),
+    "OVF_COUNT": ("OVF_COUNT0", 10),
+    "DT_DROP": ("DT_DROP0", 10),
+    "SPAN_TAPS": ("SPAN_TAPS0", 10),
+    "STATS_PILOT": ("STATS_PILOT0", 2),
     "TEMPLATE": ("TEMPLATE0", 4),
     "MARKER": ("MARKER0", 32),
     "SIFT_COUNT": ("SIFT_COUNT0", sifting.NUM_COUNTS),

@@ -10,7 +10,7 @@ import datapath
 from checker import read_seen
 from registers import RegisterMap
 from script import REG_SLACK, Script
-from stimulus import TICKS_PER_CYCLE, make_taps
+from stimulus import TICKS_PER_CYCLE, case_taps
 
 # Cycles a record may take from its port cycle to the slot map output
 LATENCY = datapath.LATENCY_MAX
@@ -33,9 +33,7 @@ class TimedScript(Script):
 def delays_of(case):
     """Tap delays exactly as the core draws them, from the first numbers of the case's seed."""
     rng = np.random.default_rng(int(case["seed"]))
-    taps_cfg = case.get("taps", {})
-    return make_taps(rng, taps_cfg.get("spread", 0.4), taps_cfg.get("span_min", 1.1),
-                     taps_cfg.get("span_max", 1.4))
+    return case_taps(rng, case)
 
 
 def timed_script(case, delays):

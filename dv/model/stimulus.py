@@ -2,8 +2,11 @@
 
 import numpy as np
 
-NUM_INPUTS = 9
+NUM_INPUTS = 10
+NUM_DATA_INPUTS = 8
 PILOT_INPUT = 8
+PILOT_B_INPUT = 9
+PILOT_INPUTS = (PILOT_INPUT, PILOT_B_INPUT)
 TAPS = 192
 
 # One tick is 1/65536 of a fine unit, so a clock period is 2^28 ticks
@@ -16,17 +19,27 @@ SLOT_PS = 400.0
 SLOTS_PER_PILOT = 256
 
 
-def make_taps(rng, spread, span_min, span_max):
-    """Cumulative tap delays D_k in ticks, one row per input."""
+def make_taps(rng, spread, span_min, span_max, pilot_b_rng):
+    """Cumulative tap delays D_k in ticks, one row per input. Pilot B's line comes from a
+    generator of its own, so the other inputs' lines and hits stay as they were."""
     delays = np.zeros((NUM_INPUTS, TAPS), dtype=np.int64)
     for index in range(NUM_INPUTS):
-        widths = 1.0 + rng.uniform(-spread, spread, TAPS)
-        span = rng.uniform(span_min, span_max) * TICKS_PER_CYCLE
+        source = pilot_b_rng if index == PILOT_B_INPUT else rng
+        widths = 1.0 + source.uniform(-spread, spread, TAPS)
+        span = source.uniform(span_min, span_max) * TICKS_PER_CYCLE
         ends = np.round(np.cumsum(widths) / widths.sum() * span).astype(np.int64)
         # Rounding never merges two taps, because a tap is some 10^6 ticks wide
         assert np.all(np.diff(ends) > 0)
         delays[index] = ends
     return delays
+
+
+def case_taps(rng, case):
+    """The case's delay lines, from its seed's first numbers and pilot B's own generator."""
+    taps_cfg = case.get("taps", {})
+    pilot_b_rng = np.random.default_rng([int(case["seed"]), PILOT_B_INPUT, 0])
+    return make_taps(rng, taps_cfg.get("spread", 0.4), taps_cfg.get("span_min", 1.1),
+                     taps_cfg.get("span_max", 1.4), pilot_b_rng)
 
 
 def apply_dead_time(times, dead_ticks):
@@ -90,6 +103,40 @@ def pilot_times(rng, pilot):
     for first, last in pilot.get("dropouts", []):
         keep &= ~((nominal >= first * TICKS_PER_CYCLE) & (nominal < last * TICKS_PER_CYCLE))
     missing = pilot.get("missing_fraction", 0.0)
+    if missing > 0:
+        keep &= rng.random(count) >= missing
+    return np.round(times[keep]).astype(np.int64)
+
+
+def pilot_b_offset_ticks(pilot, pilot_b, times):
+    """Path offset of pilot B over pilot A at the given times: a fixed part and a drift that
+    runs linearly from the start to the stop of pilot B."""
+    offset = pilot_b.get("offset_ns", 0.0) * 1000 * TICKS_PER_PS
+    drift = pilot_b.get("drift_ns", 0.0) * 1000 * TICKS_PER_PS
+    first = pilot_b.get("start_cycle", pilot["start_cycle"]) * TICKS_PER_CYCLE
+    last = pilot_b.get("stop_cycle", pilot["stop_cycle"]) * TICKS_PER_CYCLE
+    share = np.clip((np.asarray(times, dtype=np.float64) - first) / max(last - first, 1), 0, 1)
+    return offset + drift * share
+
+
+def pilot_b_times(rng, pilot, pilot_b):
+    """Pulses of pilot B: the transmitter's pilot grid (pilot A's) moved by the path offset,
+    with jitter, missing pulses and dropouts of its own."""
+    origin, period = pilot_grid(pilot)
+    start = pilot_b.get("start_cycle", pilot["start_cycle"]) * TICKS_PER_CYCLE
+    stop = pilot_b.get("stop_cycle", pilot["stop_cycle"]) * TICKS_PER_CYCLE
+    first = int(np.floor((start - origin) / period)) - 1
+    count = int((stop - start) / period) + 3
+    nominal = origin + (first + np.arange(count)) * period
+    nominal = nominal + pilot_b_offset_ticks(pilot, pilot_b, nominal)
+    keep = (nominal >= start) & (nominal < stop)
+    times = nominal
+    jitter = pilot_b.get("jitter_ps", 0.0)
+    if jitter > 0:
+        times = nominal + rng.normal(0.0, jitter * TICKS_PER_PS, count)
+    for low, high in pilot_b.get("dropouts", []):
+        keep &= ~((nominal >= low * TICKS_PER_CYCLE) & (nominal < high * TICKS_PER_CYCLE))
+    missing = pilot_b.get("missing_fraction", 0.0)
     if missing > 0:
         keep &= rng.random(count) >= missing
     return np.round(times[keep]).astype(np.int64)
@@ -220,6 +267,9 @@ def generate_hits(rng, case, delays, removal):
             parts.append((index, times))
     if pilot and pilot.get("enable", True):
         parts.append((PILOT_INPUT, pilot_times(rng, pilot)))
+    if pilot and "pilot_b" in case:
+        pilot_b_rng = np.random.default_rng([int(case["seed"]), PILOT_B_INPUT, 1])
+        parts.append((PILOT_B_INPUT, pilot_b_times(pilot_b_rng, pilot, case["pilot_b"])))
     placed = {}
     for entry in case.get("extra_hits", []):
         cycle, index = int(entry[0]), int(entry[1])
