@@ -157,6 +157,9 @@ def build_loop(case, delays, hits, segment, counts, events, dead_time_drops, exp
     meta["marker_len"] = int(marker_line.values[-1])
     gate = int(gate_line.values[-1])
     meta["gate"] = "%d %d" % (gate & 0xFFF, (gate >> 16) & 0xFFF)
+    if "photon_settle_cycle" in loop:
+        meta["photon_settle"] = "%d %.6f" % (loop["photon_settle_cycle"],
+                                             loop["light_phase_slots"])
     meta["track_peak_ps"] = loop.get("peak_ps", TRACK_PEAK_PS)
     meta["track_rms_ps"] = loop.get("rms_ps", TRACK_RMS_PS)
     lock_window = field("LOCK_CFG", segment.timeline("LOCK_CFG").values[-1], "LOCK_WIN")
@@ -179,6 +182,14 @@ def build_loop(case, delays, hits, segment, counts, events, dead_time_drops, exp
                                     grid_u)[0]
             meta.setdefault("reg_near", []).append("%s %.1f %.1f" % (
                 label, wanted * 256, tolerance_ps / U_PS * 256))
+        for label, cycle in case.get("pilot_switch", {}).get("standby_reads", []):
+            state = pilots.standby_at(cycle)
+            if state is None:
+                raise CaseError("the standby changes state near the read at cycle %d" % cycle)
+            meta.setdefault("reg_expect", []).append("%s %08x 00000006" % (label, state << 1))
+        for label, cycle in case.get("pilot_switch", {}).get("miss_reads", []):
+            meta.setdefault("reg_near", []).append("%s %d 2" % (label,
+                                                               pilots.misses_before(cycle)))
         window = case.get("pilot_switch", {}).get("window_us")
         if window:
             meta["switch_window_us"] = window

@@ -11,6 +11,7 @@ from datapath import in_gate
 CODE_FRAME = 0xF
 CODE_DROP = 0xE
 CLOCK_MHZ = 384.0
+STATE_IDLE = 0
 STATE_OPEN_LOOP = 1
 STATE_PULL_IN = 3
 STATE_LOCKED = 4
@@ -219,7 +220,7 @@ def check_loop(out_dir, meta, seen, regs, events, invariant_problems):
     # LOCKED one in COAST and PULL_IN, where records are flagged and off the tracked grid
     lost = []
     # A lock loss into PULL_IN (a rebase) starts a lost span too in the second pilot's cases
-    losing = (STATE_COAST, STATE_PULL_IN) if "grid_pilot" in meta else (STATE_COAST,)
+    losing = (STATE_IDLE, STATE_COAST, STATE_PULL_IN) if "grid_pilot" in meta else (STATE_COAST,)
     if "lose_lock" in meta and lock_cycle is not None:
         begin = None
         for position, state in zip(start_positions, start_states):
@@ -311,6 +312,13 @@ def check_loop(out_dir, meta, seen, regs, events, invariant_problems):
                 failures.append("the grid is pilot B's, but the model has no pilot B")
                 break
             ideal = row["ideal_b"]
+        if "photon_settle" in meta:
+            # The photon-aided correction centres the light on the gate centre, so the grid
+            # is the light's once it has settled
+            settle, light = meta["photon_settle"][0].split()
+            if row["port"] < int(settle):
+                continue
+            ideal -= float(light)
         if alignment is None:
             alignment = 256 * round((position - ideal) / 256.0)
             figures.append("grid_alignment_slots %d (pilot %s)" %
@@ -405,7 +413,7 @@ def check_loop(out_dir, meta, seen, regs, events, invariant_problems):
         if lock_cycle is None or not later or later[0]["port"] < lock_cycle + LOCK_SETTLE_CYCLES:
             continue
         starts += 1
-        if in_lost(index + 1) and state in (STATE_COAST, STATE_PULL_IN):
+        if in_lost(index + 1) and state in (STATE_IDLE, STATE_COAST, STATE_PULL_IN):
             continue
         if state not in (STATE_LOCKED, STATE_HOLDOVER):
             failures.append("seen word %d: servo state %d after lock" % (index + 1, state))

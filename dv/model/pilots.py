@@ -29,11 +29,18 @@ def presence(hits, input_id, origin, period, first, last):
 
 def switch_config(segment, cycle):
     """SWITCH_MISSES, the effective QUALIFY_N and AVG_LOG2 in force at a cycle."""
-    word = segment.timeline(" (PILOT_SWITCH_CFG)").value(cycle, cycle, " (PILOT_SWITCH_CFG)")
+    word = segment.timeline("PILOT_SWITCH_CFG").value(cycle, cycle, " (PILOT_SWITCH_CFG)")
     misses = max(SWITCH_MISSES_FLOOR, field("PILOT_SWITCH_CFG", word, "SWITCH_MISSES"))
     avg_log2 = min(AVG_LOG2_MAX, max(1, field("PILOT_SWITCH_CFG", word, "AVG_LOG2")))
     qualify = max(1 << avg_log2, field("PILOT_SWITCH_CFG", word, "QUALIFY_N"))
     return misses, qualify, avg_log2
+
+
+def settled(line, cycle):
+    """A field's value at a decision; while a write may still be landing it counts as 0, which
+    the qualification margin covers."""
+    values, unsure = line.over(cycle - DECISION_SLACK_HI, cycle + DECISION_SLACK_HI)
+    return int(values[0]) if not unsure[0] else 0
 
 
 def lock_cycle_bound(case):
@@ -64,6 +71,8 @@ class Pilots:
         self.switches = []
         self.refusals = []
         self.intervals = []
+        self.standby_state = []
+        self.standby_misses = []
         selects = segment.timeline("PILOT_SEL", lambda w: w & 1)
         acquired = [e for e in segment.writes if e.name == "ACQ_CTRL" and e.value & 1]
         start_cycle = acquired[0].hi if acquired else segment.start
@@ -115,8 +124,7 @@ class Pilots:
                 k += 1
                 continue
             misses, qualify, _ = switch_config(segment, int(cycle))
-            on = protect.value(int(cycle) - DECISION_SLACK_HI, int(cycle) + DECISION_SLACK_HI,
-                               " (PROTECT)")
+            on = settled(protect, int(cycle))
             other = PILOT_B_INPUT if active == PILOT_INPUT else PILOT_INPUT
             # Standby detector
             if not on:
@@ -126,18 +134,21 @@ class Pilots:
                     standby = [k, 0, 0]
             else:
                 if self.missed(other, k):
+                    self.standby_misses.append(cycle)
                     standby[2] += 1
                     if standby[2] >= misses:
                         standby = None
                 else:
                     standby[1] += 1
                     standby[2] = 0
+            self.standby_state.append((cycle, 0 if standby is None else
+                                       2 if standby[1] >= qualify else 1))
             qualified = standby is not None and standby[1] >= qualify
             sure = standby is None or standby[1] >= qualify + QUALIFY_MARGIN or \
                 standby[1] + QUALIFY_MARGIN < qualify
             active_run = active_run + 1 if self.missed(active, k) else 0
             switch = None
-            if on and auto.value(int(cycle) - DECISION_SLACK_HI, int(cycle), " (AUTO)") and \
+            if on and settled(auto, int(cycle)) and \
                     active_run >= misses and qualified:
                 if not sure:
                     raise CaseError("standby qualification at period %d is too close to call"
@@ -170,6 +181,15 @@ class Pilots:
                 active_run = 0
             k += 1
         self.intervals.append((self.decision_cycle(since), segment.end, active))
+
+    def standby_at(self, cycle):
+        """Standby state at a cycle, or None if it changes within the read's reach."""
+        states = {state for at, state in self.standby_state
+                  if cycle - 2 * self.period_cycles <= at <= cycle + 2 * self.period_cycles}
+        return states.pop() if len(states) == 1 else None
+
+    def misses_before(self, cycle):
+        return sum(1 for at in self.standby_misses if at < cycle)
 
     def active_at(self, k):
         cycle = self.decision_cycle(k)

@@ -109,14 +109,19 @@ def pilot_times(rng, pilot):
 
 
 def pilot_b_offset_ticks(pilot, pilot_b, times):
-    """Path offset of pilot B over pilot A at the given times: a fixed part and a drift that
-    runs linearly from the start to the stop of pilot B."""
+    """Path offset of pilot B over pilot A at the given times: a fixed part, a drift that
+    runs linearly from the start to the stop of pilot B, and steps at given cycles."""
     offset = pilot_b.get("offset_ns", 0.0) * 1000 * TICKS_PER_PS
     drift = pilot_b.get("drift_ns", 0.0) * 1000 * TICKS_PER_PS
     first = pilot_b.get("start_cycle", pilot["start_cycle"]) * TICKS_PER_CYCLE
     last = pilot_b.get("stop_cycle", pilot["stop_cycle"]) * TICKS_PER_CYCLE
-    share = np.clip((np.asarray(times, dtype=np.float64) - first) / max(last - first, 1), 0, 1)
-    return offset + drift * share
+    times = np.asarray(times, dtype=np.float64)
+    share = np.clip((times - first) / max(last - first, 1), 0, 1)
+    value = offset + drift * share
+    for cycle, step_ns in pilot_b.get("offset_steps", []):
+        value = value + np.where(times >= cycle * TICKS_PER_CYCLE,
+                                 step_ns * 1000 * TICKS_PER_PS, 0.0)
+    return value
 
 
 def pilot_b_times(rng, pilot, pilot_b):
