@@ -408,6 +408,51 @@ def misses_10ms(seed):
     return case
 
 
+def reset_values(note):
+    return [["comment", note],
+            ["rd", "PILOT_SEL", "0x4"],
+            ["rd", "PILOT_SWITCH_CFG", "0x08010004"],
+            ["rd", "PILOT_STAT", "0x0"],
+            ["rd", "SWITCH_COUNT", "0x0"],
+            ["rd", "STANDBY_MISS", "0x0"],
+            ["rd", "PILOT_OFFSET_A", "0x0"],
+            ["rd", "PILOT_OFFSET_B", "0x0"]]
+
+
+def reset_mid(seed):
+    """Reset in the middle of an automatic switch, the first access right after it."""
+    death = 280000
+    case = automatic(seed, 23.4)
+    del case["closed_loop"]
+    del case["pilot_switch"]
+    switch = death + int(4 * PERIOD)
+    script = [step for step in case["script"] if step[0] != "end"]
+    script = script[:script.index(["wait_cycle", death + 20000])]
+    script += [["wait_cycle", switch - 40],
+               ["reset", 20]] + reset_values("the first access in the cycle after the reset") + [
+        ["wait", 2000],
+        ["rd", "PILOT_STAT", "0x0"],
+        ["end", switch + 4000]]
+    case["script"] = script
+    case["pilot"]["stop_cycle"] = death
+    case["pilot_b"]["stop_cycle"] = switch + 3000
+    for source in case["sources"]:
+        source["stop_cycle"] = switch + 3000
+    return case
+
+
+def random_init(seed):
+    """The pilot registers at reset from a random initial state, beside the records."""
+    case = derived("random_init")
+    case["seed"] = seed
+    case["pilot_b"] = {"offset_ns": 7.7, "jitter_ps": 30.0,
+                       "start_cycle": case["pilot"]["start_cycle"],
+                       "stop_cycle": case["pilot"]["stop_cycle"]}
+    script = case["script"]
+    script[0:0] = reset_values("written by dv/model/pilot2_cases.py from random_init")
+    return case
+
+
 def write(name, case):
     path = os.path.join(CASES, name + ".json")
     with open(path, "w") as handle:
@@ -436,6 +481,8 @@ def main():
         "p2_switch_throughput": throughput_switch(2015),
     }
     cases.update({
+        "p2_reset_mid": reset_mid(2020),
+        "p2_random_init": random_init(2021),
         "p2_throughput_short": throughput_two("throughput_short", 2016),
         "p2_throughput": throughput_two("throughput", 2017),
         "p2_driver_sequence_full": driver_two(2018),
