@@ -28,6 +28,18 @@ module abq_csr_chk #(
     input logic sift_run_seen,
     input logic dma_error,
 
+    // Second pilot
+    input logic pilot_select,
+    input logic pilot_active,
+    input logic pilot_active_load,
+    input logic switch_refused,
+    input logic switch_refused_pulse,
+    input logic select_to_servo,
+    input logic protect,
+    input logic protect_to_servo,
+    input logic switch_write,
+    input logic switch_request,
+
     // Self-clearing commands
     input logic [PULSES-1:0] pulses
 );
@@ -74,6 +86,41 @@ module abq_csr_chk #(
   assert property (@(posedge clk) disable iff (!rst_n)
       !run && !dma_error && sift_run_seen |-> !dma_idle);
 
+  // SELECT follows the servo's load, whatever the bus writes
+  select_takes_load :
+  assert property (@(posedge clk) disable iff (!rst_n) pilot_active_load |=> pilot_select == $past(
+      pilot_active
+  ));
+
+  // SWITCH_REFUSED is set by the servo and stays set until cleared
+  refused_set_by_pulse :
+  assert property (@(posedge clk) disable iff (!rst_n) switch_refused_pulse |=> switch_refused);
+
+  refused_rises_only_on_pulse :
+  assert property (@(posedge clk) disable iff (!rst_n) !switch_refused ##1 switch_refused |-> $past(
+      switch_refused_pulse
+  ));
+
+  // The servo sees PILOT_SEL one cycle after the register, and the SWITCH
+  // request two cycles after the write that makes it
+  select_to_servo_follows :
+  assert property (@(posedge clk) disable iff (!rst_n) $past(
+      rst_n
+  ) |-> select_to_servo == $past(
+      pilot_select
+  ) && protect_to_servo == $past(
+      protect
+  ));
+
+  switch_request_follows_write :
+  assert property (@(posedge clk) disable iff (!rst_n) $past(
+      rst_n
+  ) && $past(
+      rst_n, 2
+  ) |-> switch_request == $past(
+      switch_write, 2
+  ));
+
   // Commands last one cycle
   for (genvar i = 0; i < PULSES; i++) begin : g_pulse
     pulse_one_cycle :
@@ -83,7 +130,7 @@ module abq_csr_chk #(
 endmodule
 
 bind abq_csr abq_csr_chk #(
-    .PULSES(9)
+    .PULSES(10)
 ) u_abq_csr_chk (
     .clk(clk),
     .rst_n(rst_n),
@@ -104,6 +151,16 @@ bind abq_csr abq_csr_chk #(
     .sift_busy(sift.busy),
     .sift_run_seen(sift.run_seen),
     .dma_error(dma.error),
+    .pilot_select(u_servo.pilot_select),
+    .pilot_active(servo.pilot_active),
+    .pilot_active_load(servo.pilot_active_load),
+    .switch_refused(u_servo.switch_refused),
+    .switch_refused_pulse(servo.switch_refused_pulse),
+    .select_to_servo(servo.pilot_select),
+    .protect(u_servo.protect),
+    .protect_to_servo(servo.protect),
+    .switch_write(u_servo.switch_write),
+    .switch_request(servo.switch_request),
     .pulses({
       tdc.preload_load,
       tdc.cal_start,
@@ -112,6 +169,7 @@ bind abq_csr abq_csr_chk #(
       servo.acq_start,
       servo.acq_abort,
       servo.restart,
+      servo.switch_request,
       slot.offset_arm,
       dma.error_clear
     })

@@ -231,6 +231,7 @@ module abq_csr (
     cause_set[IRQ_GATE_LATE] = gate.late_pulse;
     cause_set[IRQ_DECOY_DONE] = decoy.done_pulse;
     cause_set[IRQ_DECOY_OVERRUN] = decoy.overrun_pulse;
+    cause_set[IRQ_PILOT_SWITCH] = servo.switch_pulse;
   end
 
   abq_csr_irq u_irq (

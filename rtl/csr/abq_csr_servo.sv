@@ -32,6 +32,18 @@ module abq_csr_servo (
   localparam logic [15:0] LOCK_WIN_RESET = 16'd236;
   localparam logic [15:0] PHOTON_COUNT_RESET = 16'd1024;
   localparam logic [7:0] PHOTON_SHIFT_RESET = 8'd10;
+  localparam logic [SWITCH_MISSES_W-1:0] SWITCH_MISSES_RESET = SWITCH_MISSES_W'(4);
+  localparam logic [QUALIFY_N_W-1:0] QUALIFY_N_RESET = QUALIFY_N_W'(256);
+  localparam logic [AVG_LOG2_W-1:0] AVG_LOG2_RESET = AVG_LOG2_W'(8);
+
+  // PILOT_SEL and PILOT_STAT bits
+  localparam int unsigned SEL_SELECT = 0;
+  localparam int unsigned SEL_PROTECT = 1;
+  localparam int unsigned SEL_AUTO = 2;
+  localparam int unsigned SEL_SWITCH = 3;
+  localparam int unsigned STAT_ACTIVE = 0;
+  localparam int unsigned STAT_STANDBY_LSB = 1;
+  localparam int unsigned STAT_REFUSED = 4;
 
   // Pilot pulse of about 150 ps in 50 ps bins on a negative floor, so
   // acquisition passes from reset
@@ -55,6 +67,13 @@ module abq_csr_servo (
   logic [15:0] lock_win;
   logic [15:0] photon_count;
   logic [7:0] photon_shift;
+  logic pilot_select;
+  logic protect;
+  logic auto_switch;
+  logic [SWITCH_MISSES_W-1:0] switch_misses;
+  logic [QUALIFY_N_W-1:0] qualify_n;
+  logic [AVG_LOG2_W-1:0] avg_log2;
+  logic switch_refused;
 
   logic [APB_DATA_W-1:0] merged;
   logic [1:0] command;
@@ -62,6 +81,9 @@ module abq_csr_servo (
   logic acq_start_pulse;
   logic acq_abort_pulse;
   logic restart_pulse;
+  logic switch_write;
+  logic switch_pulse;
+  logic refused_clear;
 
   // Read image and decode
   always_comb begin
@@ -144,6 +166,37 @@ module abq_csr_servo (
         rdata = servo.epoch_count;
         read_only = 1'b1;
       end
+      REG_PILOT_SEL: begin
+        rdata[SEL_SELECT]  = pilot_select;
+        rdata[SEL_PROTECT] = protect;
+        rdata[SEL_AUTO]    = auto_switch;
+      end
+      REG_PILOT_SWITCH_CFG: begin
+        rdata[7:0]   = switch_misses;
+        rdata[23:8]  = qualify_n;
+        rdata[27:24] = avg_log2;
+      end
+      REG_PILOT_STAT: begin
+        rdata[STAT_ACTIVE] = servo.pilot_active;
+        rdata[STAT_STANDBY_LSB+:2] = servo.standby_state;
+        rdata[STAT_REFUSED] = switch_refused;
+      end
+      REG_SWITCH_COUNT: begin
+        rdata = servo.switch_count;
+        read_only = 1'b1;
+      end
+      REG_STANDBY_MISS: begin
+        rdata = servo.standby_miss_count;
+        read_only = 1'b1;
+      end
+      REG_PILOT_OFFSET_A: begin
+        rdata = APB_DATA_W'(servo.offset_a);
+        read_only = 1'b1;
+      end
+      REG_PILOT_OFFSET_B: begin
+        rdata = APB_DATA_W'(servo.offset_b);
+        read_only = 1'b1;
+      end
       default: hit = 1'b0;
     endcase
 
@@ -177,6 +230,11 @@ module abq_csr_servo (
       lock_win <= LOCK_WIN_RESET;
       photon_count <= PHOTON_COUNT_RESET;
       photon_shift <= PHOTON_SHIFT_RESET;
+      protect <= 1'b0;
+      auto_switch <= 1'b1;
+      switch_misses <= SWITCH_MISSES_RESET;
+      qualify_n <= QUALIFY_N_RESET;
+      avg_log2 <= AVG_LOG2_RESET;
     end else if (write_commit) begin
       case (addr)
         REG_PILOT_CFG: begin
@@ -205,6 +263,15 @@ module abq_csr_servo (
           photon_count <= merged[15:0];
           photon_shift <= merged[23:16];
         end
+        REG_PILOT_SEL: begin
+          protect <= merged[SEL_PROTECT];
+          auto_switch <= merged[SEL_AUTO];
+        end
+        REG_PILOT_SWITCH_CFG: begin
+          switch_misses <= merged[7:0];
+          qualify_n <= merged[23:8];
+          avg_log2 <= merged[27:24];
+        end
         default: ;
       endcase
       for (int j = 0; j < TEMPLATE_WORDS; j++) begin
@@ -212,6 +279,57 @@ module abq_csr_servo (
           template_word[j] <= merged;
         end
       end
+    end
+  end
+
+  // SELECT: the servo's load wins over a write in the same cycle
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      pilot_select <= 1'b0;
+    end else if (servo.pilot_active_load) begin
+      pilot_select <= servo.pilot_active;
+    end else if (write_commit && addr == REG_PILOT_SEL) begin
+      pilot_select <= merged[SEL_SELECT];
+    end
+  end
+
+  // SWITCH_REFUSED: a set in the cycle of a clear wins, as for the causes
+  assign refused_clear = write_commit && addr == REG_PILOT_STAT && wdata[STAT_REFUSED]
+      && wmask[STAT_REFUSED];
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      switch_refused <= 1'b0;
+    end else begin
+      switch_refused <= (switch_refused && !refused_clear) || servo.switch_refused_pulse;
+    end
+  end
+
+  // Second pilot's settings to the servo. They pass one more register than
+  // the other settings, so a write reaches the servo in the second cycle
+  // after its transfer with the SWITCH request of the same write.
+  assign switch_write = write_commit && addr == REG_PILOT_SEL && wdata[SEL_SWITCH]
+      && wmask[SEL_SWITCH];
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      servo.pilot_select <= 1'b0;
+      servo.protect <= 1'b0;
+      servo.auto_switch <= 1'b1;
+      servo.switch_misses <= SWITCH_MISSES_RESET;
+      servo.qualify_n <= QUALIFY_N_RESET;
+      servo.avg_log2 <= AVG_LOG2_RESET;
+      switch_pulse <= 1'b0;
+      servo.switch_request <= 1'b0;
+    end else begin
+      servo.pilot_select <= pilot_select;
+      servo.protect <= protect;
+      servo.auto_switch <= auto_switch;
+      servo.switch_misses <= switch_misses;
+      servo.qualify_n <= qualify_n;
+      servo.avg_log2 <= avg_log2;
+      switch_pulse <= switch_write;
+      servo.switch_request <= switch_pulse;
     end
   end
 
