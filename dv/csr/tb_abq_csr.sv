@@ -18,7 +18,7 @@ module tb_abq_csr;
   localparam logic [31:0] PRESET_OVERFLOW = 32'hFFFF_FFFD;
   localparam logic [31:0] PRESET_DEAD_TIME = 32'hFFFF_FFFE;
   localparam logic [31:0] PRESET_FS_DROP = 32'hFFFF_FFFC;
-  localparam logic [31:0] CAUSE_ALL = 32'h7_FFFF;
+  localparam logic [31:0] CAUSE_ALL = 32'hF_FFFF;
 
   typedef enum int {
     KIND_RW,
@@ -32,7 +32,8 @@ module tb_abq_csr;
     KIND_DMA_ERR,
     KIND_TABLE,
     KIND_RESID,
-    KIND_DECOY_TABLE
+    KIND_DECOY_TABLE,
+    KIND_PILOT_STAT
   } reg_kind_e;
 
   typedef struct {
@@ -57,6 +58,7 @@ module tb_abq_csr;
     PULSE_SNAPSHOT,
     PULSE_RESID,
     PULSE_CONFIG_WRITE,
+    PULSE_SWITCH,
     PULSE_COUNT
   } pulse_e;
 
@@ -151,6 +153,13 @@ module tb_abq_csr;
     logic [NUM_INPUTS-1:0][31:0] dead_time_model;
     logic fs_drop_source;
     logic commit_fs_drop;
+
+    // The servo's load of SELECT and its refusals
+    logic load_source;
+    logic commit_load;
+    logic refused_source;
+    logic commit_refused;
+    logic switch_refused_model;
     logic [31:0] fs_drop_model;
 
     // Pulse monitors
@@ -205,6 +214,9 @@ module tb_abq_csr;
       gate.late_pulse = cause_source[16];
       decoy.done_pulse = cause_source[17];
       decoy.overrun_pulse = cause_source[18];
+      servo.switch_pulse = cause_source[19];
+      servo.pilot_active_load = load_source;
+      servo.switch_refused_pulse = refused_source;
       fsync.fs_hist_drop_pulse = fs_drop_source;
       tdc.dead_time_drop = dead_time_source;
     endfunction
@@ -248,6 +260,7 @@ module tb_abq_csr;
         @(posedge bench.clk);
         if (!bench.rst_n && apb.pready) fail("PREADY high while rst_n is low");
         if (bench.rst_n) begin
+          if (servo.switch_request) pulse_count[PULSE_SWITCH]++;
           if (tdc.preload_load) pulse_count[PULSE_LOAD]++;
           if (tdc.cal_start) begin
             pulse_count[PULSE_CAL_START]++;
@@ -264,6 +277,11 @@ module tb_abq_csr;
             arm_offset_seen = slot.offset;
           end
           if (dma.error_clear) pulse_count[PULSE_ERROR_CLEAR]++;
+          if (apb.psel && apb.penable && apb.pready && apb.pwrite && apb.paddr == 16'h33C
+              && apb.pstrb[0] && apb.pwdata[4]) begin
+            switch_refused_model = 1'b0;
+          end
+          if (servo.switch_refused_pulse) switch_refused_model = 1'b1;
           if (stats.snapshot) pulse_count[PULSE_SNAPSHOT]++;
           if (stats.resid_request) pulse_count[PULSE_RESID]++;
           if (slot.config_write) pulse_count[PULSE_CONFIG_WRITE]++;
@@ -442,6 +460,13 @@ module tb_abq_csr;
       add_reg("LOCK_LOSS", 16'h328, KIND_RO, '0, '0);
       add_reg("PHOTON_CFG", 16'h32C, KIND_RW, 32'h000A_0400, 32'h00FF_FFFF);
       add_reg("EPOCH_COUNT", 16'h330, KIND_RO, '0, '0);
+      add_reg("PILOT_SEL", 16'h334, KIND_RW, 32'h4, 32'h7);
+      add_reg("PILOT_SWITCH_CFG", 16'h338, KIND_RW, 32'h0801_0004, 32'h0FFF_FFFF);
+      add_reg("PILOT_STAT", 16'h33C, KIND_PILOT_STAT, '0, '0);
+      add_reg("SWITCH_COUNT", 16'h340, KIND_RO, '0, '0);
+      add_reg("STANDBY_MISS", 16'h344, KIND_RO, '0, '0);
+      add_reg("PILOT_OFFSET_A", 16'h348, KIND_RO, '0, '0);
+      add_reg("PILOT_OFFSET_B", 16'h34C, KIND_RO, '0, '0);
       add_reg("FRAME_CFG", 16'h400, KIND_RW, 32'h4004_00FF, 32'hFF07_FFFF);
       add_reg("GATE_CFG", 16'h404, KIND_RW, 32'h0, 32'h0FFF_0FFF);
       add_reg("AP_WINDOW", 16'h408, KIND_RW, 32'h0, 32'hFFFF);
@@ -605,6 +630,11 @@ module tb_abq_csr;
         16'h324: image = servo.outlier_count;
         16'h328: image = servo.lock_loss_count;
         16'h330: image = servo.epoch_count;
+        16'h33C: image = {27'd0, switch_refused_model, 1'b0, servo.standby_state, servo.pilot_active};
+        16'h340: image = servo.switch_count;
+        16'h344: image = servo.standby_miss_count;
+        16'h348: image = servo.offset_a;
+        16'h34C: image = servo.offset_b;
         16'h40C: image = {16'd0, slot.offset_active};
         16'h410: image = slot.frame_number[31:0];
         16'h414: image = frame_high_model;
@@ -687,6 +717,8 @@ module tb_abq_csr;
         16'h308: image = servo.period;
         16'h30C: image = {servo.lock_win, 8'd0, servo.lock_n};
         16'h32C: image = {8'd0, servo.photon_shift, servo.photon_count};
+        16'h334: image = {29'd0, servo.auto_switch, servo.protect, servo.pilot_select};
+        16'h338: image = {4'd0, servo.avg_log2, servo.qualify_n, servo.switch_misses};
         16'h400: image = {fsync.fs_frames, 5'd0, slot.marker_len, slot.len_pilots_m1};
         16'h404: image = {4'd0, slot.gate_end, 4'd0, slot.gate_start};
         16'h408: image = {16'd0, slot.ap_window};
@@ -756,6 +788,12 @@ module tb_abq_csr;
       servo.outlier_count = $urandom;
       servo.lock_loss_count = $urandom;
       servo.epoch_count = $urandom;
+      servo.pilot_active = 1'($urandom);
+      servo.standby_state = standby_state_e'($urandom_range(0, 2));
+      servo.switch_count = $urandom;
+      servo.standby_miss_count = $urandom;
+      servo.offset_a = $urandom;
+      servo.offset_b = $urandom;
       slot.frame_number = {16'($urandom), 32'($urandom)};
       slot.offset_active = 16'($urandom);
       slot.offset_pending = 1'($urandom);
@@ -857,17 +895,23 @@ module tb_abq_csr;
       overflow_source = overflow_source | commit_overflow;
       dead_time_source = dead_time_source | commit_dead_time;
       fs_drop_source = fs_drop_source | commit_fs_drop;
+      load_source = load_source | commit_load;
+      refused_source = refused_source | commit_refused;
       drive_sources();
       @(negedge bench.clk);
       cause_source = cause_source & ~commit_cause;
       overflow_source = overflow_source & ~commit_overflow;
       dead_time_source = dead_time_source & ~commit_dead_time;
       fs_drop_source = fs_drop_source & ~commit_fs_drop;
+      load_source = load_source & ~commit_load;
+      refused_source = refused_source & ~commit_refused;
       drive_sources();
       commit_cause = '0;
       commit_overflow = '0;
       commit_dead_time = '0;
       commit_fs_drop = 1'b0;
+      commit_load = 1'b0;
+      commit_refused = 1'b0;
       bus_idle();
     endtask
 
@@ -960,6 +1004,7 @@ module tb_abq_csr;
       idle(cycles);
       bench.rst_n = 1'b1;
       reset_mirror();
+      switch_refused_model = 1'b0;
       count_high_model = '0;
       frame_high_model = '0;
     endtask
@@ -998,7 +1043,7 @@ module tb_abq_csr;
             end
           end
           KIND_WO, KIND_W1C: read_expect(regs[i].addr, 32'h0, regs[i].name);
-          KIND_RO, KIND_DMA_ERR: begin
+          KIND_RO, KIND_DMA_ERR, KIND_PILOT_STAT: begin
             if (regs[i].addr == 16'h02C) continue;
             read_expect(regs[i].addr, status_image(regs[i].addr), regs[i].name);
           end
@@ -1010,7 +1055,8 @@ module tb_abq_csr;
       repeat (3) begin
         randomize_status();
         foreach (regs[i]) begin
-          if (regs[i].kind inside {KIND_RO, KIND_DMA_ERR} && regs[i].addr != 16'h02C) begin
+          if (regs[i].kind inside {KIND_RO, KIND_DMA_ERR, KIND_PILOT_STAT}
+              && regs[i].addr != 16'h02C) begin
             read_expect(regs[i].addr, status_image(regs[i].addr), regs[i].name);
           end
         end
@@ -2007,6 +2053,193 @@ module tb_abq_csr;
                    32'(config_writes_expected));
     endtask
 
+    // A PILOT_SEL or PILOT_SWITCH_CFG write with its setup in cycle s shows
+    // at the servo from cycle s + 3, and SWITCH pulses in cycle s + 3 only
+    task pilot_write_timing(logic [APB_ADDR_W-1:0] addr, logic [31:0] wdata, logic [3:0] strobe);
+      string name;
+      logic [31:0] old_value;
+      logic [31:0] new_value;
+      logic want_switch;
+      int index;
+      index = find_reg(addr);
+      name = regs[index].name;
+      old_value = mirror[addr];
+      new_value = ((old_value & ~strobe_mask(strobe)) | (wdata & strobe_mask(strobe))) &
+          regs[index].mask;
+      want_switch = addr == 16'h334 && strobe[0] && wdata[3];
+      apb.psel = 1'b1;
+      apb.penable = 1'b0;
+      apb.pwrite = 1'b1;
+      apb.paddr = addr;
+      apb.pwdata = wdata;
+      apb.pstrb = strobe;
+      expect_equal({name, " at the servo in the setup cycle"}, interface_image(addr), old_value);
+      @(negedge bench.clk);
+      apb.penable = 1'b1;
+      expect_equal({name, " PREADY in the access cycle"}, 32'(apb.pready), 1);
+      expect_equal({name, " PSLVERR"}, 32'(apb.pslverr), 0);
+      expect_equal({name, " at the servo in cycle s + 1"}, interface_image(addr), old_value);
+      expect_equal({name, " switch request in cycle s + 1"}, 32'(servo.switch_request), 0);
+      @(negedge bench.clk);
+      bus_idle();
+      expect_equal({name, " at the servo in cycle s + 2"}, interface_image(addr), old_value);
+      expect_equal({name, " switch request in cycle s + 2"}, 32'(servo.switch_request), 0);
+      @(negedge bench.clk);
+      expect_equal({name, " at the servo in cycle s + 3"}, interface_image(addr), new_value);
+      expect_equal({name, " switch request in cycle s + 3"}, 32'(servo.switch_request),
+                   32'(want_switch));
+      @(negedge bench.clk);
+      expect_equal({name, " switch request in cycle s + 4"}, 32'(servo.switch_request), 0);
+      mirror[addr] = new_value;
+      read_expect(addr, new_value, name);
+    endtask
+
+    // One-cycle pulses of the servo's side, from a falling edge
+    task pulse_load(logic active);
+      servo.pilot_active = active;
+      load_source = 1'b1;
+      drive_sources();
+      @(negedge bench.clk);
+      load_source = 1'b0;
+      drive_sources();
+      mirror[16'h334][0] = active;
+    endtask
+
+    task pulse_refused();
+      refused_source = 1'b1;
+      drive_sources();
+      @(negedge bench.clk);
+      refused_source = 1'b0;
+      drive_sources();
+    endtask
+
+    // PILOT_SEL, PILOT_SWITCH_CFG, PILOT_STAT and the second pilot's status
+    task test_pilot();
+      int switches;
+      $display("test pilot");
+      apply_reset(2);
+      clear_pulse_counts();
+      servo.pilot_active = 1'b0;
+      expect_equal("PILOT_SEL at the servo after reset", interface_image(16'h334), 32'h4);
+      expect_equal("PILOT_SWITCH_CFG at the servo after reset", interface_image(16'h338),
+                   32'h0801_0004);
+
+      // Timing, and SWITCH only with its bit and its strobe
+      pilot_write_timing(16'h334, 32'h0000_000B, 4'h1);
+      pilot_write_timing(16'h334, 32'h0000_0008, 4'hE);
+      pilot_write_timing(16'h334, 32'hFFFF_FFF6, 4'h1);
+      pilot_write_timing(16'h334, 32'h0000_000C, 4'h0);
+      pilot_write_timing(16'h338, $urandom, 4'hF);
+      pilot_write_timing(16'h338, $urandom, 4'($urandom));
+      pilot_write_timing(16'h338, 32'hFFFF_FFFF, 4'hF);
+      pilot_write_timing(16'h338, 32'h0, 4'hF);
+      expect_pulses("SWITCH", PULSE_SWITCH, 1);
+      read_expect(16'h334, 32'h6, "PILOT_SEL reads SWITCH as 0");
+
+      // Back-to-back requests each pulse once
+      write_expect(16'h334, 32'h0000_000E, 4'h1, 1'b0);
+      write_expect(16'h334, 32'h0000_000E, 4'h1, 1'b0);
+      expect_pulses("SWITCH twice", PULSE_SWITCH, 3);
+      switches = pulse_count[PULSE_SWITCH];
+
+      // The servo loads SELECT, and the other fields stay
+      pulse_load(1'b1);
+      read_expect(16'h334, mirror[16'h334], "PILOT_SEL after a load of B");
+      expect_equal("SELECT at the servo after a load of B", 32'(servo.pilot_select), 1);
+      pulse_load(1'b1);
+      pulse_load(1'b0);
+      read_expect(16'h334, mirror[16'h334], "PILOT_SEL after a load of A");
+      idle(1);
+      expect_equal("SELECT at the servo after a load of A", 32'(servo.pilot_select), 0);
+
+      // A load in the cycle a write is taken: SELECT from the servo, the
+      // other fields as written
+      servo.pilot_active = 1'b1;
+      commit_load = 1'b1;
+      write_expect(16'h334, 32'h0000_0002, 4'hF, 1'b0);
+      mirror[16'h334] = 32'h3;
+      read_expect(16'h334, 32'h3, "PILOT_SEL after a load of B against a write of A");
+      servo.pilot_active = 1'b0;
+      commit_load = 1'b1;
+      write_expect(16'h334, 32'h0000_0005, 4'h1, 1'b0);
+      mirror[16'h334] = 32'h4;
+      read_expect(16'h334, 32'h4, "PILOT_SEL after a load of A against a write of B");
+      servo.pilot_active = 1'b1;
+      commit_load = 1'b1;
+      write_expect(16'h334, 32'h0000_0008, 4'h1, 1'b0);
+      mirror[16'h334] = 32'h1;
+      read_expect(16'h334, 32'h1, "PILOT_SEL after a load against a SWITCH write");
+      expect_pulses("SWITCH written in the cycle of a load", PULSE_SWITCH, switches + 1);
+
+      // A write without strobes in the cycle of a load
+      servo.pilot_active = 1'b0;
+      commit_load = 1'b1;
+      write_expect(16'h334, 32'h0000_000F, 4'h0, 1'b0);
+      mirror[16'h334][0] = 1'b0;
+      read_expect(16'h334, mirror[16'h334], "PILOT_SEL after a load against a write without strobes");
+
+      // SWITCH_REFUSED: set by the servo, cleared only by a 1 with its strobe
+      randomize_status();
+      read_expect(16'h33C, status_image(16'h33C), "PILOT_STAT before a refusal");
+      pulse_refused();
+      read_expect(16'h33C, status_image(16'h33C), "PILOT_STAT after a refusal");
+      expect_equal("SWITCH_REFUSED model", 32'(switch_refused_model), 1);
+      write_expect(16'h33C, 32'hFFFF_FFEF, 4'hF, 1'b0);
+      read_expect(16'h33C, status_image(16'h33C), "PILOT_STAT after writing 0 to REFUSED");
+      write_expect(16'h33C, 32'h0000_0010, 4'hE, 1'b0);
+      read_expect(16'h33C, status_image(16'h33C), "PILOT_STAT after a clear without strobe");
+      expect_equal("SWITCH_REFUSED still set", 32'(switch_refused_model), 1);
+      write_expect(16'h33C, 32'hFFFF_FFFF, 4'h1, 1'b0);
+      read_expect(16'h33C, status_image(16'h33C), "PILOT_STAT after a clear");
+      expect_equal("SWITCH_REFUSED cleared", 32'(switch_refused_model), 0);
+
+      // A refusal in the cycle of its clear leaves it set
+      pulse_refused();
+      commit_refused = 1'b1;
+      write_expect(16'h33C, 32'h0000_0010, 4'h1, 1'b0);
+      read_expect(16'h33C, status_image(16'h33C), "PILOT_STAT after a set against a clear");
+      expect_equal("SWITCH_REFUSED set against a clear", 32'(switch_refused_model), 1);
+      commit_refused = 1'b1;
+      write_expect(16'h33C, 32'h0000_0000, 4'h1, 1'b0);
+      write_expect(16'h33C, 32'h0000_0010, 4'h1, 1'b0);
+      read_expect(16'h33C, status_image(16'h33C), "PILOT_STAT cleared afterwards");
+      expect_equal("SWITCH_REFUSED cleared afterwards", 32'(switch_refused_model), 0);
+
+      // Status and counts follow the servo, and refuse writes
+      repeat (4) begin
+        randomize_status();
+        for (int addr = 'h33C; addr <= 'h34C; addr += 4) begin
+          read_expect(APB_ADDR_W'(addr), status_image(APB_ADDR_W'(addr)), "second pilot status");
+        end
+      end
+      for (int addr = 'h340; addr <= 'h34C; addr += 4) begin
+        write_expect(APB_ADDR_W'(addr), $urandom, 4'hF, 1'b1);
+      end
+
+      // The switch cause
+      write_expect(16'h014, 32'(1) << IRQ_PILOT_SWITCH, 4'hF, 1'b0);
+      pulse_causes(IRQ_W'(1) << IRQ_PILOT_SWITCH, '0, '0);
+      idle(1);
+      expect_equal("irq after a switch", 32'(bench.irq), 1);
+      read_expect(16'h010, 32'h0008_0000, "IRQ_CAUSE after a switch");
+      write_expect(16'h010, 32'h0008_0000, 4'h4, 1'b0);
+      read_expect(16'h010, 32'h0, "IRQ_CAUSE after clearing PILOT_SWITCH");
+
+      // Reset returns the settings, the servo's copies and the flag
+      write_stored(find_reg(16'h334), 32'h3, 4'hF);
+      write_stored(find_reg(16'h338), 32'h0123_4567, 4'hF);
+      pulse_refused();
+      apply_reset(2);
+      read_expect(16'h334, 32'h4, "PILOT_SEL after reset");
+      read_expect(16'h338, 32'h0801_0004, "PILOT_SWITCH_CFG after reset");
+      read_expect(16'h33C, status_image(16'h33C), "PILOT_STAT after reset");
+      expect_equal("SWITCH_REFUSED after reset", 32'(switch_refused_model), 0);
+      expect_equal("PILOT_SEL at the servo after reset", interface_image(16'h334), 32'h4);
+      expect_equal("PILOT_SWITCH_CFG at the servo after reset", interface_image(16'h338),
+                   32'h0801_0004);
+      expect_pulses("SWITCH after reset", PULSE_SWITCH, switches + 1);
+    endtask
+
     // Config write pulses: one per taken write with a strobe to FRAME_CFG,
     // GATE_CFG, AP_WINDOW or a SIFT setting, and a decoy write pulse for
     // DECOY_CTRL and DECOY_CFG, in the cycle its value shows, the same value
@@ -2324,6 +2557,11 @@ module tb_abq_csr;
       commit_dead_time = '0;
       fs_drop_source = 1'b0;
       commit_fs_drop = 1'b0;
+      load_source = 1'b0;
+      commit_load = 1'b0;
+      refused_source = 1'b0;
+      commit_refused = 1'b0;
+      switch_refused_model = 1'b0;
       tdc.input_busy = '0;
       slot.run_state = 1'b0;
       decoy.run_inside = 1'b0;
@@ -2395,6 +2633,7 @@ module tb_abq_csr;
       if (selected("gate")) test_gate();
       if (selected("sift")) test_sift();
       if (selected("config_write")) test_config_write();
+      if (selected("pilot")) test_pilot();
       if (selected("random")) test_random();
 
       idle(4);
