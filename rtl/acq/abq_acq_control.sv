@@ -39,7 +39,8 @@ module abq_acq_control (
     output logic                                                  mid_mark,
     output abq_pkg::time_t                                        pass_mid,
     output logic                    [      abq_pkg::PERIOD_W-1:0] period_q,
-    output logic                    [                        7:0] span_q
+    output logic                    [                        7:0] span_q,
+    output logic                                                  pilot_b
 );
   import abq_pkg::*;
   import abq_acq_pkg::*;
@@ -66,6 +67,16 @@ module abq_acq_control (
       period_q <= slot_period;
       span_q   <= span_limit;
       dwell_q  <= ctl.dwell_us;
+    end
+  end
+
+  // The pilot named by SELECT at START, reset so that the lanes are never
+  // compared against an unknown input
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      pilot_b <= 1'b0;
+    end else if (start) begin
+      pilot_b <= ctl.pilot_select;
     end
   end
 
@@ -283,6 +294,7 @@ module abq_acq_control (
       handoff.epoch <= result_epoch[FIXED_W-1-:TIME_W];
       handoff.epoch_frac <= result_epoch[EPOCH_FRAC_W-1:0];
       handoff.period <= result_period;
+      handoff.pilot_b <= pilot_b;
     end
   end
 

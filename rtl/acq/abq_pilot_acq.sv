@@ -1,5 +1,6 @@
-// Pilot acquisition. Eight frequency hypotheses at a time fold the pilot
-// events into 2,048-bin phase histograms over a dwell of stream time, and
+// Pilot acquisition. Eight frequency hypotheses at a time fold the events of
+// the pilot that SELECT named at START into 2,048-bin phase histograms over a
+// dwell of stream time, and
 // each histogram is correlated with the template. Coarse passes step the
 // hypotheses 1 ppm apart over the span, and the final pass runs eight at
 // 1/8 ppm around the winner, all started from the pilot position the winner
@@ -45,6 +46,7 @@ module abq_pilot_acq (
   time_t pass_mid;
   logic [PERIOD_W-1:0] period_q;
   logic [7:0] span_q;
+  logic pilot_b;
 
   // Datapath status and results
   logic recip_ready;
@@ -118,14 +120,17 @@ module abq_pilot_acq (
     end
   end
 
-  // Pilot events, lane 0 first
+  // Events of the chosen pilot, lane 0 first
   logic pilot_valid;
   time_t pilot_time;
   logic [LANES-1:0] lane_pilot;
+  logic [INPUT_W-1:0] pilot_input;
+
+  assign pilot_input = pilot_b ? INPUT_W'(PILOT_B_INPUT) : INPUT_W'(PILOT_INPUT);
 
   always_comb begin
     for (int l = 0; l < LANES; l++) begin
-      lane_pilot[l] = lanes.valid[l] && lanes.lane[l].input_id == INPUT_W'(PILOT_INPUT);
+      lane_pilot[l] = lanes.valid[l] && lanes.lane[l].input_id == pilot_input;
     end
     pilot_valid = state == ACQ_DWELL && |lane_pilot;
     pilot_time  = lane_pilot[0] ? lanes.lane[0].time_stamp : lanes.lane[1].time_stamp;
@@ -324,7 +329,8 @@ module abq_pilot_acq (
       .mid_mark     (mid_mark),
       .pass_mid     (pass_mid),
       .period_q     (period_q),
-      .span_q       (span_q)
+      .span_q       (span_q),
+      .pilot_b      (pilot_b)
   );
 
   // Interpolation, drift, frequency and result epoch

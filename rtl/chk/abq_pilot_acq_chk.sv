@@ -18,7 +18,16 @@ module abq_pilot_acq_chk (
     input logic           [7:0] nco_bin_valid,
     input logic           [7:0] scan_finished,
     input logic                 placing,
-    input logic signed    [8:0] delta
+    input logic signed    [8:0] delta,
+
+    // Pilot select
+    input logic                                            start,
+    input logic                                            pilot_select,
+    input logic                                            pilot_b,
+    input logic                                            handoff_pilot_b,
+    input logic                                            pilot_valid,
+    input logic [abq_pkg::LANES-1:0]                       lane_valid,
+    input logic [abq_pkg::LANES-1:0][abq_pkg::INPUT_W-1:0] lane_input
 );
   import abq_pkg::*;
 
@@ -68,6 +77,30 @@ module abq_pilot_acq_chk (
   ))
   else $error("acq: hand-off epoch %h after the watermark %h", handoff_epoch, watermark);
 
+  // One pilot per run: the one SELECT named at START, handed over with the result
+  assert property (@(posedge clk) disable iff (!rst_n) start |=> pilot_b == $past(pilot_select))
+  else $error("acq: pilot %0b taken, SELECT was %0b at START", pilot_b, $past(pilot_select));
+
+  assert property (@(posedge clk) disable iff (!rst_n) acq_busy && !start |=> $stable(pilot_b))
+  else $error("acq: pilot changed during a run");
+
+  assert property (@(posedge clk) disable iff (!rst_n) handoff_valid |-> handoff_pilot_b == pilot_b)
+  else $error("acq: hand-off names pilot %0b, the run used %0b", handoff_pilot_b, pilot_b);
+
+  logic [abq_pkg::INPUT_W-1:0] chosen_input;
+  logic [  abq_pkg::LANES-1:0] lane_chosen;
+
+  assign chosen_input = pilot_b ? abq_pkg::INPUT_W'(abq_pkg::PILOT_B_INPUT)
+                                : abq_pkg::INPUT_W'(abq_pkg::PILOT_INPUT);
+
+  for (genvar l = 0; l < abq_pkg::LANES; l++) begin : g_lane
+    assign lane_chosen[l] = lane_valid[l] && lane_input[l] == chosen_input;
+  end
+
+  assert property (@(posedge clk) disable iff (!rst_n) pilot_valid |-> |lane_chosen)
+  else
+    $error("acq: an event of input %0d or %0d folded as the pilot", lane_input[0], lane_input[1]);
+
   // Hypotheses run in lockstep
   assert property (@(posedge clk) disable iff (!rst_n) nco_bin_valid == '0 || nco_bin_valid == '1)
   else $error("acq: hypotheses out of step");
@@ -83,21 +116,28 @@ module abq_pilot_acq_chk (
 endmodule
 
 bind abq_pilot_acq abq_pilot_acq_chk u_pilot_acq_chk (
-    .clk          (clk),
-    .rst_n        (rst_n),
-    .acq_start    (ctl.acq_start),
-    .acq_abort    (ctl.acq_abort),
-    .acq_busy     (ctl.acq_busy),
-    .acq_done     (ctl.acq_done),
-    .acq_fail     (ctl.acq_fail),
-    .acq_pass     (ctl.acq_pass),
-    .done_pulse   (ctl.acq_done_pulse),
-    .fail_pulse   (ctl.acq_fail_pulse),
-    .handoff_valid(handoff.valid),
-    .handoff_epoch(handoff.epoch),
-    .watermark    (lanes.watermark),
-    .nco_bin_valid(nco_bin_valid),
-    .scan_finished(scan_finished),
-    .placing      (state == abq_acq_pkg::ACQ_PLACE),
-    .delta        (u_solve.delta)
+    .clk            (clk),
+    .rst_n          (rst_n),
+    .acq_start      (ctl.acq_start),
+    .acq_abort      (ctl.acq_abort),
+    .acq_busy       (ctl.acq_busy),
+    .acq_done       (ctl.acq_done),
+    .acq_fail       (ctl.acq_fail),
+    .acq_pass       (ctl.acq_pass),
+    .done_pulse     (ctl.acq_done_pulse),
+    .fail_pulse     (ctl.acq_fail_pulse),
+    .handoff_valid  (handoff.valid),
+    .handoff_epoch  (handoff.epoch),
+    .watermark      (lanes.watermark),
+    .nco_bin_valid  (nco_bin_valid),
+    .scan_finished  (scan_finished),
+    .placing        (state == abq_acq_pkg::ACQ_PLACE),
+    .delta          (u_solve.delta),
+    .start          (start),
+    .pilot_select   (ctl.pilot_select),
+    .pilot_b        (pilot_b),
+    .handoff_pilot_b(handoff.pilot_b),
+    .pilot_valid    (pilot_valid),
+    .lane_valid     (lanes.valid),
+    .lane_input     ({lanes.lane[1].input_id, lanes.lane[0].input_id})
 );
