@@ -3,6 +3,8 @@
 // missing pilots, quantized to delay-line taps, plus data events the unit
 // must ignore. The truth of the stimulus is the reference: the hand-off
 // must give its frequency within a tolerance and an epoch on its pilot grid.
+// +pilot=b selects pilot B, and +other=1 sends the other pilot half a period
+// later and flips SELECT once the run has started.
 module tb_abq_pilot_acq;
   import abq_pkg::*;
 
@@ -53,6 +55,11 @@ module tb_abq_pilot_acq;
   logic echo;
   logic echo_pending;
   longint echo_time;
+  logic select_b;
+  logic other_pilot;
+  logic next_is_echo;
+  int unsigned main_input;
+  int unsigned other_input;
   int unsigned min_peak;
   logic stream_on;
   int unsigned draws;
@@ -97,6 +104,7 @@ module tb_abq_pilot_acq;
   function automatic longint draw_pilot();
     real t;
     // A second pilot half a period later, as strong as the first
+    next_is_echo = echo_pending;
     if (echo_pending) begin
       echo_pending = 1'b0;
       return echo_time;
@@ -145,7 +153,7 @@ module tb_abq_pilot_acq;
       high  = stream_index * TICK_U;
       count = 0;
       if (next_pilot < high) begin
-        first = make_event(PILOT_INPUT, next_pilot);
+        first = make_event(next_is_echo && other_pilot ? other_input : main_input, next_pilot);
         pilots_sent++;
         count = 1;
         if ($urandom_range(0, 3) == 0) begin
@@ -192,6 +200,7 @@ module tb_abq_pilot_acq;
     ctl.dwell_us = 8'(dwell_us);
     ctl.acq_start = 1'b0;
     ctl.acq_abort = 1'b0;
+    ctl.pilot_select = select_b;
     ctl.acq_ratio = 8'h30;
     ctl.acq_min_peak = 16'(min_peak);
     for (int j = 0; j < 16; j++) begin
@@ -217,9 +226,11 @@ module tb_abq_pilot_acq;
 
   task automatic pulse_start();
     @(posedge clk);
+    ctl.pilot_select <= select_b;
     ctl.acq_start <= 1'b1;
     @(posedge clk);
     ctl.acq_start <= 1'b0;
+    if (other_pilot) ctl.pilot_select <= !select_b;
   endtask
 
   // Stream time of the stimulus, as a real, for a time of the hand-off
@@ -295,6 +306,10 @@ module tb_abq_pilot_acq;
     end
     if (epoch_u > real'(stream_index * TICK_U)) begin
       $error("epoch after the watermark");
+      errors++;
+    end
+    if (handoff.pilot_b !== select_b) begin
+      $error("hand-off names pilot %0b, SELECT was %0b at START", handoff.pilot_b, select_b);
       errors++;
     end
     if (ctl.acq_phase != handoff.epoch[31:0]) begin
@@ -487,6 +502,16 @@ module tb_abq_pilot_acq;
     end
     noise_only = test_name == "noise";
     echo = test_name == "echo";
+    begin
+      string pilot_name;
+      if (!$value$plusargs("pilot=%s", pilot_name)) pilot_name = "a";
+      select_b = pilot_name == "b";
+    end
+    if (!$value$plusargs("other=%d", other_pilot)) other_pilot = 1'b0;
+    echo = echo || other_pilot;
+    main_input = select_b ? PILOT_B_INPUT : PILOT_INPUT;
+    other_input = select_b ? PILOT_INPUT : PILOT_B_INPUT;
+    next_is_echo = 1'b0;
     jitter_u = JITTER_PS / FINE_PS;
     if (!$value$plusargs("period=%h", slot_period)) slot_period = PERIOD_NOMINAL;
     true_period_u = real'(slot_period) / 4194304.0 * 256.0 * (1.0 + offset_ppb * 1.0e-9);
