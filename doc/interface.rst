@@ -753,8 +753,8 @@ QUALIFIED standby. It is made in one of two ways.
   judged at the next decision of the loop. It is taken if the loop is
   LOCKED or HOLDOVER and the standby is QUALIFIED. Otherwise it is
   refused: PILOT_STAT.SWITCH_REFUSED is set and nothing changes. A
-  request written while the loop is in any other state is refused in the
-  cycle after the write.
+  request written while the loop is in any other state is refused when
+  it reaches the servo, without waiting for a decision.
 
 The decision at which a switch is made still applies the old active's
 outcome to the loop, so exactly one pilot outcome reaches the loop per
@@ -789,10 +789,12 @@ Configuration and reset
 
 PILOT_SEL and PILOT_SWITCH_CFG are not shadowed, because the servo is
 not framed. A write is seen by the servo from the second cycle after
-its transfer completes. A write of SELECT never switches, so a
-read-modify-write of PILOT_SEL is harmless. If the hardware sets SELECT
-at a switch in the cycle in which a write of PILOT_SEL is taken, SELECT
-takes the hardware's value and the other fields take the written ones.
+its transfer completes, and a SWITCH request reaches the servo in that
+same cycle, together with the fields written with it. A write of SELECT
+never switches, so a read-modify-write of PILOT_SEL is harmless. If the
+hardware sets SELECT at a switch in the cycle in which a write of
+PILOT_SEL is taken, SELECT takes the hardware's value and the other
+fields take the written ones.
 A write of PROTECT = 0 stops the standby detector and never changes the
 active pilot, so the loop goes on with the pilot it follows.
 
@@ -3038,6 +3040,13 @@ Where requests meet
      - Outcome
    * - APB clear of a cause in the cycle the hardware sets it
      - the cause stays set
+   * - APB clear of PILOT_STAT.SWITCH_REFUSED in the cycle the servo
+       refuses a request
+     - SWITCH_REFUSED stays set
+   * - a switch or COAST recovery that sets PILOT_SEL.SELECT in the
+       cycle a write of PILOT_SEL is taken
+     - SELECT takes the servo's value and PROTECT and AUTO the written
+       ones. A SWITCH written 1 is still a request.
    * - CNT_CTRL.CLEAR in the cycle of an increment
      - the counter reads 0 afterwards
    * - a write that sets FS_CTRL.ENABLE from 0 in the cycle of a
