@@ -52,7 +52,10 @@ servo/abq_servo_mul.sv
 servo/abq_servo_status.sv
 servo/abq_servo_gain.sv
 servo/abq_servo_photon.sv
+servo/abq_servo_search.sv
 servo/abq_servo_loop.sv
+servo/abq_servo_standby.sv
+servo/abq_servo_switch.sv
 servo/abq_servo.sv
 slot/abq_slot_queue.sv
 slot/abq_slot_lane.sv

@@ -11,6 +11,7 @@ chk/abq_stats_chk.sv
 chk/abq_acq_hist_chk.sv
 chk/abq_pilot_acq_chk.sv
 chk/abq_servo_loop_chk.sv
+chk/abq_servo_search_chk.sv
 chk/abq_frame_sync_chk.sv
 chk/abq_gate_gen_chk.sv
 chk/abq_sift_chk.sv

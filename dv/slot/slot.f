@@ -16,7 +16,10 @@
 ../../rtl/servo/abq_servo_status.sv
 ../../rtl/servo/abq_servo_gain.sv
 ../../rtl/servo/abq_servo_photon.sv
+../../rtl/servo/abq_servo_search.sv
 ../../rtl/servo/abq_servo_loop.sv
+../../rtl/servo/abq_servo_standby.sv
+../../rtl/servo/abq_servo_switch.sv
 ../../rtl/servo/abq_servo.sv
 ../../rtl/slot/abq_slot_pkg.sv
 ../../rtl/slot/abq_slot_queue.sv
@@ -26,6 +29,7 @@
 ../../rtl/slot/abq_slot_map.sv
 ../../rtl/chk/abq_servo_chk.sv
 ../../rtl/chk/abq_servo_loop_chk.sv
+../../rtl/chk/abq_servo_search_chk.sv
 ../../rtl/chk/abq_slot_map_chk.sv
 slot_tb_pkg.sv
 tb_abq_slot.sv

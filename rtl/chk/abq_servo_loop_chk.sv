@@ -22,9 +22,6 @@ module abq_servo_loop_chk #(
     input logic signed           [63:0] phi_next,
     input logic signed           [65:0] freq_step,
     input logic                  [63:0] freq_next,
-    input logic                  [ 3:0] queue_count,
-    input logic                  [ 1:0] push_count,
-    input logic                         pop,
     input logic                         publish,
     input logic                         epoch_restart,
     input logic                  [ 7:0] pilot_index,
@@ -33,7 +30,6 @@ module abq_servo_loop_chk #(
   import abq_pkg::*;
 
   localparam logic signed [63:0] PHI_HIGH = 64'(PHASE_LIMIT) <<< 32;
-  localparam int unsigned QUEUE_DEPTH = 8;
 
   localparam int unsigned WIDE_W = 67;
 
@@ -110,17 +106,6 @@ module abq_servo_loop_chk #(
   ))
   else $error("servo loop: F wrapped upwards");
 
-  // Pilot queue
-  assert property (@(posedge clk) disable iff (!rst_n) queue_count <= 4'(QUEUE_DEPTH))
-  else $error("servo loop: pilot queue holds %0d", queue_count);
-
-  assert property (@(posedge clk) disable iff (!rst_n) pop |-> queue_count != '0)
-  else $error("servo loop: pop from an empty pilot queue");
-
-  assert property (@(posedge clk) disable iff (!rst_n)
-      queue_count + 4'(push_count) - 4'(pop) <= 4'(QUEUE_DEPTH))
-  else $error("servo loop: pilot queue overrun");
-
   // Lock and bundles
   assert property (@(posedge clk) disable iff (!rst_n)
       locked |-> state == SERVO_LOCKED || state == SERVO_HOLDOVER)
@@ -155,11 +140,8 @@ bind abq_servo_loop abq_servo_loop_chk #(
     .phi_next     (phi_next),
     .freq_step    (freq_step),
     .freq_next    (freq_next),
-    .queue_count  (queue_count),
-    .push_count   (push_count),
-    .pop          (pop),
     .publish      (publish_now && !stop && !take_handoff),
-    .epoch_restart(take_handoff),
+    .epoch_restart(take_handoff || rebase_restart),
     .pilot_index  (pilot_index),
     .bundle_index (epoch.bundle.pilot_index)
 );

@@ -16,6 +16,7 @@ module abq_epoch_gen (
     input logic           pilot_seen,
     input abq_pkg::time_t pilot_time,
     input abq_pkg::time_t watermark_late,
+    input logic           pilot_b,
 
     input logic                                restart,
     input logic                                recip_valid,
@@ -134,6 +135,7 @@ module abq_epoch_gen (
       epoch.bundle.locked <= 1'b0;
       epoch.bundle.phase_error <= '0;
       epoch.bundle.dco_word <= dco_next;
+      epoch.bundle.pilot_b <= take_first ? pilot_b : epoch.bundle.pilot_b;
     end
   end
 

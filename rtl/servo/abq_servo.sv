@@ -9,7 +9,8 @@
 module abq_servo #(
     parameter int unsigned FREQ_SPAN = 32'h0004_0000,
     parameter int unsigned PHASE_LIMIT = 32'h0000_8000,
-    parameter int unsigned OFFSET_LIMIT = 1024
+    parameter int unsigned OFFSET_LIMIT = 1024,
+    parameter int unsigned LOCK_WIN_MAX = 16384
 ) (
     input logic clk,
     input logic rst_n,
@@ -65,6 +66,44 @@ module abq_servo #(
   logic signed [31:0] freq_ppb;
   logic signed [31:0] phase_fs;
 
+  // Second pilot
+  localparam int unsigned D_W = PILOT_OFFSET_W + 2;
+  localparam int unsigned PILOT_OFFSET_FRAC_W_IN = 16;
+  logic [15:0] lock_win;
+  logic active;
+  logic signed [D_W-1:0] offset_active;
+  logic signed [D_W-1:0] offset_other;
+  logic signed [D_W-1:0] offset_a;
+  logic signed [D_W-1:0] offset_b;
+  logic [D_W-1:0] pilot_period;
+  logic decide;
+  logic lose_lock;
+  logic rebase;
+  logic recover;
+  logic recover_other;
+  logic active_found;
+  logic other_found;
+  logic signed [37:0] other_error;
+  logic [1:0] other_drops;
+  logic loop_start;
+  logic loop_clear;
+  logic loop_handoff;
+  standby_state_e standby_state;
+  logic standby_measure;
+  logic standby_seed;
+  logic standby_hold;
+  logic standby_qualified;
+  logic seed_write;
+  logic mean_write;
+  logic signed [D_W-1:0] write_value;
+  logic [31:0] standby_miss_count;
+  logic switch_now;
+  logic release_standby;
+  logic active_load;
+  logic switch_pulse;
+  logic refused_pulse;
+  logic [31:0] switch_count;
+
   abq_epoch_if open_epoch ();
   abq_epoch_if loop_epoch ();
 
@@ -119,7 +158,8 @@ module abq_servo #(
   end
 
   // Pilot events for both modes
-  logic [LANES-1:0] pilot;
+  logic [LANES-1:0] pilot_a;
+  logic [LANES-1:0] pilot_b;
   logic pilot_seen;
   time_t pilot_time;
   time_t watermark_late;
@@ -128,7 +168,9 @@ module abq_servo #(
       .clk           (clk),
       .rst_n         (rst_n),
       .lanes         (lanes),
-      .pilot         (pilot),
+      .select        (ctl.pilot_select),
+      .pilot_a       (pilot_a),
+      .pilot_b       (pilot_b),
       .pilot_seen    (pilot_seen),
       .pilot_time    (pilot_time),
       .watermark_late(watermark_late)
@@ -141,6 +183,7 @@ module abq_servo #(
       .pilot_seen    (pilot_seen),
       .pilot_time    (pilot_time),
       .watermark_late(watermark_late),
+      .pilot_b       (ctl.pilot_select),
       .restart       (ctl.restart || closed_mode),
       .recip_valid   (pair_valid),
       .period        (period_work),
@@ -152,6 +195,15 @@ module abq_servo #(
       .dco_strobe    (open_dco_strobe),
       .epoch_count   (open_count)
   );
+
+  // LOCK_WIN is held to LOCK_WIN_MAX while the decision can come late
+  always_ff @(posedge clk) begin
+    lock_win <= (ctl.protect || offset_active != '0) && ctl.lock_win > 16'(LOCK_WIN_MAX)
+        ? 16'(LOCK_WIN_MAX) : ctl.lock_win;
+  end
+
+  assign loop_clear = !(closed_mode || handoff.valid) || ctl.restart;
+  assign loop_handoff = !loop_clear && handoff.valid;
 
   // Closed loop
   abq_servo_gain u_gain (
@@ -187,7 +239,8 @@ module abq_servo #(
       .clk              (clk),
       .rst_n            (rst_n),
       .lanes            (lanes),
-      .pilot            (pilot),
+      .pilot_a          (pilot_a),
+      .pilot_b          (pilot_b),
       .pilot_seen       (pilot_seen),
       .pilot_time       (pilot_time),
       .watermark_late   (watermark_late),
@@ -200,13 +253,22 @@ module abq_servo #(
       .pair_recip       (recip_work),
       .slot_period      (ctl.period),
       .lock_n           (ctl.lock_n),
-      .lock_win         (ctl.lock_win),
+      .lock_win         (lock_win),
       .holdover_pilots  (ctl.holdover_pilots),
       .dco_shift        (ctl.dco_shift),
       .kp               (kp),
       .ki               (ki),
       .hold_done        (hold_done),
       .photon_offset    (photon_offset),
+      .active           (active),
+      .select           (ctl.pilot_select),
+      .protect          (ctl.protect),
+      .offset_active    (offset_active),
+      .offset_other     (offset_other),
+      .standby_measure  (standby_measure),
+      .standby_seed     (standby_seed),
+      .standby_hold     (standby_hold),
+      .switch_now       (switch_now),
       .state            (loop_state),
       .locked           (loop_locked),
       .loop_period      (loop_period),
@@ -222,7 +284,88 @@ module abq_servo #(
       .lock_gained_pulse(lock_gained_pulse),
       .lock_lost_pulse  (lock_lost_pulse),
       .freq_ppb         (freq_ppb),
-      .phase_fs         (phase_fs)
+      .phase_fs         (phase_fs),
+      .decide           (decide),
+      .lose_lock        (lose_lock),
+      .rebase           (rebase),
+      .recover          (recover),
+      .recover_other    (recover_other),
+      .active_found     (active_found),
+      .other_found      (other_found),
+      .other_error      (other_error),
+      .other_drops      (other_drops),
+      .pilot_period     (pilot_period),
+      .start            (loop_start)
+  );
+
+  // Second pilot: the standby detector and the switch
+  abq_servo_standby u_standby (
+      .clk            (clk),
+      .rst_n          (rst_n),
+      .lanes          (lanes),
+      .pilot_other    (active ? pilot_a : pilot_b),
+      .run            (ctl.protect && (loop_state == SERVO_LOCKED || loop_state == SERVO_HOLDOVER)),
+      .clear          (loop_clear),
+      .release_standby(release_standby),
+      .decide         (decide),
+      .lose_lock      (lose_lock),
+      .found          (other_found),
+      .error          (other_error),
+      .drops          (other_drops),
+      .offset         (offset_other),
+      .pilot_period   (pilot_period),
+      .publish        (loop_epoch.publish),
+      .epoch          (loop_epoch.bundle.epoch),
+      .epoch_frac     (loop_epoch.bundle.epoch_frac[EPOCH_FRAC_W-1-:16]),
+      .qualify_n      (ctl.qualify_n),
+      .avg_log2       (ctl.avg_log2),
+      .switch_misses  (ctl.switch_misses),
+      .state          (standby_state),
+      .measure        (standby_measure),
+      .seed           (standby_seed),
+      .hold           (standby_hold),
+      .qualified      (standby_qualified),
+      .seed_write     (seed_write),
+      .mean_write     (mean_write),
+      .write_value    (write_value),
+      .miss_count     (standby_miss_count)
+  );
+
+  abq_servo_switch u_switch (
+      .clk            (clk),
+      .rst_n          (rst_n),
+      .select         (ctl.pilot_select),
+      .protect        (ctl.protect),
+      .auto_switch    (ctl.auto_switch),
+      .switch_request (ctl.switch_request),
+      .switch_misses  (ctl.switch_misses),
+      .state          (loop_state),
+      .clear          (loop_clear),
+      .start          (loop_start),
+      .handoff        (loop_handoff),
+      .handoff_pilot  (handoff.pilot_b),
+      .decide         (decide),
+      .lose_lock      (lose_lock),
+      .rebase         (rebase),
+      .recover        (recover),
+      .recover_other  (recover_other),
+      .active_found   (active_found),
+      .pilot_period   (pilot_period),
+      .qualified      (standby_qualified),
+      .seed_write     (seed_write),
+      .mean_write     (mean_write),
+      .write_value    (write_value),
+      .active         (active),
+      .switch_now     (switch_now),
+      .release_standby(release_standby),
+      .offset_active  (offset_active),
+      .offset_other   (offset_other),
+      .offset_a       (offset_a),
+      .offset_b       (offset_b),
+      .active_load    (active_load),
+      .switch_pulse   (switch_pulse),
+      .refused_pulse  (refused_pulse),
+      .switch_count   (switch_count)
   );
 
   // Epochs of the mode in force
@@ -255,5 +398,14 @@ module abq_servo #(
   assign ctl.epoch_count = epoch_count;
   assign ctl.lock_gained_pulse = lock_gained_pulse;
   assign ctl.lock_lost_pulse = lock_lost_pulse;
+  assign ctl.pilot_active = active;
+  assign ctl.pilot_active_load = active_load;
+  assign ctl.standby_state = standby_state;
+  assign ctl.switch_pulse = switch_pulse;
+  assign ctl.switch_refused_pulse = refused_pulse;
+  assign ctl.switch_count = switch_count;
+  assign ctl.standby_miss_count = standby_miss_count;
+  assign ctl.offset_a = PILOT_OFFSET_W'(offset_a >>> (PILOT_OFFSET_FRAC_W_IN - PILOT_OFFSET_FRAC_W));
+  assign ctl.offset_b = PILOT_OFFSET_W'(offset_b >>> (PILOT_OFFSET_FRAC_W_IN - PILOT_OFFSET_FRAC_W));
 
 endmodule

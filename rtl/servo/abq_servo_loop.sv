@@ -1,11 +1,11 @@
-// Closed servo loop. Pilot events wait in a small queue and are compared
-// with the current epoch one per cycle. Once the watermark has passed the
-// epoch plus half a pilot period, the nearest event inside the acceptance
-// window decides the pilot, or the pilot is missing, and the lock states
-// move. The PI update then runs through a ten-stage pipeline (products
-// over five stages, saturating F and phi, N += 256 F, E = N + phi over two
-// stages), so the next bundle goes out about fourteen cycles after the
-// crossing, still some six cycles of stream time before that epoch.
+// Closed servo loop. Each pilot has its own phase detector, and the active
+// pilot's is searched around the epoch plus the active offset. Once the
+// watermark has passed the decision point, the nearest event inside the
+// acceptance window decides the pilot, or the pilot is missing, and the
+// lock states move. The PI update then runs through a ten-stage pipeline
+// (products over five stages, saturating F and phi, N += 256 F, E = N + phi
+// over two stages), so the next bundle goes out about fourteen cycles after
+// the crossing.
 module abq_servo_loop #(
     parameter int unsigned FREQ_SPAN   = 32'h0004_0000,
     parameter int unsigned PHASE_LIMIT = 32'h0000_8000
@@ -18,7 +18,8 @@ module abq_servo_loop #(
     abq_epoch_if.servo       epoch,
 
     // Pilot tap
-    input logic           [abq_pkg::LANES-1:0] pilot,
+    input logic           [abq_pkg::LANES-1:0] pilot_a,
+    input logic           [abq_pkg::LANES-1:0] pilot_b,
     input logic                                pilot_seen,
     input abq_pkg::time_t                      pilot_time,
     input abq_pkg::time_t                      watermark_late,
@@ -38,6 +39,17 @@ module abq_servo_loop #(
     input logic                                hold_done,
     input logic signed [                 31:0] photon_offset,
 
+    // Second pilot
+    input logic                                              active,
+    input logic                                              select,
+    input logic                                              protect,
+    input logic signed [abq_pkg::PILOT_OFFSET_W+1:0] offset_active,
+    input logic signed [abq_pkg::PILOT_OFFSET_W+1:0] offset_other,
+    input logic                                              standby_measure,
+    input logic                                              standby_seed,
+    input logic                                              standby_hold,
+    input logic                                              switch_now,
+
     output abq_pkg::servo_state_e                         state,
     output logic                                          locked,
     output logic                  [abq_pkg::PERIOD_W-1:0] loop_period,
@@ -53,7 +65,19 @@ module abq_servo_loop #(
     output logic                                          lock_gained_pulse,
     output logic                                          lock_lost_pulse,
     output logic signed           [                 31:0] freq_ppb,
-    output logic signed           [                 31:0] phase_fs
+    output logic signed           [                 31:0] phase_fs,
+
+    output logic                                                decide,
+    output logic                                                lose_lock,
+    output logic                                                rebase,
+    output logic                                                recover,
+    output logic                                                recover_other,
+    output logic                                                active_found,
+    output logic                                                other_found,
+    output logic signed           [                 37:0] other_error,
+    output logic                  [                 1:0] other_drops,
+    output logic                  [abq_pkg::PILOT_OFFSET_W+1:0] pilot_period,
+    output logic                                                start
 );
   import abq_pkg::*;
 
@@ -68,7 +92,7 @@ module abq_servo_loop #(
   localparam int unsigned QUEUE_DEPTH = 8;
   localparam int unsigned QUEUE_PTR_W = 3;
   // A change of N reaches behind exactly five cycles later (two for E, then
-  // ref_time, ref_begin and behind), so the catch-up waits that long
+  // ref_base, ref_begin and behind), so the catch-up waits that long
   localparam int unsigned SETTLE_CYCLES = 5;
   localparam int unsigned PRODUCT_STAGES = 5;
   localparam int unsigned UPDATE_STAGE = PRODUCT_STAGES;
@@ -109,7 +133,7 @@ module abq_servo_loop #(
   logic e_mid_carry;
   logic e_top_carry;
   logic signed [31:0] offset_used;
-  time_t ref_time;
+  time_t ref_base;
   time_t ref_begin;
   time_t ref_end;
   logic [HALF_W-1:0] half;
@@ -121,36 +145,56 @@ module abq_servo_loop #(
   logic take_first;
   logic take_handoff;
   logic stop;
-  logic queue_open;
 
-  // Pilot queue and candidate
-  time_t [QUEUE_DEPTH-1:0] queue;
-  logic [QUEUE_PTR_W-1:0] write_ptr;
-  logic [QUEUE_PTR_W-1:0] read_ptr;
-  logic [QUEUE_PTR_W:0] queue_count;
-  logic [1:0] push_count;
-  logic [1:0] drop_count;
-  logic [LANES-1:0] push;
-  logic pop;
-  logic cand_valid;
-  time_t cand_time;
-  time_t cand_diff;
-  logic cand_negative;
-  logic cand_small;
-  logic signed [OFFSET_W-1:0] cand_offset;
-  logic [OFFSET_W-1:0] cand_abs;
-  logic cand_before;
-  logic cand_beyond;
-  logic cand_in_window;
-  logic consume;
+  // Phase detectors of both pilots, as the active and the other
+  localparam int unsigned D_W = PILOT_OFFSET_W + 2;
+  localparam int unsigned BIAS_W = D_W + 1;
+  localparam int unsigned END_W = HALF_W + 2;
+  logic queue_open;
+  logic search;
+  logic clear;
+  logic coast_watch;
+  logic other_on;
+  logic other_open;
+  logic other_flush;
+  logic [NUM_PILOTS-1:0] detector_open;
+  logic [NUM_PILOTS-1:0] detector_flush;
+  logic [NUM_PILOTS-1:0] detector_search;
+  logic [LANES-1:0] detector_lanes[NUM_PILOTS];
+  logic signed [D_W-1:0] detector_offset[NUM_PILOTS];
+  logic signed [BIAS_W-1:0] bias[NUM_PILOTS];
+  time_t centre[NUM_PILOTS];
+  logic [HALF_W-1:0] reach[NUM_PILOTS];
+  logic [HALF_W-1:0] detector_window[NUM_PILOTS];
+  logic [NUM_PILOTS-1:0] ready;
+  logic [NUM_PILOTS-1:0] found;
+  logic signed [OFFSET_W-1:0] found_offset[NUM_PILOTS];
+  logic [OFFSET_W-1:0] found_abs[NUM_PILOTS];
+  logic [NUM_PILOTS-1:0] found_outlier;
+  logic [NUM_PILOTS-1:0] outside;
+  logic [1:0] drops[NUM_PILOTS];
+  logic signed [ERR_W-1:0] error[NUM_PILOTS];
   logic [HALF_W-1:0] window;
+  logic [HALF_W-1:0] other_window;
+  logic signed [END_W-1:0] end_active;
+  logic signed [END_W-1:0] end_other;
+  logic [END_W-2:0] end_reach;
   logic best_valid;
   logic signed [OFFSET_W-1:0] best_offset;
   logic [OFFSET_W-1:0] best_abs;
   logic region_outlier;
+  logic [1:0] drop_count;
+  logic prev_other_good;
+  logic signed [OFFSET_W-1:0] prev_other_offset;
+  logic signed [OFFSET_W:0] other_step;
+  logic [OFFSET_W-1:0] other_step_abs;
+  logic other_agree;
+  logic signed [D_W-1:0] rebase_offset;
+  logic rebase_pending;
+  logic rebase_restart;
+  logic [FIXED_W-1:0] n_step;
 
   // Decision
-  logic decide;
   logic apply;
   logic lock_good;
   logic agree;
@@ -188,6 +232,7 @@ module abq_servo_loop #(
   assign stop = restart || !enable;
   assign e_top_carry = e_mid_carry || e_low_carry && e_mid == '1;
   assign loop_period = freq[ACC_W-1-:PERIOD_W];
+  assign pilot_period = freq[ACC_W-1-:PILOT_OFFSET_W+2];
 
   // Watermark against the region, and the first-pilot start
   always_ff @(posedge clk) begin
@@ -196,102 +241,134 @@ module abq_servo_loop #(
   end
 
   assign take_handoff = enable && !restart && handoff.valid;
+  assign start = take_first;
   assign take_first = loop_phase == PHASE_IDLE && enable && !restart && !handoff.valid
       && pair_valid && pilot_seen;
 
-  // Queue of pilot events, written straight from the lanes
+  // Detectors: the active pilot's while the loop runs, the other's for the
+  // standby and, while PROTECT is set, for a recovery from COAST
   assign queue_open = loop_phase == PHASE_SEARCH || loop_phase == PHASE_UPDATE
       || loop_phase == PHASE_IDLE && enable && !restart && pair_valid && !pilot_seen;
+  assign search = loop_phase == PHASE_SEARCH && settle == '0;
+  assign clear = decide || take_first;
+  assign coast_watch = protect && state == SERVO_COAST;
+  assign other_on = standby_measure || coast_watch;
+  assign other_open = other_on || standby_seed;
+  assign other_flush = stop || take_handoff || take_first || !other_open;
+  assign window = state == SERVO_LOCKED || state == SERVO_HOLDOVER ? HALF_W'(lock_win) : half;
+  assign other_window = coast_watch ? half : HALF_W'(lock_win);
 
   always_comb begin
-    push_count = '0;
-    drop_count = '0;
-    push = '0;
-    if (queue_open) begin
-      for (int lane = 0; lane < LANES; lane++) begin
-        if (pilot[lane]) begin
-          if (queue_count + (QUEUE_PTR_W + 1)'(push_count) < (QUEUE_PTR_W + 1)'(QUEUE_DEPTH)) begin
-            push[lane] = 1'b1;
-            push_count = push_count + 1'b1;
-          end else begin
-            drop_count = drop_count + 1'b1;
-          end
-        end
+    for (int pilot = 0; pilot < NUM_PILOTS; pilot++) begin
+      if (active == 1'(pilot)) begin
+        detector_lanes[pilot] = pilot == 0 ? pilot_a : pilot_b;
+        detector_open[pilot] = queue_open;
+        detector_flush[pilot] = stop || take_handoff;
+        detector_search[pilot] = search;
+        detector_offset[pilot] = offset_active;
+        detector_window[pilot] = window;
+      end else begin
+        detector_lanes[pilot] = pilot == 0 ? pilot_a : pilot_b;
+        detector_open[pilot] = other_open;
+        detector_flush[pilot] = other_flush;
+        detector_search[pilot] = search && !standby_hold;
+        detector_offset[pilot] = coast_watch ? '0 : offset_other;
+        detector_window[pilot] = other_window;
       end
     end
   end
 
-  assign pop = queue_count != '0 && (!cand_valid || consume);
-
+  // Window centre c = E - (A - D) and reach of each detector: a positive
+  // offset ends the period at the later of c + half - D and c + window, so
+  // that no event waits past the decision point
   always_ff @(posedge clk) begin
-    if (!rst_n || stop || take_handoff) begin
-      write_ptr <= '0;
-      read_ptr <= '0;
-      queue_count <= '0;
-      cand_valid <= 1'b0;
+    for (int pilot = 0; pilot < NUM_PILOTS; pilot++) begin
+      bias[pilot] <= BIAS_W'(offset_used) - BIAS_W'(detector_offset[pilot]);
+      centre[pilot] <= e_full[FRAC_W+:TIME_W] - TIME_W'(bias[pilot] >>> E_FRAC_W);
+      if (detector_offset[pilot][D_W-1]) begin
+        reach[pilot] <= half;
+      end else if (half - HALF_W'(detector_offset[pilot] >>> E_FRAC_W) > detector_window[pilot]) begin
+        reach[pilot] <= half - HALF_W'(detector_offset[pilot] >>> E_FRAC_W);
+      end else begin
+        reach[pilot] <= detector_window[pilot];
+      end
+    end
+  end
+
+  for (genvar pilot = 0; pilot < NUM_PILOTS; pilot++) begin : g_detector
+    abq_servo_search #(
+        .QUEUE_DEPTH(QUEUE_DEPTH),
+        .OFFSET_W   (OFFSET_W),
+        .HALF_W     (HALF_W)
+    ) u_search (
+        .clk           (clk),
+        .rst_n         (rst_n),
+        .lanes         (lanes),
+        .pilot         (detector_lanes[pilot]),
+        .open          (detector_open[pilot]),
+        .flush         (detector_flush[pilot]),
+        .search        (detector_search[pilot]),
+        .clear         (clear),
+        .centre        (centre[pilot]),
+        .half          (half),
+        .reach         (reach[pilot]),
+        .window        (detector_window[pilot]),
+        .ready         (ready[pilot]),
+        .best_valid    (found[pilot]),
+        .best_offset   (found_offset[pilot]),
+        .best_abs      (found_abs[pilot]),
+        .region_outlier(found_outlier[pilot]),
+        .outside       (outside[pilot]),
+        .drop_count    (drops[pilot])
+    );
+
+    assign error[pilot] = (ERR_W'(found_offset[pilot]) <<< E_FRAC_W)
+        + ERR_W'({1'b0, bias[pilot][E_FRAC_W-1:0]}) - ERR_W'({1'b0, e_full[FRAC_W-1-:E_FRAC_W]});
+  end
+
+  assign best_valid = found[active];
+  assign best_offset = found_offset[active];
+  assign best_abs = found_abs[active];
+  assign region_outlier = found_outlier[active];
+  assign drop_count = drops[active];
+  assign other_found = found[!active];
+  assign other_drops = other_open ? drops[!active] : '0;
+
+  // The decision point is the latest of c + reach over the detectors in use
+  always_ff @(posedge clk) begin
+    end_active <= END_W'(detector_window[active]) + END_W'(detector_offset[active] >>> E_FRAC_W);
+    end_other <= standby_measure ? END_W'(other_window)
+        + END_W'(detector_offset[!active] >>> E_FRAC_W) : '0;
+    if (end_active > $signed(END_W'(half)) && end_active >= end_other) begin
+      end_reach <= (END_W - 1)'(end_active);
+    end else if (end_other > $signed(END_W'(half))) begin
+      end_reach <= (END_W - 1)'(end_other);
     end else begin
-      write_ptr <= write_ptr + QUEUE_PTR_W'(push_count);
-      read_ptr <= read_ptr + QUEUE_PTR_W'(pop);
-      queue_count <= queue_count + (QUEUE_PTR_W + 1)'(push_count) - (QUEUE_PTR_W + 1)'(pop);
-      if (pop) begin
-        cand_valid <= 1'b1;
-      end else if (consume) begin
-        cand_valid <= 1'b0;
-      end
-    end
-    if (pop) begin
-      cand_time <= queue[read_ptr];
-    end
-    if (push[0]) begin
-      queue[write_ptr] <= lanes.lane[0].time_stamp;
-    end
-    if (push[1]) begin
-      queue[write_ptr+QUEUE_PTR_W'(push[0])] <= lanes.lane[1].time_stamp;
+      end_reach <= (END_W - 1)'(half);
     end
   end
 
-  // Candidate against the current epoch, r = t - (E - A)
-  assign window = state == SERVO_LOCKED || state == SERVO_HOLDOVER ? HALF_W'(lock_win) : half;
-  assign cand_diff = cand_time - ref_time;
-  assign cand_negative = cand_diff[TIME_W-1];
-  assign cand_small = cand_negative ? &cand_diff[TIME_W-1:OFFSET_W-1]
-      : ~|cand_diff[TIME_W-1:OFFSET_W-1];
-  assign cand_offset = cand_diff[OFFSET_W-1:0];
-  assign cand_abs = cand_negative ? -cand_diff[OFFSET_W-1:0] : cand_diff[OFFSET_W-1:0];
-  assign cand_before = cand_negative && (!cand_small || cand_abs > OFFSET_W'(half));
-  assign cand_beyond = !cand_negative && (!cand_small || cand_abs >= OFFSET_W'(half));
-  assign cand_in_window = !cand_before && !cand_beyond && cand_abs < OFFSET_W'(window);
-  assign consume = cand_valid && loop_phase == PHASE_SEARCH && settle == '0 && !cand_beyond;
-
-  always_ff @(posedge clk) begin
-    if (!rst_n || stop || take_handoff || decide || take_first) begin
-      best_valid <= 1'b0;
-      region_outlier <= 1'b0;
-    end else if (consume) begin
-      if (cand_in_window && (!best_valid || cand_abs < best_abs)) begin
-        best_valid <= 1'b1;
-      end
-      if (!cand_before && !cand_in_window) begin
-        region_outlier <= 1'b1;
-      end
-    end
-    if (consume && cand_in_window && (!best_valid || cand_abs < best_abs)) begin
-      best_offset <= cand_offset;
-      best_abs <= cand_abs;
-    end
-  end
-
-  // Decide once the watermark has passed the region and every queued pilot
-  // before its end has been looked at
-  assign decide = loop_phase == PHASE_SEARCH && settle == '0 && crossed
-      && (cand_valid ? cand_beyond : queue_count == '0);
-  assign error_now = (ERR_W'(best_offset) <<< E_FRAC_W) + ERR_W'({1'b0, offset_used[15:0]})
-      - ERR_W'({1'b0, e_full[FRAC_W-1-:E_FRAC_W]});
+  // Decide once the watermark has passed the decision point and every
+  // queued pilot before it has been looked at
+  assign decide = search && crossed && ready[active] && (!other_on || !standby_hold && ready[!active]);
+  assign error_now = recover_other ? error[!active] : error[active];
   assign lock_good = best_valid && best_abs < OFFSET_W'(lock_win);
   assign offset_step = (OFFSET_W + 1)'(best_offset) - (OFFSET_W + 1)'(prev_offset);
   assign lock_reached = hold_done && lock_good && {1'b0, good_run} + 1'b1 >= {1'b0, lock_n};
   assign step_abs = offset_step[OFFSET_W] ? OFFSET_W'(-offset_step) : OFFSET_W'(offset_step);
   assign agree = best_valid && prev_good && step_abs < OFFSET_W'(lock_win);
+
+  // The other pilot in COAST, and which pilot a recovery follows
+  assign other_error = error[!active];
+  assign other_step = (OFFSET_W + 1)'(found_offset[!active]) - (OFFSET_W + 1)'(prev_other_offset);
+  assign other_step_abs = other_step[OFFSET_W] ? OFFSET_W'(-other_step) : OFFSET_W'(other_step);
+  assign other_agree = coast_watch && other_found && prev_other_good
+      && other_step_abs < OFFSET_W'(lock_win);
+  assign recover = decide && state == SERVO_COAST && (agree || other_agree);
+  assign recover_other = recover && other_agree && (!agree || select != active);
+  assign active_found = best_valid;
+  assign lose_lock = count_loss;
+  assign rebase = count_loss && offset_active != '0;
 
   always_comb begin
     apply = 1'b0;
@@ -315,7 +392,7 @@ module abq_servo_loop #(
           count_loss = !agree && {1'b0, miss_run} + 1'b1 >= {1'b0, holdover_pilots};
         end
         default: begin
-          apply = agree;
+          apply = agree || recover_other;
           count_miss = !best_valid;
         end
       endcase
@@ -394,7 +471,7 @@ module abq_servo_loop #(
           default: begin
             prev_good   <= best_valid;
             prev_offset <= best_offset;
-            if (agree) begin
+            if (recover) begin
               state <= SERVO_PULL_IN;
               gear_restart <= 1'b1;
               good_run <= '0;
@@ -402,13 +479,30 @@ module abq_servo_loop #(
             end
           end
         endcase
+
+        // A switch keeps the runs and returns HOLDOVER to LOCKED
+        if (switch_now) begin
+          state <= SERVO_LOCKED;
+          prev_good <= 1'b0;
+        end
       end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n || stop || take_first || take_handoff) begin
+      prev_other_good <= 1'b0;
+    end else if (decide) begin
+      prev_other_good <= state == SERVO_COAST && other_found && !recover;
+    end
+    if (decide) begin
+      prev_other_offset <= found_offset[!active];
     end
   end
 
   assign tick = decide;
   assign lock_gained_pulse = gear_lock;
-  assign outlier_step = 2'(consume && !cand_in_window) + drop_count;
+  assign outlier_step = 2'(outside[active]) + drop_count;
 
   // Counters and pulses, all saturating
   always_ff @(posedge clk) begin
@@ -444,6 +538,24 @@ module abq_servo_loop #(
       error_measured <= apply;
     end
   end
+
+  // Rebase: the epochs move by the active offset, which then becomes 0
+  always_ff @(posedge clk) begin
+    if (!rst_n || stop || take_handoff || take_first) begin
+      rebase_pending <= 1'b0;
+    end else if (decide) begin
+      rebase_pending <= rebase;
+    end else if (stage[UPDATE_STAGE+1]) begin
+      rebase_pending <= 1'b0;
+    end
+    if (decide) begin
+      rebase_offset <= offset_active;
+    end
+  end
+
+  assign rebase_restart = stage[0] && rebase_pending;
+  assign n_step = stage[UPDATE_STAGE] ? FIXED_W'(rebase_offset) <<< (FRAC_W - E_FRAC_W)
+      : FIXED_W'(freq >> STEP_SHIFT);
 
   // Kp x e and Ki x e, five stages each
   abq_servo_mul #(
@@ -505,8 +617,9 @@ module abq_servo_loop #(
         phi  <= phi_next;
         freq <= freq_next;
       end
-      if (stage[UPDATE_STAGE+1] || loop_phase == PHASE_CATCH && settle == '0 && behind) begin
-        n_acc <= n_acc + FIXED_W'(freq >> STEP_SHIFT);
+      if (stage[UPDATE_STAGE+1] || stage[UPDATE_STAGE] && rebase_pending
+          || loop_phase == PHASE_CATCH && settle == '0 && behind) begin
+        n_acc <= n_acc + n_step;
       end
     end
 
@@ -519,9 +632,9 @@ module abq_servo_loop #(
     e_full <= {e_top + E_TOP_W'(e_top_carry), e_mid + E_PART_W'(e_low_carry), e_low};
 
     half <= freq[HALF_LSB+:HALF_W];
-    ref_time <= e_full[FRAC_W+:TIME_W] - TIME_W'($signed(offset_used[31:16]));
-    ref_begin <= ref_time - TIME_W'(half);
-    ref_end <= ref_time + TIME_W'(half);
+    ref_base <= e_full[FRAC_W+:TIME_W] - TIME_W'($signed(offset_used[31:16]));
+    ref_begin <= ref_base - TIME_W'(half);
+    ref_end <= ref_base + TIME_W'(end_reach);
   end
 
   // Loop phase
@@ -587,9 +700,9 @@ module abq_servo_loop #(
         epoch_count <= epoch_count + 1'b1;
       end
       epoch.publish <= !stop && (take_first || publish_now && !take_handoff);
-      epoch.restart <= restart || take_handoff;
+      epoch.restart <= restart || take_handoff || rebase_restart;
       dco_strobe <= !stop && (take_first || publish_now && !take_handoff);
-      if (take_first || take_handoff) begin
+      if (take_first || take_handoff || rebase_restart) begin
         pilot_index <= PILOT_INDEX_W'(take_first);
       end else if (publish_now) begin
         pilot_index <= pilot_index + 1'b1;
@@ -609,6 +722,7 @@ module abq_servo_loop #(
       epoch.bundle.phase_error <= take_first || !error_measured ? '0
           : PHASE_ERR_W'(error_last >>> E_FRAC_W);
       epoch.bundle.dco_word <= dco_next;
+      epoch.bundle.pilot_b <= active;
     end
   end
 
