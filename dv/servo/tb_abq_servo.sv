@@ -87,6 +87,30 @@ module tb_abq_servo;
   longint unsigned reset_end_cycle;
   longint unsigned first_after_reset;
 
+  // Second pilot settings and observations
+  bit has_b;
+  real b_offset_ns;
+  real b_offset_u;
+  int unsigned b_miss_pm;
+  real b_step_ps;
+  int unsigned b_step_us;
+  int unsigned a_stop_us;
+  int unsigned request_at_us;
+  int unsigned early_request_us;
+  int unsigned expect_switches;
+  int unsigned expect_refused;
+  int unsigned expect_active;
+  real ref_shift_u;
+  int unsigned regrids;
+  int unsigned refused_pulses;
+  int unsigned switch_pulses;
+  int unsigned load_pulses;
+  int unsigned qualified_seen;
+  int unsigned absent_after_qualified;
+  int unsigned restarts_seen;
+  int unsigned coast_seen;
+  standby_state_e standby_last;
+
   // Model of the transmitter
   real slot_true;
   real pilot_true;
@@ -161,9 +185,17 @@ module tb_abq_servo;
         && at_us < real'(dropout_at_us + dropout_us);
     stim_t item;
 
-    if (!in_dropout && $urandom_range(999) >= miss_pm) begin
+    bit a_stopped = a_stop_us != 0 && at_us >= real'(a_stop_us);
+    if (!in_dropout && !a_stopped && $urandom_range(999) >= miss_pm) begin
       item.t = longint'(base + jitter_ps / FINE_PS * gaussian());
       item.input_id = PILOT_INPUT;
+      items.push_back(item);
+    end
+    if (has_b && $urandom_range(999) >= b_miss_pm) begin
+      real b_shift = b_offset_u;
+      if (b_step_us != 0 && at_us >= real'(b_step_us)) b_shift += b_step_ps / FINE_PS;
+      item.t = longint'(base + b_shift + jitter_ps / FINE_PS * gaussian());
+      item.input_id = PILOT_B_INPUT;
       items.push_back(item);
     end
     if (in_dropout && $urandom_range(9) == 0) begin
@@ -239,8 +271,8 @@ module tb_abq_servo;
     if (rst_n && epoch.publish && servo_ctl.closed_loop) begin
       e_u = real'(TIME_W'(epoch.bundle.epoch - TIME_W'(origin))) + real'(epoch.bundle.epoch_frac)
           / 4194304.0;
-      k = longint'((e_u - first_pilot) / pilot_true);
-      error_ps = (e_u - pilot_time(longint'(k < 0 ? 0 : k))) * FINE_PS;
+      k = longint'((e_u - ref_shift_u - first_pilot) / pilot_true);
+      error_ps = (e_u - ref_shift_u - pilot_time(longint'(k < 0 ? 0 : k))) * FINE_PS;
       epochs_closed++;
       if (resets_done != 0 && first_after_reset == 0) first_after_reset = cycle;
       if (lock_seen) begin
@@ -278,6 +310,35 @@ module tb_abq_servo;
             step_count++;
           end
         end
+      end
+    end
+  end
+
+  // Second pilot events. A rebase or a recovery onto pilot B moves the grid
+  // to pilot B's edges, and tracking is measured again from the next lock.
+  always @(posedge clk) begin
+    if (rst_n) begin
+      if (servo_ctl.switch_refused_pulse) refused_pulses++;
+      if (servo_ctl.switch_pulse) switch_pulses++;
+      if (servo_ctl.pilot_active_load) load_pulses++;
+      if (servo_ctl.state == SERVO_COAST) coast_seen++;
+      if (servo_ctl.standby_state == STANDBY_QUALIFIED && standby_last != STANDBY_QUALIFIED) begin
+        qualified_seen++;
+      end
+      if (servo_ctl.standby_state == STANDBY_ABSENT && standby_last == STANDBY_QUALIFIED
+          && servo_ctl.state inside {SERVO_LOCKED, SERVO_HOLDOVER} && !servo_ctl.switch_pulse
+          && switch_pulses == 0) begin
+        absent_after_qualified++;
+      end
+      standby_last = servo_ctl.standby_state;
+      if (epoch.restart && lock_seen || servo_ctl.pilot_active_load
+          && servo_ctl.state == SERVO_PULL_IN && lock_seen) begin
+        restarts_seen += epoch.restart;
+        regrids++;
+        ref_shift_u = servo_ctl.pilot_active ? b_offset_u + (b_step_us != 0 ? b_step_ps / FINE_PS : 0.0)
+            : 0.0;
+        lock_seen  = 1'b0;
+        grid_known = 1'b0;
       end
     end
   end
@@ -384,6 +445,27 @@ module tb_abq_servo;
     if (!$value$plusargs("handoff_at_us=%d", handoff_at_us)) handoff_at_us = 0;
     if (!$value$plusargs("handoff_age=%d", handoff_age)) handoff_age = 3;
     if (!$value$plusargs("origin_cycles=%d", origin_cycles)) origin_cycles = 0;
+    has_b = $value$plusargs("b_offset_ns=%f", b_offset_ns);
+    if (!has_b) b_offset_ns = 0.0;
+    b_offset_u = b_offset_ns * 1000.0 / FINE_PS;
+    if (!$value$plusargs("b_miss_pm=%d", b_miss_pm)) b_miss_pm = 10;
+    if (!$value$plusargs("b_step_ps=%f", b_step_ps)) b_step_ps = 0.0;
+    if (!$value$plusargs("b_step_us=%d", b_step_us)) b_step_us = 0;
+    if (!$value$plusargs("a_stop_us=%d", a_stop_us)) a_stop_us = 0;
+    if (!$value$plusargs("request_at_us=%d", request_at_us)) request_at_us = 0;
+    if (!$value$plusargs("early_request_us=%d", early_request_us)) early_request_us = 0;
+    if (!$value$plusargs("switches=%d", expect_switches)) expect_switches = 0;
+    if (!$value$plusargs("refused=%d", expect_refused)) expect_refused = 0;
+    if (!$value$plusargs("active=%d", expect_active)) expect_active = 0;
+    begin
+      int unsigned value;
+      servo_ctl.protect = $test$plusargs("protect");
+      servo_ctl.auto_switch = !$test$plusargs("manual_only");
+      if ($value$plusargs("qualify_n=%d", value)) servo_ctl.qualify_n = 16'(value);
+      if ($value$plusargs("avg_log2=%d", value)) servo_ctl.avg_log2 = 4'(value);
+      if ($value$plusargs("switch_misses=%d", value)) servo_ctl.switch_misses = 8'(value);
+    end
+    ref_shift_u = 0.0;
     origin = origin_cycles * TICK_U;
     use_handoff = $test$plusargs("handoff");
     expect_loss = $test$plusargs("expect_loss");
@@ -473,6 +555,21 @@ module tb_abq_servo;
       lock_seen  = 1'b0;
       grid_known = 1'b0;
       resets_done++;
+    end
+
+    if (early_request_us != 0 || request_at_us != 0) begin
+      if (early_request_us != 0) begin
+        while (cycle_us(cycle) < real'(early_request_us) + cycle_us(START_CYCLES)) @(posedge clk);
+        servo_ctl.switch_request <= 1'b1;
+        @(posedge clk);
+        servo_ctl.switch_request <= 1'b0;
+      end
+      if (request_at_us != 0) begin
+        while (cycle_us(cycle) < real'(request_at_us) + cycle_us(START_CYCLES)) @(posedge clk);
+        servo_ctl.switch_request <= 1'b1;
+        @(posedge clk);
+        servo_ctl.switch_request <= 1'b0;
+      end
     end
 
     while (cycle_us(cycle) < real'(length_us) + cycle_us(START_CYCLES)) @(posedge clk);
@@ -599,6 +696,46 @@ module tb_abq_servo;
         $display("servo: F %h (limit %h), phi %h", freq_now, freq_limit, phi_now);
         if (freq_now != freq_limit) fail("F not at its limit");
         if (phi_now != (ppm > 0.0 ? PHI_LIMIT : -PHI_LIMIT)) fail("phi not at its limit");
+      end
+      "pilot": begin
+        // Second pilot: switches, refusals, the standby and its offset
+        real offset_b_u = real'(servo_ctl.offset_b) / 256.0;
+        real offset_a_u = real'(servo_ctl.offset_a) / 256.0;
+        $display("servo: pilot %0d switches %0d refused %0d standby %s qualified %0d misses %0d offsets A %.2f ps B %.2f ps regrids %0d",
+                 servo_ctl.pilot_active, servo_ctl.switch_count, refused_pulses,
+                 servo_ctl.standby_state.name(), qualified_seen, servo_ctl.standby_miss_count,
+                 offset_a_u * FINE_PS, offset_b_u * FINE_PS, regrids);
+        if (servo_ctl.switch_count != expect_switches || switch_pulses != expect_switches) begin
+          fail($sformatf("%0d switches, expected %0d", servo_ctl.switch_count, expect_switches));
+        end
+        if (refused_pulses != expect_refused) begin
+          fail($sformatf("%0d refusals, expected %0d", refused_pulses, expect_refused));
+        end
+        if (servo_ctl.pilot_active != 1'(expect_active)) fail("wrong active pilot");
+        if (!servo_ctl.locked) fail("not locked at the end");
+        if (error_count < 100) fail("too few epochs measured");
+        if (rms > 5.0) fail($sformatf("tracking %.2f ps RMS", rms));
+        if (error_peak > 25.0) fail($sformatf("tracking %.2f ps peak", error_peak));
+        if ($test$plusargs("expect_qualified")) begin
+          if (servo_ctl.standby_state != STANDBY_QUALIFIED) fail("standby not QUALIFIED");
+          if (absent_after_qualified != 0) fail("qualified standby fell back to ABSENT");
+          offset_b_u -= b_offset_u;
+          offset_b_u -= real'(longint'(offset_b_u / pilot_true)) * pilot_true;
+          if (magnitude(offset_b_u * FINE_PS) > 5.0)
+            fail($sformatf("offset B %.2f ps off", offset_b_u * FINE_PS));
+        end
+        if ($test$plusargs("expect_rebase")) begin
+          if (restarts_seen != 1) fail($sformatf("%0d epoch restarts, expected 1", restarts_seen));
+          if (servo_ctl.offset_b != 0) fail("active offset not 0 after the rebase");
+        end
+        if ($test$plusargs("expect_coast")) begin
+          if (coast_seen == 0) fail("never in COAST");
+          if (regrids != 1) fail($sformatf("%0d recoveries, expected 1", regrids));
+          if (servo_ctl.offset_b != 0) fail("recovered pilot's offset not 0");
+        end
+        if (load_pulses < 1 + expect_switches) begin
+          fail($sformatf("%0d active-pilot loads for %0d switches", load_pulses, expect_switches));
+        end
       end
       default: fail($sformatf("unknown test %s", test_name));
     endcase
