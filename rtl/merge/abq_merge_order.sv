@@ -6,7 +6,7 @@
 // of these results become the head and second-entry bits of the next cycle, so
 // no time comparison sits in the select-and-pop loop.
 module abq_merge_order #(
-    parameter int unsigned INPUTS = 9,
+    parameter int unsigned INPUTS = abq_pkg::NUM_INPUTS,
     parameter int unsigned TIME_W = 60,
     parameter int unsigned WINDOW = 4
 ) (

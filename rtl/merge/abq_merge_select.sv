@@ -1,6 +1,6 @@
 // One-hot choice of the two lane events from registered order bits
 module abq_merge_select #(
-    parameter int unsigned INPUTS = 9
+    parameter int unsigned INPUTS = abq_pkg::NUM_INPUTS
 ) (
     input  logic                          go,
     input  logic [INPUTS-1:0]             head_known,
