@@ -38,6 +38,9 @@ module abq_csr_tdc (
   localparam int unsigned COUNTER_W = 32;
   localparam logic [DEAD_TIME_W-1:0] DEAD_TIME_RESET = 8'd8;
   localparam logic [NUM_INPUTS-1:0] ALL_INPUTS = '1;
+  localparam logic [CH_MASK_W-1:0] ALL_MASK = '1;
+  localparam int unsigned CH_MASK_LSB = 4;
+  localparam int unsigned ACTIVE_BANK_LSB = 16;
   localparam logic [4:0] HITS_LOG2_RESET = 5'd20;
   localparam logic [TABLE_ADDR_W-1:0] TABLE_LAST = TABLE_ADDR_W'(TABLE_DEPTH - 1);
 
@@ -49,7 +52,7 @@ module abq_csr_tdc (
   logic signed [NUM_INPUTS-1:0][SKEW_W-1:0] skew;
   logic cal_auto_swap;
   logic cal_bg_enable;
-  logic [NUM_INPUTS-1:0] cal_mask;
+  logic [CH_MASK_W-1:0] cal_mask;
   logic [4:0] cal_hits_log2;
   logic [TABLE_ADDR_W-1:0] table_addr;
   logic table_bank;
@@ -102,14 +105,14 @@ module abq_csr_tdc (
       REG_CAL_CTRL: begin
         rdata[2] = cal_auto_swap;
         rdata[3] = cal_bg_enable;
-        rdata[12:4] = cal_mask;
+        rdata[CH_MASK_LSB+:CH_MASK_W] = cal_mask;
         rdata[20:16] = cal_hits_log2;
       end
       REG_CAL_STAT: begin
         rdata[0] = tdc.cal_done;
         rdata[1] = tdc.cal_busy;
         rdata[2] = tdc.tables_ready;
-        rdata[24:16] = tdc.active_bank;
+        rdata[ACTIVE_BANK_LSB+:NUM_INPUTS] = tdc.active_bank;
         read_only = 1'b1;
       end
       REG_TBL_ADDR: begin
@@ -158,7 +161,7 @@ module abq_csr_tdc (
       skew <= '0;
       cal_auto_swap <= 1'b0;
       cal_bg_enable <= 1'b0;
-      cal_mask <= ALL_INPUTS;
+      cal_mask <= ALL_MASK;
       cal_hits_log2 <= HITS_LOG2_RESET;
     end else if (write_commit) begin
       case (addr)
@@ -169,7 +172,7 @@ module abq_csr_tdc (
         REG_CAL_CTRL: begin
           cal_auto_swap <= merged[2];
           cal_bg_enable <= merged[3];
-          cal_mask <= merged[12:4];
+          cal_mask <= merged[CH_MASK_LSB+:CH_MASK_W];
           cal_hits_log2 <= merged[20:16];
         end
         default: ;
@@ -298,7 +301,8 @@ module abq_csr_tdc (
   assign tdc.cal_swap = cal_swap_pulse;
   assign tdc.cal_auto_swap = cal_auto_swap;
   assign tdc.cal_bg_enable = cal_bg_enable;
-  assign tdc.cal_mask = cal_mask;
+  // The top bit of CH_MASK selects both pilots
+  assign tdc.cal_mask = {cal_mask[PILOT_INPUT], cal_mask};
   assign tdc.cal_hits_log2 = cal_hits_log2;
   assign tdc.table_request = table_request;
   assign tdc.table_write = table_write;
