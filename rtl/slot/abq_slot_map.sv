@@ -62,7 +62,8 @@ module abq_slot_map (
 
   always_comb begin
     for (int lane = 0; lane < LANES; lane++) begin
-      detection[lane] = lane_valid[lane] && lane_event[lane].input_id != INPUT_W'(PILOT_INPUT);
+      detection[lane] = lane_valid[lane] && lane_event[lane].input_id != INPUT_W'(PILOT_INPUT)
+          && lane_event[lane].input_id != INPUT_W'(PILOT_B_INPUT);
     end
   end
 
@@ -128,6 +129,7 @@ module abq_slot_map (
       held_new.info.state <= epoch.bundle.state;
       held_new.info.dco_word <= epoch.bundle.dco_word;
       held_new.info.phase_error <= epoch.bundle.phase_error;
+      held_new.info.pilot_b <= epoch.bundle.pilot_b;
     end
   end
 
@@ -135,7 +137,7 @@ module abq_slot_map (
     if (new_valid) begin
       info_newest = held_new.info;
     end else begin
-      info_newest = '{state: SERVO_IDLE, dco_word: '0, phase_error: '0};
+      info_newest = '{state: SERVO_IDLE, dco_word: '0, phase_error: '0, pilot_b: 1'b0};
     end
   end
 

@@ -79,6 +79,7 @@ module abq_slot_out (
 
     if (placed.frame_start) begin
       word[0] = pack_frame_first(placed.realign, !servo_is_locked(placed.info.state), placed.frame);
+      word[0][REC_FLAGS_LSB+FRAME_FLAG_PILOT_B] = placed.info.pilot_b;
       word[1] = pack_frame_second(placed.info.state, placed.info.dco_word, placed.info.phase_error);
       slot_mapped = '0;
       covered = '0;

@@ -24,6 +24,7 @@ package abq_slot_pkg;
     servo_state_e state;
     logic signed [DCO_W-1:0] dco_word;
     logic signed [PHASE_ERR_W-1:0] phase_error;
+    logic pilot_b;
   } servo_info_t;
 
   // An epoch held by the slot map
