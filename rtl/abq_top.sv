@@ -252,6 +252,7 @@ module abq_top (
       .clk(clk),
       .rst_n(rst_n),
       .rec(rec),
+      .lanes(lanes),
       .slip_pulse(fsync_ctl.fs_slip_pulse),
       .lock_lost_pulse(servo_ctl.lock_lost_pulse),
       .ctl(stats_ctl)

@@ -21,6 +21,8 @@ module abq_stats_chk #(
     input logic [abq_pkg::NUM_DATA_INPUTS-1:0][COUNT_W-1:0] gated_snap,
     input logic [COUNT_W-1:0] slips_snap,
     input logic [COUNT_W-1:0] lock_losses_snap,
+    input logic [abq_pkg::NUM_PILOTS-1:0][COUNT_W-1:0] pilots_live,
+    input logic [abq_pkg::NUM_PILOTS-1:0][COUNT_W-1:0] pilots_snap,
 
     // Window
     input logic window_read,
@@ -30,15 +32,16 @@ module abq_stats_chk #(
 );
   import abq_pkg::*;
 
-  logic [(2*NUM_DATA_INPUTS+2)*COUNT_W-1:0] snapshot_registers;
+  logic [(2*NUM_DATA_INPUTS+2+NUM_PILOTS)*COUNT_W-1:0] snapshot_registers;
   logic previous_rst_n;
   logic previous_take_q;
   logic previous_draining;
   logic previous_window_idle;
   logic [NUM_DATA_INPUTS-1:0][COUNT_W-1:0] previous_count_live;
   logic [NUM_DATA_INPUTS-1:0][COUNT_W-1:0] previous_gated_live;
+  logic [NUM_PILOTS-1:0][COUNT_W-1:0] previous_pilots_live;
 
-  assign snapshot_registers = {count_snap, gated_snap, slips_snap, lock_losses_snap};
+  assign snapshot_registers = {count_snap, gated_snap, slips_snap, lock_losses_snap, pilots_snap};
 
   always_ff @(posedge clk) begin
     previous_rst_n <= rst_n;
@@ -47,6 +50,7 @@ module abq_stats_chk #(
     previous_window_idle <= window_idle;
     previous_count_live <= count_live;
     previous_gated_live <= gated_live;
+    previous_pilots_live <= pilots_live;
   end
 
   // Lost updates fit the one-bit step of the drop counter
@@ -64,6 +68,13 @@ module abq_stats_chk #(
     assert property (@(posedge clk) disable iff (!rst_n) previous_rst_n && !previous_take_q |->
         count_live[i] >= previous_count_live[i] && gated_live[i] >= previous_gated_live[i])
     else $error("stats: live count of input %0d fell without a snapshot", i);
+  end
+
+  for (genvar p = 0; p < NUM_PILOTS; p++) begin : g_pilot
+    live_pilots_rise :
+    assert property (@(posedge clk) disable iff (!rst_n) previous_rst_n && !previous_take_q |->
+        pilots_live[p] >= previous_pilots_live[p])
+    else $error("stats: live pilot count %0d fell without a snapshot", p);
   end
 
   // The bank cleared at a snapshot owes no update, so a bin valid bit taken
@@ -129,6 +140,8 @@ bind abq_stats abq_stats_chk #(
     .gated_snap(gated_snap),
     .slips_snap(slips_snap),
     .lock_losses_snap(lock_losses_snap),
+    .pilots_live(pilots_live),
+    .pilots_snap(pilots_snap),
     .window_read(window_read),
     .resid_request(ctl.resid_request),
     .resid_ack(resid_ack),

@@ -72,6 +72,12 @@ module abq_csr_stats (
         hit   = 1'b1;
       end
     end
+    for (int p = 0; p < NUM_PILOTS; p++) begin
+      if (addr == REG_STATS_PILOT0 + APB_ADDR_W'(4 * p)) begin
+        rdata = stats.pilots[p];
+        hit   = 1'b1;
+      end
+    end
   end
 
   assign error  = hit && write && read_only;

@@ -7,6 +7,7 @@ interface abq_stats_ctl_if;
   logic take;
   logic [NUM_DATA_INPUTS-1:0][31:0] count;
   logic [NUM_DATA_INPUTS-1:0][31:0] gated;
+  logic [NUM_PILOTS-1:0][31:0] pilots;
   logic [31:0] slips;
   logic [31:0] lock_losses;
   logic [31:0] hist_drops;
@@ -22,6 +23,7 @@ interface abq_stats_ctl_if;
       input snapshot_pulse,
       input count,
       input gated,
+      input pilots,
       input slips,
       input lock_losses,
       input hist_drops,
@@ -38,6 +40,7 @@ interface abq_stats_ctl_if;
       output take,
       output count,
       output gated,
+      output pilots,
       output slips,
       output lock_losses,
       output hist_drops,

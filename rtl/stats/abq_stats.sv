@@ -2,7 +2,8 @@
 // counters, read by the host from an atomic snapshot
 //
 // Every detection record on either lane counts for its input, and in its
-// histogram bin (the top eight bits of the phase). A snapshot copies the live
+// histogram bin (the top eight bits of the phase). Pilot events count as they
+// leave the merge, since they make no record. A snapshot copies the live
 // counters into the registers the host reads, clears the live ones and swaps
 // the histogram banks, all at one cycle. Records from that cycle on belong to
 // the next interval. Updates still queued for the old bank drain into it, and
@@ -15,6 +16,7 @@ module abq_stats #(
     input logic clk,
     input logic rst_n,
     abq_record_if.sink rec,
+    abq_lane_if.monitor lanes,
     input logic slip_pulse,
     input logic lock_lost_pulse,
     abq_stats_ctl_if.stats ctl
@@ -24,6 +26,9 @@ module abq_stats #(
   localparam int unsigned BIN_W = 8;
   localparam int unsigned REC_BIN_LSB = REC_PHASE_LSB + PHASE_W - BIN_W;
   localparam logic [COUNT_W:0] COUNT_MAX = {1'b0, {COUNT_W{1'b1}}};
+  localparam input_id_t [NUM_PILOTS-1:0] PILOT_IDS = {
+    INPUT_W'(PILOT_B_INPUT), INPUT_W'(PILOT_INPUT)
+  };
 
   typedef enum logic [1:0] {
     WINDOW_IDLE,
@@ -37,6 +42,8 @@ module abq_stats #(
   logic frame_start_q;
   logic slip_q;
   logic lock_lost_q;
+  logic [LANES-1:0] lane_valid_q;
+  input_id_t [LANES-1:0] lane_input_q;
 
   // Decoded records
   logic [LANES-1:0] detection;
@@ -46,6 +53,7 @@ module abq_stats #(
   logic [NUM_DATA_INPUTS-1:0][LANES-1:0] input_hit;
   logic [NUM_DATA_INPUTS-1:0][1:0] count_step;
   logic [NUM_DATA_INPUTS-1:0][1:0] gated_step;
+  logic [NUM_PILOTS-1:0][1:0] pilot_step;
 
   // Counters
   logic [NUM_DATA_INPUTS-1:0][COUNT_W-1:0] count_live;
@@ -56,6 +64,8 @@ module abq_stats #(
   logic [NUM_DATA_INPUTS-1:0][COUNT_W-1:0] gated_snap;
   logic [COUNT_W-1:0] slips_snap;
   logic [COUNT_W-1:0] lock_losses_snap;
+  logic [NUM_PILOTS-1:0][COUNT_W-1:0] pilots_live;
+  logic [NUM_PILOTS-1:0][COUNT_W-1:0] pilots_snap;
 
   // Histogram updates lost to a full queue
   logic [NUM_DATA_INPUTS-1:0] drop_record;
@@ -99,16 +109,21 @@ module abq_stats #(
       frame_start_q <= 1'b0;
       slip_q <= 1'b0;
       lock_lost_q <= 1'b0;
+      lane_valid_q <= '0;
     end else begin
       rec_valid_q <= rec.valid;
       frame_start_q <= rec.frame_start;
       slip_q <= slip_pulse;
       lock_lost_q <= lock_lost_pulse;
+      lane_valid_q <= lanes.valid;
     end
   end
 
   always_ff @(posedge clk) begin
     rec_word_q <= rec.word;
+    for (int lane = 0; lane < LANES; lane++) begin
+      lane_input_q[lane] <= lanes.lane[lane].input_id;
+    end
   end
 
   // Detections, by input
@@ -126,6 +141,14 @@ module abq_stats #(
       end
       count_step[i] = 2'(input_hit[i][0]) + 2'(input_hit[i][1]);
       gated_step[i] = 2'(input_hit[i][0] && in_gate[0]) + 2'(input_hit[i][1] && in_gate[1]);
+    end
+  end
+
+  // Pilot events on the merge's lanes
+  always_comb begin
+    for (int p = 0; p < NUM_PILOTS; p++) begin
+      pilot_step[p] = 2'(lane_valid_q[0] && lane_input_q[0] == PILOT_IDS[p])
+          + 2'(lane_valid_q[1] && lane_input_q[1] == PILOT_IDS[p]);
     end
   end
 
@@ -166,14 +189,20 @@ module abq_stats #(
       gated_snap <= '0;
       slips_snap <= '0;
       lock_losses_snap <= '0;
+      pilots_live <= '0;
+      pilots_snap <= '0;
     end else if (take_q) begin
       count_snap <= count_live;
       gated_snap <= gated_live;
       slips_snap <= slips_live;
       lock_losses_snap <= lock_losses_live;
+      pilots_snap <= pilots_live;
       for (int i = 0; i < NUM_DATA_INPUTS; i++) begin
         count_live[i] <= COUNT_W'(count_step[i]);
         gated_live[i] <= COUNT_W'(gated_step[i]);
+      end
+      for (int p = 0; p < NUM_PILOTS; p++) begin
+        pilots_live[p] <= COUNT_W'(pilot_step[p]);
       end
       slips_live <= COUNT_W'(slip_q);
       lock_losses_live <= COUNT_W'(lock_lost_q);
@@ -181,6 +210,9 @@ module abq_stats #(
       for (int i = 0; i < NUM_DATA_INPUTS; i++) begin
         count_live[i] <= add_saturate(count_live[i], count_step[i]);
         gated_live[i] <= add_saturate(gated_live[i], gated_step[i]);
+      end
+      for (int p = 0; p < NUM_PILOTS; p++) begin
+        pilots_live[p] <= add_saturate(pilots_live[p], pilot_step[p]);
       end
       slips_live <= add_saturate(slips_live, {1'b0, slip_q});
       lock_losses_live <= add_saturate(lock_losses_live, {1'b0, lock_lost_q});
@@ -276,6 +308,9 @@ module abq_stats #(
     for (int i = 0; i < NUM_DATA_INPUTS; i++) begin
       ctl.count[i] = 32'(count_snap[i]);
       ctl.gated[i] = 32'(gated_snap[i]);
+    end
+    for (int p = 0; p < NUM_PILOTS; p++) begin
+      ctl.pilots[p] = 32'(pilots_snap[p]);
     end
   end
 
