@@ -1,5 +1,6 @@
 ../../rtl/pkg/abq_pkg.sv
 ../../rtl/if/abq_record_if.sv
+../../rtl/if/abq_lane_if.sv
 ../../rtl/if/abq_stats_ctl_if.sv
 ../../rtl/lib/abq_ram_sp.sv
 ../../rtl/models/abq_sram_model.sv

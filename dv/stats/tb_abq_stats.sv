@@ -5,7 +5,8 @@
 // (one record per two cycles on average, in bursts), with same-bin pairs and
 // hot bins to make the histogram updates collide. Its own model counts the
 // records, keeps both histogram intervals and predicts every snapshot and
-// every window read. +test=NAME runs one group (all but saturation by
+// every window read. Merge lane events of every input, the pilots among
+// them, run beside the records. +test=NAME runs one group (all but saturation by
 // default), and +rounds=N sizes the random run. The overflow test floods one
 // input past its queue, where the bins of an interval must add up to its
 // count less STATS_HIST_DROP.
@@ -29,6 +30,7 @@ module tb_abq_stats #(
   always #1302ps clk = !clk;
 
   abq_record_if rec ();
+  abq_lane_if lanes ();
   abq_stats_ctl_if ctl ();
 
   abq_stats #(
@@ -38,6 +40,7 @@ module tb_abq_stats #(
       .clk            (clk),
       .rst_n          (rst_n),
       .rec            (rec),
+      .lanes          (lanes),
       .slip_pulse     (slip_pulse),
       .lock_lost_pulse(lock_lost_pulse),
       .ctl            (ctl)
@@ -51,6 +54,8 @@ module tb_abq_stats #(
   assign rec.run = 1'b1;
   assign rec.sift_cfg = SIFT_CFG_RESET;
   assign rec.decoy_cfg = DECOY_CFG_RESET;
+  assign lanes.watermark = '0;
+  assign lanes.ready = 1'b1;
 
   initial begin
     repeat (WATCHDOG_CYCLES) @(posedge clk);
@@ -67,6 +72,7 @@ module tb_abq_stats #(
   int frame_percent;
   int marker_percent;
   int pulse_percent;
+  int lane_percent;
   logic [NUM_DATA_INPUTS-1:0] input_mask;
   int flood_input;
   int paced_input;
@@ -84,6 +90,9 @@ module tb_abq_stats #(
   longint unsigned snap_gated[NUM_DATA_INPUTS];
   longint unsigned snap_slips;
   longint unsigned snap_lock_losses;
+  longint unsigned live_pilots[NUM_PILOTS];
+  longint unsigned snap_pilots[NUM_PILOTS];
+  longint unsigned pilots_sent;
   longint unsigned live_hist[NUM_DATA_INPUTS][BINS];
   longint unsigned frozen_hist[NUM_DATA_INPUTS][BINS];
   longint unsigned records_sent;
@@ -137,6 +146,16 @@ module tb_abq_stats #(
     live_lock_losses = 0;
     snap_slips = 0;
     snap_lock_losses = 0;
+    for (int p = 0; p < NUM_PILOTS; p++) begin
+      live_pilots[p] = 0;
+      snap_pilots[p] = 0;
+    end
+  endfunction
+
+  function automatic int pilot_of(int input_id);
+    if (input_id == PILOT_INPUT) return 0;
+    if (input_id == PILOT_B_INPUT) return 1;
+    return -1;
   endfunction
 
   // The model takes each port cycle as the unit sees it: the snapshot rule
@@ -190,6 +209,19 @@ module tb_abq_stats #(
         snap_lock_losses = live_lock_losses;
         live_slips = 0;
         live_lock_losses = 0;
+        for (int p = 0; p < NUM_PILOTS; p++) begin
+          snap_pilots[p] = live_pilots[p];
+          live_pilots[p] = 0;
+        end
+      end
+
+      // Pilot events count in the cycle they leave the merge
+      for (int lane = 0; lane < LANES; lane++) begin
+        int pilot;
+        pilot = pilot_of(int'(lanes.lane[lane].input_id));
+        if (lanes.valid[lane] && pilot >= 0) begin
+          live_pilots[pilot] = saturate(live_pilots[pilot] + 1);
+        end
       end
 
       for (int lane = 0; lane < LANES; lane++) begin
@@ -229,6 +261,9 @@ module tb_abq_stats #(
     end
     expect_equal({"STATS_SLIPS ", when}, ctl.slips, snap_slips);
     expect_equal({"STATS_LOCK_LOSS ", when}, ctl.lock_losses, snap_lock_losses);
+    for (int p = 0; p < NUM_PILOTS; p++) begin
+      expect_equal($sformatf("STATS_PILOT%0d %s", p, when), ctl.pilots[p], snap_pilots[p]);
+    end
     if (flood_input < 0) expect_equal({"STATS_HIST_DROP ", when}, ctl.hist_drops, 0);
   endfunction
 
@@ -434,6 +469,24 @@ module tb_abq_stats #(
 
   always @(negedge clk) drive_cycle();
 
+  // Merge lanes, from a process of their own so that the record stream
+  // draws the same numbers as without them
+  always @(negedge clk) begin
+    lanes.valid = '0;
+    for (int lane = 0; lane < LANES; lane++) begin
+      lanes.lane[lane].input_id = INPUT_W'($urandom_range(0, NUM_INPUTS - 1));
+      lanes.lane[lane].time_stamp = TIME_W'({$urandom, $urandom});
+      lanes.lane[lane].code = CODE_W'($urandom);
+      lanes.lane[lane].gap = GAP_W'($urandom);
+    end
+    if (traffic_on && $urandom_range(0, 99) < lane_percent) begin
+      lanes.valid = $urandom_range(0, 3) == 0 ? 2'b11 : 2'b01;
+      for (int lane = 0; lane < LANES; lane++) begin
+        if (lanes.valid[lane] && pilot_of(int'(lanes.lane[lane].input_id)) >= 0) pilots_sent++;
+      end
+    end
+  end
+
   // Host side of the unit
   task host_idle();
     ctl.snapshot = 1'b0;
@@ -512,6 +565,7 @@ module tb_abq_stats #(
     frame_percent = 3;
     marker_percent = 2;
     pulse_percent = 5;
+    lane_percent = 60;
     input_mask = '1;
     for (int k = 0; k < 4; k++) hot_bins[k] = 8'($urandom);
   endtask
@@ -646,7 +700,8 @@ module tb_abq_stats #(
     end
     traffic_on = 1'b0;
     checks++;
-    if (snap_count[0] != COUNT_MAX || snap_slips != COUNT_MAX) begin
+    if (snap_count[0] != COUNT_MAX || snap_slips != COUNT_MAX || snap_pilots[0] != COUNT_MAX
+        || snap_pilots[1] != COUNT_MAX) begin
       fail("saturation was not reached");
     end
   endtask
@@ -834,6 +889,7 @@ module tb_abq_stats #(
     model_window_busy = 1'b0;
     drain_max = 0;
     records_sent = 0;
+    pilots_sent = 0;
     collisions_sent = 0;
     traffic_on = 1'b0;
     flood_input = -1;
@@ -867,8 +923,8 @@ module tb_abq_stats #(
 
     idle(4);
     if (checks == 0) fail($sformatf("no check ran for test %s", test_name));
-    $display("%0d records, %0d same-bin pairs, longest drain %0d cycles", records_sent,
-             collisions_sent, drain_max);
+    $display("%0d records, %0d pilot events, %0d same-bin pairs, longest drain %0d cycles",
+             records_sent, pilots_sent, collisions_sent, drain_max);
     $display("%0d checks, %0d errors", checks, errors);
     if (errors == 0) begin
       $display("TEST PASSED");
