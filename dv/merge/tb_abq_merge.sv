@@ -480,20 +480,16 @@ module tb_abq_merge;
   task automatic check_review(input coarse_t start);
     int unsigned expected_input [$];
     coarse_t     expected_coarse[$];
-    expected_input = '{1, 2, 3, 4, 5, 6, 7, 8, 0, 0, 1};
-    expected_coarse = '{
-        start,
-        start,
-        start,
-        start,
-        start,
-        start,
-        start,
-        start,
-        start,
-        start + 2,
-        start + 3
-    };
+    for (int input_index = 1; input_index < NUM_INPUTS; input_index++) begin
+      expected_input.push_back(input_index);
+      expected_coarse.push_back(start);
+    end
+    expected_input.push_back(0);
+    expected_coarse.push_back(start);
+    expected_input.push_back(0);
+    expected_coarse.push_back(start + 2);
+    expected_input.push_back(1);
+    expected_coarse.push_back(start + 3);
     if (review_order.size() != expected_input.size()) begin
       $error("review case: %0d events out, expected %0d", review_order.size(),
              expected_input.size());
