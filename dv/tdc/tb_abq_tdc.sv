@@ -1,4 +1,4 @@
-// Time base, nine front ends and the calibration, wired as at the top
+// Time base, ten front ends and the calibration, wired as at the top
 module tb_abq_tdc;
   import abq_pkg::*;
   import tdc_tb_pkg::*;
@@ -136,7 +136,7 @@ module tb_abq_tdc;
   longint window_refusals;
   longint refusals_seen;
   longint loads_seen;
-  longint all_nine_cycles;
+  longint all_inputs_cycles;
   longint count_wraps;
   longint bank_events[2];
   longint borrow_events[MAX_BORROW+1];
@@ -415,7 +415,7 @@ module tb_abq_tdc;
 
     // Nine inputs in one cycle with equal codes
     if (check_all_equal && timed.valid === '1) begin
-      all_nine_cycles++;
+      all_inputs_cycles++;
       for (int i = 0; i < NUM_INPUTS; i++) begin
         base = timed.timed[i].time_stamp - time_t'(longint'($signed(ctl.skew[i])));
         if (i == 0) begin
@@ -1092,7 +1092,7 @@ module tb_abq_tdc;
       drain();
       random_skews();
     end
-    require(all_nine_cycles == 120, $sformatf("%0d cycles with all nine events", all_nine_cycles));
+    require(all_inputs_cycles == 120, $sformatf("%0d cycles with all ten events", all_inputs_cycles));
   endtask
 
   task automatic test_edge_past_end();
@@ -1240,27 +1240,27 @@ module tb_abq_tdc;
 
     // Gap saturation on input 0
     ctl.dead_time = 2;
-    ctl.ch_en = 9'h001;
+    ctl.ch_en = 10'h001;
     cycle(TAKE_DELAY + 1);
-    hit_code(9'h001, code);
+    hit_code(10'h001, code);
     cycle(65534 - 1);
-    hit_code(9'h001, code);
+    hit_code(10'h001, code);
     cycle(65535 - 1);
-    hit_code(9'h001, code);
+    hit_code(10'h001, code);
     cycle(65536 - 1);
-    hit_code(9'h001, code);
+    hit_code(10'h001, code);
     cycle(65535 - 1);
-    hit_code(9'h001, code + 1);
+    hit_code(10'h001, code + 1);
     cycle(70000 - 1);
-    hit_code(9'h001, code);
+    hit_code(10'h001, code);
 
     // First hit after the input is enabled again
     cycle(2);
     ctl.ch_en = '0;
     cycle();
-    ctl.ch_en = 9'h001;
+    ctl.ch_en = 10'h001;
     cycle(TAKE_DELAY);
-    hit_code(9'h001, code);
+    hit_code(10'h001, code);
     drain();
     expect_logged(0, 1'b1, GAP_MAX, "first");
     expect_logged(0, 1'b1, 65534, "gap 65534");
@@ -1295,7 +1295,7 @@ module tb_abq_tdc;
   endtask
 
   task automatic test_preload_refused();
-    ctl.ch_en = 9'h008;
+    ctl.ch_en = 10'h008;
     ctl.run   = 1'b0;
     start(1'b0);
     cycle(5);
@@ -1548,7 +1548,7 @@ module tb_abq_tdc;
       rms   = $sqrt(error_square[i] / real'(total)) * UNIT_PS;
       bound = line[i].quantization_rms() / 65536.0 * UNIT_PS;
       $display(
-          "input %0d: %0d hits, mean error %0.3f ps, INL max %0.3f ps, RMS %0.3f ps, bound %0.3f ps",
+          "FIGURE input=%0d hits=%0d mean_ps=%0.3f inl_max_ps=%0.3f rms_ps=%0.3f bound_ps=%0.3f",
           i, total, mean * UNIT_PS, inl_max, rms, bound);
       if (inl_max > worst_inl) begin
         worst_inl = inl_max;
@@ -1573,7 +1573,7 @@ module tb_abq_tdc;
     end
   endfunction
 
-  // A run on all nine inputs at the two-cycle floor, then SWAP and the
+  // A run on all ten inputs at the two-cycle floor, then SWAP and the
   // accuracy of the new tables on fresh hits
   task automatic test_calibrate(input bit enforce);
     int hits_log2;
@@ -1653,13 +1653,13 @@ module tb_abq_tdc;
     cycle(100);
     cal_start('1, 12);
     cycle(CLEAR_CYCLES + 3000);
-    cal_start(9'h0F3, 3);
+    cal_start(10'h0F3, 3);
     wait_building(0, 100);
     cycle(20);
-    cal_start(9'h1AC, 9);
+    cal_start(10'h3AC, 9);
     require(any_building(), "no build in progress at the restart");
     wait_done(20000);
-    check_built_tables(9'h1AC);
+    check_built_tables(10'h3AC);
     require(done_pulses == 1, $sformatf("%0d done pulses", done_pulses));
 
     // Empty mask, done at once
@@ -1668,12 +1668,12 @@ module tb_abq_tdc;
     require(ctl.cal_done === 1'b1, "a run with no input did not finish");
 
     // Reset in the middle of a count, then START in the first cycle after it
-    cal_start(9'h155, 8);
+    cal_start(10'h355, 8);
     cycle(CLEAR_CYCLES + 200);
     reset_dut(2);
-    cal_start(9'h0AA, 0);
+    cal_start(10'h0AA, 0);
     wait_done(20000);
-    check_built_tables(9'h0AA);
+    check_built_tables(10'h0AA);
     require(done_pulses == 3, $sformatf("%0d done pulses", done_pulses));
   endtask
 
@@ -1687,11 +1687,11 @@ module tb_abq_tdc;
     floor_on   = 1'b1;
     traffic_on = 1'b1;
 
-    // Input 8 starts late, so it still counts while the others build
-    cal_start(9'h0FF, 9);
+    // The pilots start late, so they still count while the others build
+    cal_start(10'h0FF, 9);
     cycle(2000);
-    cal_start(9'h1FF, 9);
-    for (int i = 0; i < NUM_INPUTS - 1; i++) begin
+    cal_start('1, 9);
+    for (int i = 0; i < NUM_DATA_INPUTS; i++) begin
       rate_permille[i] = 1000;
     end
     wait_building(3, 60);
@@ -1760,11 +1760,11 @@ module tb_abq_tdc;
     cycle(CLEAR_CYCLES + 400);
 
     // START during a pass, then background on its own mask
-    cal_start(9'h10F, 8);
+    cal_start(10'h30F, 8);
     cycle(CLEAR_CYCLES + 100);
     ctl.cal_bg_enable = 1'b0;
     wait_done(20000);
-    check_built_tables(9'h10F);
+    check_built_tables(10'h30F);
     ctl.cal_auto_swap = 1'b1;
     ctl.cal_bg_enable = 1'b1;
     while (auto_swaps < 5 && cycle_count < bound + 40000) begin
@@ -1784,7 +1784,7 @@ module tb_abq_tdc;
       require(unit_state[i] == UNIT_IDLE || unit_state[i] == UNIT_BUILT, $sformatf(
               "input %0d still counts", i));
     end
-    check_built_tables(9'h00F);
+    check_built_tables(10'h00F);
     background_on = 1'b0;
     require(background_skipped > 0, "no background sample was skipped");
     $display("background: %0d samples counted, %0d skipped, %0d swaps deferred",
