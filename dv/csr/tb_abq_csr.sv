@@ -400,7 +400,7 @@ module tb_abq_csr;
       add_reg("STATUS", 16'h00C, KIND_RO, '0, '0);
       add_reg("IRQ_CAUSE", 16'h010, KIND_W1C, 32'h0, CAUSE_ALL);
       add_reg("IRQ_MASK", 16'h014, KIND_RW, 32'h0, CAUSE_ALL);
-      add_reg("CH_EN", 16'h018, KIND_RW, 32'h1FF, 32'h1FF);
+      add_reg("CH_EN", 16'h018, KIND_RW, 32'h3FF, 32'h3FF);
       add_reg("DEAD_TIME", 16'h01C, KIND_RW, 32'd8, 32'hFF);
       add_reg("PRELOAD_LO", 16'h020, KIND_RW, 32'h0, 32'hFFFF_FFFF);
       add_reg("PRELOAD_HI", 16'h024, KIND_RW, 32'h0, 32'hFFFF);
@@ -408,8 +408,8 @@ module tb_abq_csr;
       add_reg("COUNT_LO", 16'h02C, KIND_RO, '0, '0);
       add_reg("COUNT_HI", 16'h030, KIND_RO, '0, '0);
       add_reg("CNT_CTRL", 16'h034, KIND_WO, 32'h0, 32'h0);
-      add_reg("CH_STAT", 16'h038, KIND_RO, 32'h1FF, '0);
-      for (int i = 0; i < 9; i++) begin
+      add_reg("CH_STAT", 16'h038, KIND_RO, 32'h3FF, '0);
+      for (int i = 0; i < NUM_INPUTS; i++) begin
         add_reg($sformatf("SKEW%0d", i), 16'h040 + 16'(4 * i), KIND_SKEW, 32'h0, 32'h3FFF);
         add_reg($sformatf("OVF_COUNT%0d", i), 16'h080 + 16'(4 * i), KIND_RO, '0, '0);
         add_reg($sformatf("DT_DROP%0d", i), 16'h0C0 + 16'(4 * i), KIND_RO, '0, '0);
@@ -486,6 +486,9 @@ module tb_abq_csr;
       add_reg("RESID_ADDR", 16'h6C8, KIND_RW, 32'h0, 32'h7FF);
       add_reg("RESID_DATA", 16'h6CC, KIND_RESID, 32'h0, 32'h0);
       add_reg("STATS_HIST_DROP", 16'h6D0, KIND_RO, '0, '0);
+      for (int p = 0; p < NUM_PILOTS; p++) begin
+        add_reg($sformatf("STATS_PILOT%0d", p), 16'h6D4 + 16'(4 * p), KIND_RO, '0, '0);
+      end
       add_reg("GATE_CTRL", 16'h800, KIND_RW, 32'h00FF_0040, 32'h00FF_FFF1);
       add_reg("GATE_STAT", 16'h804, KIND_RO, '0, '0);
       add_reg("GATE_HOLDOFF", 16'h808, KIND_RW, 32'h0, 32'hFFFF);
@@ -581,13 +584,13 @@ module tb_abq_csr;
           image[12:8] = dma.bursts_outstanding;
         end
         16'h02C: image = tdc.count[31:0];
-        16'h038: image = {23'd0, ~(tdc.input_busy | merge.pending)};
+        16'h038: image = {22'd0, ~(tdc.input_busy | merge.pending)};
         16'h030: image = count_high_model;
         16'h104: begin
           image[0] = tdc.cal_done;
           image[1] = tdc.cal_busy;
           image[2] = tdc.tables_ready;
-          image[24:16] = tdc.active_bank;
+          image[25:16] = tdc.active_bank;
         end
         16'h208: begin
           image[0]   = servo.acq_busy;
@@ -623,6 +626,8 @@ module tb_abq_csr;
         16'h6C0: image = stats.slips;
         16'h6C4: image = stats.lock_losses;
         16'h6D0: image = stats.hist_drops;
+        16'h6D4: image = stats.pilots[0];
+        16'h6D8: image = stats.pilots[1];
         16'h804: image = {30'd0, gate.waiting, gate.running};
         16'h918: image = {30'd0, sift.busy || decoy_busy(), sift.active};
         16'hA08: image = {29'd0, slot.decoy_enable, decoy.window_open, decoy.result_held};
@@ -645,7 +650,7 @@ module tb_abq_csr;
             if (addr == 16'h8A0 + 16'(4 * i)) image = gate.late[i];
             if (addr == 16'h8C0 + 16'(4 * i)) image = gate.skipped[i];
           end
-          for (int i = 0; i < 9; i++) begin
+          for (int i = 0; i < NUM_INPUTS; i++) begin
             if (addr == 16'h080 + 16'(4 * i)) image = overflow_model[i];
             if (addr == 16'h0C0 + 16'(4 * i)) image = dead_time_model[i];
             if (addr == 16'h108 + 16'(4 * i)) image = {24'd0, tdc.span_taps[i]};
@@ -675,7 +680,10 @@ module tb_abq_csr;
         16'h100: begin
           image[2] = tdc.cal_auto_swap;
           image[3] = tdc.cal_bg_enable;
-          image[12:4] = tdc.cal_mask;
+          image[12:4] = tdc.cal_mask[CH_MASK_W-1:0];
+          // Pilot B's select must follow bit 8; bit 13 reads 0, so a
+          // mismatch shows as a wrong image
+          image[13] = tdc.cal_mask[PILOT_B_INPUT] ^ tdc.cal_mask[PILOT_INPUT];
           image[20:16] = tdc.cal_hits_log2;
         end
         16'h130: image = {16'd0, tdc.table_input, 3'd0, tdc.table_bank, tdc.table_addr};
@@ -714,7 +722,7 @@ module tb_abq_csr;
         16'h910: image = {3'd0, slot.sift.accept.stop, 4'd0, slot.sift.accept.start};
         16'h914: image = slot.sift.seed;
         default: begin
-          for (int i = 0; i < 9; i++) begin
+          for (int i = 0; i < NUM_INPUTS; i++) begin
             if (addr == 16'h040 + 16'(4 * i)) image = {18'd0, tdc.skew[i]};
           end
           for (int j = 0; j < 4; j++) begin
@@ -779,6 +787,7 @@ module tb_abq_csr;
       stats.slips = $urandom;
       stats.lock_losses = $urandom;
       stats.hist_drops = $urandom;
+      for (int p = 0; p < NUM_PILOTS; p++) stats.pilots[p] = $urandom;
       gate.running = 1'($urandom);
       gate.waiting = 1'($urandom);
       for (int i = 0; i < NUM_DATA_INPUTS; i++) begin
@@ -1166,7 +1175,7 @@ module tb_abq_csr;
         write_expect(16'h010, 32'(1) << bit_index, 4'hF, 1'b0);
         read_expect(16'h010, 32'h0, "cause cleared afterwards");
       end
-      commit_overflow = 9'h100;
+      commit_overflow = 10'h200;
       write_expect(16'h010, 32'h10, 4'hF, 1'b0);
       read_expect(16'h010, 32'h10, "overflow set in the cycle of its clear");
 
@@ -1226,7 +1235,7 @@ module tb_abq_csr;
       check_counters("after a clear against an increment");
 
       // The cycle after the clear counts again
-      pulse_causes('0, 9'h0AA, 9'h155);
+      pulse_causes('0, 10'h2AA, 10'h155);
       check_counters("after one increment");
 
       // CLEAR needs its bit and its strobe
@@ -1282,9 +1291,14 @@ module tb_abq_csr;
       expect_equal("CH_MASK seen with START", 32'(start_mask_seen), 32'h0A5);
       expect_equal("HITS_LOG2 seen with START", 32'(start_hits_seen), 32'h0B);
       read_expect(16'h100, cal_word, "CAL_CTRL after START");
+      cal_word = 32'h000B_1A50;
+      write_expect(16'h100, cal_word | 32'h1, 4'hF, 1'b0);
+      expect_pulses("START with both pilots", PULSE_CAL_START, 2);
+      expect_equal("CH_MASK bit 8 seen with START", 32'(start_mask_seen), 32'h3A5);
+      read_expect(16'h100, cal_word, "CAL_CTRL after START with both pilots");
       write_expect(16'h100, cal_word | 32'h2, 4'hF, 1'b0);
       expect_pulses("SWAP", PULSE_CAL_SWAP, 1);
-      expect_pulses("START after SWAP", PULSE_CAL_START, 1);
+      expect_pulses("START after SWAP", PULSE_CAL_START, 2);
       write_expect(16'h100, cal_word | 32'h3, 4'hE, 1'b0);
       expect_pulses("SWAP without strobe", PULSE_CAL_SWAP, 1);
       read_expect(16'h100, cal_word, "CAL_CTRL after a write without byte 0");
@@ -1376,9 +1390,9 @@ module tb_abq_csr;
       expect_equal("read of the active bank", rdata, 32'(table_model[3][0][10]));
       mirror[16'h130] = {16'd0, 4'd3, 3'd0, 1'b0, 8'd11};
       read_expect(16'h130, mirror[16'h130], "TBL_ADDR after the read");
-      write_stored(find_reg(16'h130), {16'd0, 4'd9, 3'd0, 1'b1, 8'd5}, 4'hF);
+      write_stored(find_reg(16'h130), {16'd0, 4'd10, 3'd0, 1'b1, 8'd5}, 4'hF);
       table_access(1'b0, 32'h0, rdata, slverr, waits);
-      expect_equal("INPUT 9 PSLVERR", 32'(slverr), 1);
+      expect_equal("INPUT 10 PSLVERR", 32'(slverr), 1);
       write_stored(find_reg(16'h130), {16'd0, 4'd2, 3'd0, 1'b1, 8'd192}, 4'hF);
       table_access(1'b1, 32'h0, rdata, slverr, waits);
       expect_equal("ADDR 192 PSLVERR", 32'(slverr), 1);
@@ -1387,20 +1401,21 @@ module tb_abq_csr;
       // Random accesses with the full range of answer delays
       max_waits = 0;
       repeat (120) begin
-        input_id = 4'($urandom_range(0, 10));
+        input_id = 4'($urandom_range(0, 11));
         bank = 1'($urandom);
         addr = 8'($urandom_range(0, 195));
         write_stored(find_reg(16'h130), {16'd0, input_id, 3'd0, bank, addr}, 4'hF);
-        if ($urandom_range(0, 5) == 0) tdc.active_bank = 9'($urandom);
+        if ($urandom_range(0, 5) == 0) tdc.active_bank = NUM_INPUTS'($urandom);
         value = 13'($urandom);
         if ($urandom_range(0, 1) == 1) begin
-          refuse = input_id > 8 || addr > 191 || (tdc.active_bank[input_id] == bank);
+          refuse = input_id >= INPUT_W'(NUM_INPUTS) || addr > 191
+              || (tdc.active_bank[input_id] == bank);
           table_access(1'b1, {19'd0, value}, rdata, slverr, waits);
           expect_equal("random table write PSLVERR", 32'(slverr), 32'(refuse));
           if (!refuse)
             expect_equal("random table write", 32'(table_model[input_id][bank][addr]), 32'(value));
         end else begin
-          refuse = input_id > 8 || addr > 191;
+          refuse = input_id >= INPUT_W'(NUM_INPUTS) || addr > 191;
           table_access(1'b0, 32'h0, rdata, slverr, waits);
           expect_equal("random table read PSLVERR", 32'(slverr), 32'(refuse));
           if (!refuse)
@@ -1561,7 +1576,7 @@ module tb_abq_csr;
       bus_idle();
       mirror[16'h01C] = 32'h44;
       read_expect(16'h01C, 32'h44, "DEAD_TIME written after the reset");
-      read_expect(16'h018, 32'h1FF, "CH_EN at reset value");
+      read_expect(16'h018, 32'h3FF, "CH_EN at reset value");
 
       // Reset in the access cycle that PREADY would have ended
       write_stored(find_reg(16'h020), 32'h1111_1111, 4'hF);
@@ -1681,7 +1696,11 @@ module tb_abq_csr;
         end
         read_expect(16'h6C0, stats.slips, "STATS_SLIPS");
         read_expect(16'h6C4, stats.lock_losses, "STATS_LOCK_LOSS");
+        for (int p = 0; p < NUM_PILOTS; p++) begin
+          read_expect(16'h6D4 + 16'(4 * p), stats.pilots[p], $sformatf("STATS_PILOT%0d", p));
+        end
       end
+      write_expect(16'h6D8, 32'h1, 4'hF, 1'b1);
       write_expect(16'h640, 32'h1, 4'hF, 1'b1);
       write_expect(16'h6C4, 32'h1, 4'hF, 1'b1);
       write_expect(16'h6CC, 32'h1, 4'hF, 1'b1);
@@ -1744,7 +1763,7 @@ module tb_abq_csr;
       logic [31:0] skew_before;
       $display("test skew_guard");
       apply_reset(2);
-      read_expect(16'h038, 32'h1FF, "CH_STAT after reset");
+      read_expect(16'h038, 32'h3FF, "CH_STAT after reset");
       repeat (12) begin
         input_id = $urandom_range(0, NUM_INPUTS - 1);
         skew_before = stored_image(find_reg(16'h040 + 16'(4 * input_id)));
@@ -1760,7 +1779,7 @@ module tb_abq_csr;
         tdc.input_busy = '0;
         merge.pending  = '0;
         idle(2);
-        read_expect(16'h038, 32'h1FF, "CH_STAT with every input idle");
+        read_expect(16'h038, 32'h3FF, "CH_STAT with every input idle");
         write_stored(find_reg(16'h040 + 16'(4 * input_id)), $urandom, 4'($urandom));
       end
     endtask
@@ -1798,7 +1817,7 @@ module tb_abq_csr;
         if (access == 0) begin
           apb_transfer(1'b0, 16'h038, '0, 4'h0, rdata, slverr, waits);
           expect_equal($sformatf("CH_STAT, %s", what), rdata,
-                       32'h1FF & ~(32'(want_busy) << input_id));
+                       32'h3FF & ~(32'(want_busy) << input_id));
         end else begin
           apb_transfer(1'b1, addr, value, 4'hF, rdata, slverr, waits);
           expect_equal($sformatf("SKEW PSLVERR, %s", what), 32'(slverr), 32'(want_busy));
@@ -1923,7 +1942,7 @@ module tb_abq_csr;
       input_id = mirror[16'h130][15:12];
       bank = mirror[16'h130][8];
       addr = mirror[16'h130][7:0];
-      refuse = input_id > 8 || addr > 191;
+      refuse = input_id >= INPUT_W'(NUM_INPUTS) || addr > 191;
       table_access(1'b0, 32'h0, rdata, slverr, waits);
       expect_equal("TBL_DATA read PSLVERR", 32'(slverr), 32'(refuse));
       if (!refuse) begin
