@@ -3,6 +3,7 @@
 // its own watermark and honours the merge hold. A reference model built
 // from the rules (absolute slot positions, integer-division reciprocal)
 // predicts every record word, background sample, residual and epoch.
+// +pilot_b_pm=N adds pilot B events, which make no record.
 module tb_abq_slot;
   import abq_pkg::*;
   import slot_tb_pkg::*;
@@ -143,6 +144,12 @@ module tb_abq_slot;
   int unsigned tie_cycles[$];
   int unsigned pilot_gap = 0;
   int unsigned gaps_done = 0;
+  int unsigned pilot_b_pm = 0;
+  int unsigned pilot_b_sent = 0;
+
+  function automatic logic is_pilot(input int unsigned input_id);
+    return input_id == PILOT_INPUT || input_id == PILOT_B_INPUT;
+  endfunction
 
   function automatic void fail(input string message);
     errors++;
@@ -697,10 +704,11 @@ module tb_abq_slot;
             foreach (tie_cycles[i]) if (cycle - tie_cycles[i] <= TIE_WINDOW) ties_due++;
             tie_cycles.delete();
           end
-          if (e.input_id != PILOT_INPUT && e0_known && !e0_emitted && e.time_stamp == e0) begin
+          if (!is_pilot(e.input_id) && e0_known && !e0_emitted && e.time_stamp == e0) begin
             tie_cycles.push_back(cycle);
           end
-          if (e.input_id != PILOT_INPUT) defer_event(e);
+          if (e.input_id == PILOT_B_INPUT) pilot_b_sent++;
+          if (!is_pilot(e.input_id)) defer_event(e);
         end
       end
       if (lazy_period == 0 || cycle % lazy_period == 0) begin
@@ -712,6 +720,14 @@ module tb_abq_slot;
     lanes.valid <= valid;
     lanes.lane <= lane;
     lanes.watermark <= watermark_out;
+  end
+
+  // Pilot B events in the next slice, drawn in a process of their own so
+  // that the rest of the stream draws the same numbers as without them
+  always @(negedge clk) begin
+    if (rst_n && !paused && pilot_b_pm != 0 && $urandom_range(999) < pilot_b_pm) begin
+      inject(bound + time_t'($urandom_range(TICK_U - 1)), PILOT_B_INPUT, GAP_W'('1));
+    end
   end
 
   // ---------------------------------------------------------------------
@@ -774,7 +790,7 @@ module tb_abq_slot;
                  item.sift
                  ));
           end
-          if (!item.frame_start || item.word0 != rec.word[0] || item.word1 != rec.word[1]) begin
+          if (!item.frame_start || item.word0 !== rec.word[0] || item.word1 !== rec.word[1]) begin
             fail($sformatf(
                  "frame start %h %h, expected %s %h %h",
                  rec.word[0],
@@ -813,7 +829,7 @@ module tb_abq_slot;
                      item.sift
                      ));
               end
-              if (item.frame_start || item.word0 != rec.word[lane]
+              if (item.frame_start || item.word0 !== rec.word[lane]
                   || item.mapped != rec.mapped_slot[lane]) begin
                 fail($sformatf(
                      "record %h m %0d on lane %0d, expected %s %h m %0d",
@@ -1789,6 +1805,7 @@ module tb_abq_slot;
     model_reset();
     run_ref = 1'b0;
     if (!$value$plusargs("test=%s", test_name)) test_name = "offsets";
+    if (!$value$plusargs("pilot_b_pm=%d", pilot_b_pm)) pilot_b_pm = 0;
     case (test_name)
       "offsets": test_offsets();
       "realign": test_realign();
@@ -1818,6 +1835,10 @@ module tb_abq_slot;
              run_falls_seen);
     $display("%0d records, %0d frame starts, %0d realignments, %0d merge holds in %0d cycles",
              records_seen, frame_starts_seen, realigns_seen, holds_seen, cycle);
+    if (pilot_b_pm != 0) begin
+      $display("%0d pilot B events on the lanes", pilot_b_sent);
+      if (pilot_b_sent == 0) fail("no pilot B event reached the lanes");
+    end
     $display("marks: %0d restart and %0d reconfig on frame starts, %0d lone reconfig",
              restarts_seen, reconfigs_seen, lone_seen);
     if (errors == 0) begin
