@@ -1,4 +1,4 @@
-// Delay-line latches of the nine inputs, driven from the model's tap and hit files
+// Delay-line latches of the ten inputs, driven from the model's tap and hit files
 module abq_tb_latch
   import abq_pkg::*;
 (
@@ -83,8 +83,11 @@ module abq_tb_latch
       taps_loaded[input_number] = 1;
     end
     $fclose(fd);
+    // A stimulus without pilot B may leave out its line, which then stays idle
     for (int i = 0; i < NUM_INPUTS; i++) begin
-      if (!taps_loaded[i]) abq_tb_pkg::fail($sformatf("%s: no taps for input %0d", path, i));
+      if (!taps_loaded[i] && i != PILOT_B_INPUT) begin
+        abq_tb_pkg::fail($sformatf("%s: no taps for input %0d", path, i));
+      end
     end
   endtask
 
@@ -166,6 +169,8 @@ module abq_tb_latch
       if (pending_cycle < now) begin
         abq_tb_pkg::fail($sformatf(
                          "hits.txt:%0d: hit for cycle %0d is late", hits_line, pending_cycle));
+      end else if (!taps_loaded[pending_input]) begin
+        abq_tb_pkg::fail($sformatf("hits.txt:%0d: input %0d has no taps", hits_line, pending_input));
       end else if (now - last_hit_cycle[pending_input] < 2) begin
         abq_tb_pkg::fail(
             $sformatf("hits.txt:%0d: input %0d hits twice within 2 cycles", hits_line, pending_input
