@@ -38,8 +38,8 @@ def expand_script(steps):
             expanded.append(["wr", "CAL_CTRL", {"SWAP": 1}])
             expanded.append(["rd_log", "COUNT_LO", "swap%d_after" % swaps])
             expanded.append(["wait", 16])
-            expanded.append(["rd", "CAL_STAT", "0x%08x" % (0x1FF0000 if step[1] else 0),
-                             "0x01FF0000"])
+            expanded.append(["rd", "CAL_STAT", "0x%08x" % (0x3FF0000 if step[1] else 0),
+                             "0x03FF0000"])
         else:
             expanded.append(step)
     return expanded

@@ -154,7 +154,7 @@ class CountMap:
             if event.name != "TB_CTRL" or not event.value & 1:
                 continue
             running = segment.value_before(event, "RUN") & 1
-            enabled = segment.value_before(event, "CH_EN") & 0x1FF
+            enabled = segment.value_before(event, "CH_EN") & 0x3FF
             if running or enabled:
                 continue
             value = ((segment.value_before(event, "PRELOAD_HI") & 0xFFFF) << 32 |

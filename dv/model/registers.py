@@ -79,7 +79,7 @@ COMMAND_BITS = {
 RESET_VALUES = {
     "RUN": 0,
     "IRQ_MASK": 0,
-    "CH_EN": 0x1FF,
+    "CH_EN": 0x3FF,
     "DEAD_TIME": 8,
     "PRELOAD_LO": 0,
     "PRELOAD_HI": 0,

@@ -31,7 +31,8 @@ MAX_PASSES = 8
 DETECTOR_DEAD_CYCLES = 8
 POLL_LIMIT = 400
 
-ALL_IDLE = (1 << NUM_INPUTS) - 1
+# CH_STAT has a bit for each of the block's ten inputs, pilot B included
+ALL_IDLE = 0x3FF
 LINEAR = linear_table()
 
 
@@ -69,7 +70,7 @@ class Expander:
         self.zones = zones
         self.plan = Plan()
         self.skew = [0] * NUM_INPUTS
-        self.enable = 0x1FF
+        self.enable = 0x3FF
         self.reads = 0
         self.writes = 0
         self.sequences = 0
@@ -105,7 +106,7 @@ class Expander:
     def plain(self, step):
         self.plan.transfer(step, kind="plain", text=" ".join(str(part) for part in step))
         if step[0] == "wr" and step[1] == "CH_EN":
-            self.enable = int(str(step[2]), 0) & 0x1FF
+            self.enable = int(str(step[2]), 0) & 0x3FF
 
     # Steps
     def expand(self):
@@ -327,9 +328,9 @@ def taken_events(hits, delays, script, counts, plan):
     for event in segment.writes:
         if event.name in ("TBL_DATA", "CAL_CTRL", "TB_CTRL"):
             raise CaseError("%s is not modelled in a skew case" % event.name)
-    changes = [(lo, hi + FRONT_END_SLACK, value & 0x1FF)
+    changes = [(lo, hi + FRONT_END_SLACK, value & 0x3FF)
                for lo, hi, value in segment.register("CH_EN")]
-    enable = Timeline("CH_EN", 0x1FF, changes)
+    enable = Timeline("CH_EN", 0x3FF, changes)
     dead = segment.timeline("DEAD_TIME", lambda w: max(w & 0xFF, 2))
     points = skew_points(plan)
     events = []
@@ -422,7 +423,9 @@ class IdleStatus:
         return position < 0 or cycle > self.ends[index][position]
 
     def word(self, cycle):
-        return sum(int(self.idle(i, cycle)) << i for i in range(NUM_INPUTS))
+        # An input that the stimulus leaves out never leaves IDLE
+        absent = ALL_IDLE & ~((1 << NUM_INPUTS) - 1)
+        return absent | sum(int(self.idle(i, cycle)) << i for i in range(NUM_INPUTS))
 
 
 def decide(plan, status, events):
