@@ -8,8 +8,9 @@
  * for example ABQ_SKEW(8) or ABQ_MARKER(31).
  */
 
-#define ABQ_NUM_INPUTS 9u
+#define ABQ_NUM_INPUTS 10u
 #define ABQ_PILOT_INPUT 8u
+#define ABQ_PILOT_B_INPUT 9u
 #define ABQ_TABLE_DEPTH 192u
 
 /* Identity, run and status */
@@ -88,7 +89,7 @@
 /* Inputs and time base */
 #define ABQ_CH_EN 0x018u
 #define ABQ_CH_EN_SHIFT 0u
-#define ABQ_CH_EN_MASK 0x000001FFu
+#define ABQ_CH_EN_MASK 0x000003FFu
 
 #define ABQ_DEAD_TIME 0x01Cu
 #define ABQ_DEAD_TIME_CYCLES_SHIFT 0u
@@ -118,7 +119,7 @@
 /* An input is idle when none of its events is left in the block; SKEW is written only then */
 #define ABQ_CH_STAT 0x038u
 #define ABQ_CH_STAT_IDLE_SHIFT 0u
-#define ABQ_CH_STAT_IDLE_MASK 0x000001FFu
+#define ABQ_CH_STAT_IDLE_MASK 0x000003FFu
 
 /* Per input i = 0..8 */
 #define ABQ_SKEW(i) (0x040u + 4u * (unsigned)(i))
@@ -137,6 +138,7 @@
 #define ABQ_CAL_CTRL_AUTO_SWAP_MASK 0x00000004u
 #define ABQ_CAL_CTRL_BG_EN_SHIFT 3u
 #define ABQ_CAL_CTRL_BG_EN_MASK 0x00000008u
+/* CH_MASK bit 8 selects both pilot inputs, 8 and 9 */
 #define ABQ_CAL_CTRL_CH_MASK_SHIFT 4u
 #define ABQ_CAL_CTRL_CH_MASK_MASK 0x00001FF0u
 #define ABQ_CAL_CTRL_HITS_LOG2_SHIFT 16u
@@ -150,7 +152,7 @@
 #define ABQ_CAL_STAT_TABLES_READY_SHIFT 2u
 #define ABQ_CAL_STAT_TABLES_READY_MASK 0x00000004u
 #define ABQ_CAL_STAT_ACTIVE_BANK_SHIFT 16u
-#define ABQ_CAL_STAT_ACTIVE_BANK_MASK 0x01FF0000u
+#define ABQ_CAL_STAT_ACTIVE_BANK_MASK 0x03FF0000u
 
 #define ABQ_SPAN_TAPS(i) (0x108u + 4u * (unsigned)(i))
 #define ABQ_SPAN_TAPS_SHIFT 0u
@@ -346,6 +348,8 @@
 #define ABQ_RESID_ADDR_INPUT_MASK 0x00000700u
 #define ABQ_RESID_DATA 0x6CCu
 #define ABQ_STATS_HIST_DROP 0x6D0u
+/* Pilot events that left the merge: p = 0 for input 8, p = 1 for input 9 */
+#define ABQ_STATS_PILOT(p) (0x6D4u + 4u * (unsigned)(p))
 
 /* DMA and host ring (base, size, writeback address and DMA_CTRL need RUN = 0 and an idle DMA) */
 #define ABQ_RING_BASE_LO 0x700u
