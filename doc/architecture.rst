@@ -2,10 +2,10 @@ Abaco-QKD architecture
 ======================
 
 The receiver is one synchronous block on a 384 MHz clock. Detections
-enter as thermometer snapshots from nine external delay lines, become
+enter as thermometer snapshots from ten external delay lines, become
 60-bit timestamps, are merged into two lanes in time order, mapped onto
 the transmitter's slot grid and written to host memory as 64-bit
-records. A servo recovers the slot grid from the pilot input, and frame
+records. A servo recovers the slot grid from one of two pilot inputs, and frame
 sync finds the frame offset from marker slots. doc/interface.rst gives
 the exact rules, and this page explains how the units meet them.
 
@@ -14,9 +14,9 @@ Data flow
 
 ::
 
-   lat_therm[9], lat_hit[9]
+   lat_therm[10], lat_hit[10]
         |
-   abq_tdc_fe x9 ---raw---> abq_tdc_cal ---timed x9---> abq_merge
+   abq_tdc_fe x10 --raw---> abq_tdc_cal ---timed x10--> abq_merge
    (capture, ones count)    (tables, lookup, dead time)    |
         ^                          ^                       | 2 lanes + watermark
         | count                    | background samples    v
@@ -37,16 +37,16 @@ Data flow
    * - Unit
      - Job
      - Rate
-   * - abq_tdc_fe (x9)
+   * - abq_tdc_fe (x10)
      - two-flop capture, ones count, coarse count, 2-cycle floor
      - one hit per 2 cycles per input
    * - abq_timebase
      - 48-bit coarse count with preload
      -
    * - abq_tdc_cal
-     - table banks, nine lookups, skew, dead-time mask and gap, the
+     - table banks, ten lookups, skew, dead-time mask and gap, the
        code-density run and background recalibration
-     - nine lookups per cycle
+     - ten lookups per cycle
    * - abq_merge
      - per-input FIFOs, two oldest eligible events per cycle, watermark,
        overflow counts
@@ -68,8 +68,9 @@ Data flow
        slips
      - 2 records per cycle in
    * - abq_stats
-     - counts, gate efficiency, residual histograms, snapshot
-     - 2 records per cycle in
+     - counts, gate efficiency, residual histograms, pilot counts,
+       snapshot
+     - 2 records and 2 lane events per cycle in
    * - abq_decoy
      - class lookup, per-class counts of whole frames, windows, held
        result
@@ -96,7 +97,7 @@ of breaking a priority encoder. The time-base count of the port cycle
 travels with the hit, so every front end has the same fixed latency.
 
 The calibration unit holds two 192-entry table banks per input, in
-abq_tdc_table. Nine lookups run in parallel, one read per event, and an
+abq_tdc_table. Ten lookups run in parallel, one read per event, and an
 event always reads the bank that is active in its read cycle. The bank
 it read is registered with the read and picks the entry in the next
 cycle, so a swap that lands between the two still gives the word of the
@@ -509,6 +510,11 @@ extra two-record cycles and checks that nothing is lost,
 ``stats_same_bin`` repeats bins across cycles and snapshots, and
 ``stats_overflow`` checks the loss count and that the bins and
 STATS_HIST_DROP add up to the count.
+
+The pilots make no record, so the unit also watches the merge's lanes
+and counts the events of inputs 8 and 9 there. The lanes are registered
+like the records, so the take splits both streams by the cycle in which
+they reach the unit, and the pilot counts join the same snapshot.
 
 Gate generator
 --------------

@@ -1,8 +1,8 @@
 Abaco-QKD interface specification
 ==================================
 
-Abaco-QKD time-stamps photon detections from eight SNSPD inputs and one
-pilot input, maps every detection onto the transmitter's slot grid and
+Abaco-QKD time-stamps photon detections from eight SNSPD inputs and two
+pilot inputs, maps every detection onto the transmitter's slot grid and
 writes one 64-bit record per detection into a ring in host memory. This
 document states everything that can be seen at the ports and in the
 registers, with enough detail to predict every record bit for bit. Where
@@ -51,11 +51,12 @@ Ports
      - synchronous reset, active low
    * - ``lat_therm[i]``
      - in
-     - 9 x 192
-     - thermometer snapshot of input i (i = 8 is the pilot), tap k in bit k
+     - 10 x 192
+     - thermometer snapshot of input i (i = 8 is pilot A, i = 9 pilot B),
+       tap k in bit k
    * - ``lat_hit[i]``
      - in
-     - 9
+     - 10
      - hit strobe of input i
    * - ``psel``, ``penable``, ``pwrite``
      - in
@@ -222,14 +223,15 @@ input, bank and address, and each TBL_DATA access reads or writes that
 entry, then steps the address. A write to the active bank is refused
 with PSLVERR, so a table is always loaded into the shadow bank and
 swapped in. A window access during the fill after reset waits until the
-fill is done, with PREADY low, and a read with INPUT above 8 or ADDR
+fill is done, with PREADY low, and a read with INPUT above 9 or ADDR
 above 191 is refused like a write.
 
 Calibration run
 ~~~~~~~~~~~~~~~
 
 CAL_CTRL.START runs a code-density calibration on the inputs selected by
-CH_MASK. Each selected input has a 192-bin histogram of 24 bits. The run
+CH_MASK. Bit i of CH_MASK selects input i, and bit 8 selects both pilot
+inputs, 8 and 9. Each selected input has a 192-bin histogram of 24 bits. The run
 first clears the histograms in a sweep of 192 cycles, then counts every
 hit the front end takes on each selected input at its table address,
 before the dead-time mask, until H = 2^HITS_LOG2 hits were counted on
@@ -275,7 +277,7 @@ normally, and background passes resume after it while BG_EN is set.
 Merge order and the watermark
 -----------------------------
 
-The nine streams of accepted events are merged into two lanes in global
+The ten streams of accepted events are merged into two lanes in global
 time order. Lane 0 carries the older of the two events of a cycle, and
 lane 1 is used only together with lane 0.
 
@@ -295,6 +297,11 @@ every input is disabled, restarts W from the new count.
 
 Each input has a FIFO in the merge. When an event arrives at a full FIFO
 it is dropped, counted in OVF_COUNT and the MERGE_OVERFLOW cause is set.
+
+Both pilots go through the merge like the data inputs, so the lanes
+carry two pilot events per pilot period of 256 slots, one of each input.
+That is about 19.5 M events/s beside the detections, against the 768 M
+events/s that the two lanes take.
 
 Changing a skew
 ~~~~~~~~~~~~~~~
@@ -889,7 +896,8 @@ offset in effect. The flags of a detection record are:
      - the event is not covered, or the epoch's servo state is neither
        OPEN_LOOP nor LOCKED
 
-Pilot events make no record. Every out-of-gate detection also goes to
+Pilot events of either input make no record, background sample or
+residual. Every out-of-gate detection also goes to
 the calibration as a background sample, and every covered in-gate
 detection gives the servo a residual, the phase minus the gate centre
 GATE_START + ((GATE_END - GATE_START) mod 4096) / 2, as a signed 12-bit
@@ -1269,8 +1277,8 @@ error state, and a write to its RESP bits is ignored.
      - 0
    * - 0x018
      - CH_EN
-     - [8:0] input enables, bit 8 the pilot
-     - 0x1FF
+     - [9:0] input enables, bit 8 pilot A, bit 9 pilot B
+     - 0x3FF
    * - 0x01C
      - DEAD_TIME
      - [7:0] cycles, values below 2 act as 2
@@ -1301,44 +1309,45 @@ error state, and a write to its RESP bits is ignored.
      -
    * - 0x038
      - CH_STAT
-     - RO, [8:0] IDLE, set while no event of input i is left in the front
+     - RO, [9:0] IDLE, set while no event of input i is left in the front
        end, the lookup or the merge FIFO
-     - 0x1FF
+     - 0x3FF
    * - 0x040 + 4i
-     - SKEW0..8
+     - SKEW0..9
      - [13:0] signed skew of input i, read sign-extended. A write while
        IDLE[i] is clear gets PSLVERR and changes nothing.
      - 0
    * - 0x080 + 4i
-     - OVF_COUNT0..8
+     - OVF_COUNT0..9
      - RO, merge overflow drops of input i, saturating
      - 0
    * - 0x0C0 + 4i
-     - DT_DROP0..8
+     - DT_DROP0..9
      - RO, dead-time drops of input i, saturating
      - 0
    * - 0x100
      - CAL_CTRL
      - [0] START (SC), [1] SWAP (SC), [2] AUTO_SWAP, [3] BG_EN,
-       [12:4] CH_MASK, [20:16] HITS_LOG2. Fields written together with
-       START are used by that run.
+       [12:4] CH_MASK (bit i selects input i, bit 8 both pilot inputs),
+       [20:16] HITS_LOG2. Fields written together with START are used by
+       that run.
      - CH_MASK 0x1FF, HITS_LOG2 20
    * - 0x104
      - CAL_STAT
-     - RO. [0] DONE, [1] BUSY, [2] TABLES_READY, [24:16] ACTIVE_BANK
+     - RO. [0] DONE, [1] BUSY, [2] TABLES_READY, [25:16] ACTIVE_BANK
      -
    * - 0x108 + 4i
-     - SPAN_TAPS0..8
+     - SPAN_TAPS0..9
      - RO, [7:0] taps per coarse period of input i
      -
    * - 0x130
      - TBL_ADDR
-     - [7:0] ADDR (0 to 191), [8] BANK, [15:12] INPUT (0 to 8)
+     - [7:0] ADDR (0 to 191), [8] BANK, [15:12] INPUT (0 to 9)
      - 0
    * - 0x134
      - TBL_DATA
      - [12:0] table entry at TBL_ADDR. A read or write steps ADDR
-       (191 wraps to 0). A write to the active bank, INPUT above 8 or
+       (191 wraps to 0). A write to the active bank, INPUT above 9 or
        ADDR above 191 gets PSLVERR and changes nothing.
      -
    * - 0x200
@@ -1558,6 +1567,11 @@ error state, and a write to its RESP bits is ignored.
      - STATS_HIST_DROP
      - RO, records of that interval missing from the residual histograms,
        saturating
+     - 0
+   * - 0x6D4 + 4p
+     - STATS_PILOT0..1
+     - RO, pilot events of input 8 (p = 0) and input 9 (p = 1) that left
+       the merge in that interval, saturating
      - 0
    * - 0x700
      - RING_BASE_LO
@@ -2076,7 +2090,9 @@ those among them with the in-gate flag, so the host gets the gate
 efficiency as a ratio. It also keeps a 256-bin histogram per data input
 of the in-slot phase (bin = phase bits 11:4), and counts slips and
 losses of servo lock. Every detection counts whatever its other flags,
-and frame starts and drop markers never count.
+and frame starts and drop markers never count. Pilot events make no
+record, so STATS_PILOT0 and STATS_PILOT1 count those of inputs 8 and 9
+as they leave the merge on either lane.
 
 All counts cover the interval between two snapshots. STATS_CTRL.SNAPSHOT
 is taken in the cycle after the APB write ends. Records of that cycle
@@ -2086,7 +2102,12 @@ empty. Updates still queued for the old bank drain into it, and the
 SNAPSHOT cause is set when they have (3 to 36 cycles after the take). A SNAPSHOT
 during a drain or during a RESID_DATA read is held until that ends and
 is taken in the first cycle in which neither runs, and several held
-commands merge into one. Counts saturate at 2^32 - 1. A slip counts in
+commands merge into one. Counts saturate at 2^32 - 1. A pilot event
+counts by the cycle in which it leaves the merge, and one that leaves in
+the take cycle or later belongs to the next interval. A record leaves
+the slot map at least twelve cycles after its event left the merge, so
+one snapshot splits the pilot counts and the record counts at slightly
+different places in the stream. A slip counts in
 the cycle in which frame sync decides it and raises SLIP, not at the
 realignment, and a loss of lock in the cycle of its LOCK_LOST cause.
 Like records, one in the take cycle or later belongs to the next
