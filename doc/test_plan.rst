@@ -64,6 +64,13 @@ Features and tests
    * - Slot map, frame numbering, offsets and realignment
      - ``slot_*``
      - ``top_offsets_*``, ``top_offset_realign``, ``top_fs_straddle``
+   * - Pilot B as input 9: its front end, tables and window, CH_MASK bit 8
+       selecting both pilots, merge, no record, sample or residual, and
+       STATS_PILOT0..1 with the snapshot
+     - ``tdc_cal_*``, ``tdc_accuracy`` (all ten inputs), ``merge_*``,
+       ``slot_pilot_b_random``, ``slot_pilot_b_stress``, ``stats_*``,
+       ``csr_pulses``, ``csr_table``, ``csr_stats``
+     - none yet, the stimulus has no pilot B
    * - Frame sync acquisition, both modes
      - ``fsync_acquire_*``, ``fsync_stress*``, ``fsync_dense_*``,
        ``fsync_surface_*``, ``fsync_figure*``, ``fsync_noise_*``,
