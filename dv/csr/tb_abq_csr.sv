@@ -18,7 +18,7 @@ module tb_abq_csr;
   localparam logic [31:0] PRESET_OVERFLOW = 32'hFFFF_FFFD;
   localparam logic [31:0] PRESET_DEAD_TIME = 32'hFFFF_FFFE;
   localparam logic [31:0] PRESET_FS_DROP = 32'hFFFF_FFFC;
-  localparam logic [31:0] CAUSE_ALL = 32'h7_FFFF;
+  localparam logic [31:0] CAUSE_ALL = 32'hF_FFFF;
 
   typedef enum int {
     KIND_RW,
@@ -32,7 +32,8 @@ module tb_abq_csr;
     KIND_DMA_ERR,
     KIND_TABLE,
     KIND_RESID,
-    KIND_DECOY_TABLE
+    KIND_DECOY_TABLE,
+    KIND_PILOT_STAT
   } reg_kind_e;
 
   typedef struct {
@@ -57,6 +58,7 @@ module tb_abq_csr;
     PULSE_SNAPSHOT,
     PULSE_RESID,
     PULSE_CONFIG_WRITE,
+    PULSE_SWITCH,
     PULSE_COUNT
   } pulse_e;
 
@@ -151,6 +153,13 @@ module tb_abq_csr;
     logic [NUM_INPUTS-1:0][31:0] dead_time_model;
     logic fs_drop_source;
     logic commit_fs_drop;
+
+    // The servo's load of SELECT and its refusals
+    logic load_source;
+    logic commit_load;
+    logic refused_source;
+    logic commit_refused;
+    logic switch_refused_model;
     logic [31:0] fs_drop_model;
 
     // Pulse monitors
@@ -205,6 +214,9 @@ module tb_abq_csr;
       gate.late_pulse = cause_source[16];
       decoy.done_pulse = cause_source[17];
       decoy.overrun_pulse = cause_source[18];
+      servo.switch_pulse = cause_source[19];
+      servo.pilot_active_load = load_source;
+      servo.switch_refused_pulse = refused_source;
       fsync.fs_hist_drop_pulse = fs_drop_source;
       tdc.dead_time_drop = dead_time_source;
     endfunction
@@ -248,6 +260,7 @@ module tb_abq_csr;
         @(posedge bench.clk);
         if (!bench.rst_n && apb.pready) fail("PREADY high while rst_n is low");
         if (bench.rst_n) begin
+          if (servo.switch_request) pulse_count[PULSE_SWITCH]++;
           if (tdc.preload_load) pulse_count[PULSE_LOAD]++;
           if (tdc.cal_start) begin
             pulse_count[PULSE_CAL_START]++;
@@ -264,6 +277,11 @@ module tb_abq_csr;
             arm_offset_seen = slot.offset;
           end
           if (dma.error_clear) pulse_count[PULSE_ERROR_CLEAR]++;
+          if (apb.psel && apb.penable && apb.pready && apb.pwrite && apb.paddr == 16'h33C
+              && apb.pstrb[0] && apb.pwdata[4]) begin
+            switch_refused_model = 1'b0;
+          end
+          if (servo.switch_refused_pulse) switch_refused_model = 1'b1;
           if (stats.snapshot) pulse_count[PULSE_SNAPSHOT]++;
           if (stats.resid_request) pulse_count[PULSE_RESID]++;
           if (slot.config_write) pulse_count[PULSE_CONFIG_WRITE]++;
@@ -400,7 +418,7 @@ module tb_abq_csr;
       add_reg("STATUS", 16'h00C, KIND_RO, '0, '0);
       add_reg("IRQ_CAUSE", 16'h010, KIND_W1C, 32'h0, CAUSE_ALL);
       add_reg("IRQ_MASK", 16'h014, KIND_RW, 32'h0, CAUSE_ALL);
-      add_reg("CH_EN", 16'h018, KIND_RW, 32'h1FF, 32'h1FF);
+      add_reg("CH_EN", 16'h018, KIND_RW, 32'h3FF, 32'h3FF);
       add_reg("DEAD_TIME", 16'h01C, KIND_RW, 32'd8, 32'hFF);
       add_reg("PRELOAD_LO", 16'h020, KIND_RW, 32'h0, 32'hFFFF_FFFF);
       add_reg("PRELOAD_HI", 16'h024, KIND_RW, 32'h0, 32'hFFFF);
@@ -408,8 +426,8 @@ module tb_abq_csr;
       add_reg("COUNT_LO", 16'h02C, KIND_RO, '0, '0);
       add_reg("COUNT_HI", 16'h030, KIND_RO, '0, '0);
       add_reg("CNT_CTRL", 16'h034, KIND_WO, 32'h0, 32'h0);
-      add_reg("CH_STAT", 16'h038, KIND_RO, 32'h1FF, '0);
-      for (int i = 0; i < 9; i++) begin
+      add_reg("CH_STAT", 16'h038, KIND_RO, 32'h3FF, '0);
+      for (int i = 0; i < NUM_INPUTS; i++) begin
         add_reg($sformatf("SKEW%0d", i), 16'h040 + 16'(4 * i), KIND_SKEW, 32'h0, 32'h3FFF);
         add_reg($sformatf("OVF_COUNT%0d", i), 16'h080 + 16'(4 * i), KIND_RO, '0, '0);
         add_reg($sformatf("DT_DROP%0d", i), 16'h0C0 + 16'(4 * i), KIND_RO, '0, '0);
@@ -442,6 +460,13 @@ module tb_abq_csr;
       add_reg("LOCK_LOSS", 16'h328, KIND_RO, '0, '0);
       add_reg("PHOTON_CFG", 16'h32C, KIND_RW, 32'h000A_0400, 32'h00FF_FFFF);
       add_reg("EPOCH_COUNT", 16'h330, KIND_RO, '0, '0);
+      add_reg("PILOT_SEL", 16'h334, KIND_RW, 32'h4, 32'h7);
+      add_reg("PILOT_SWITCH_CFG", 16'h338, KIND_RW, 32'h0801_0004, 32'h0FFF_FFFF);
+      add_reg("PILOT_STAT", 16'h33C, KIND_PILOT_STAT, '0, '0);
+      add_reg("SWITCH_COUNT", 16'h340, KIND_RO, '0, '0);
+      add_reg("STANDBY_MISS", 16'h344, KIND_RO, '0, '0);
+      add_reg("PILOT_OFFSET_A", 16'h348, KIND_RO, '0, '0);
+      add_reg("PILOT_OFFSET_B", 16'h34C, KIND_RO, '0, '0);
       add_reg("FRAME_CFG", 16'h400, KIND_RW, 32'h4004_00FF, 32'hFF07_FFFF);
       add_reg("GATE_CFG", 16'h404, KIND_RW, 32'h0, 32'h0FFF_0FFF);
       add_reg("AP_WINDOW", 16'h408, KIND_RW, 32'h0, 32'hFFFF);
@@ -486,6 +511,9 @@ module tb_abq_csr;
       add_reg("RESID_ADDR", 16'h6C8, KIND_RW, 32'h0, 32'h7FF);
       add_reg("RESID_DATA", 16'h6CC, KIND_RESID, 32'h0, 32'h0);
       add_reg("STATS_HIST_DROP", 16'h6D0, KIND_RO, '0, '0);
+      for (int p = 0; p < NUM_PILOTS; p++) begin
+        add_reg($sformatf("STATS_PILOT%0d", p), 16'h6D4 + 16'(4 * p), KIND_RO, '0, '0);
+      end
       add_reg("GATE_CTRL", 16'h800, KIND_RW, 32'h00FF_0040, 32'h00FF_FFF1);
       add_reg("GATE_STAT", 16'h804, KIND_RO, '0, '0);
       add_reg("GATE_HOLDOFF", 16'h808, KIND_RW, 32'h0, 32'hFFFF);
@@ -581,13 +609,13 @@ module tb_abq_csr;
           image[12:8] = dma.bursts_outstanding;
         end
         16'h02C: image = tdc.count[31:0];
-        16'h038: image = {23'd0, ~(tdc.input_busy | merge.pending)};
+        16'h038: image = {22'd0, ~(tdc.input_busy | merge.pending)};
         16'h030: image = count_high_model;
         16'h104: begin
           image[0] = tdc.cal_done;
           image[1] = tdc.cal_busy;
           image[2] = tdc.tables_ready;
-          image[24:16] = tdc.active_bank;
+          image[25:16] = tdc.active_bank;
         end
         16'h208: begin
           image[0]   = servo.acq_busy;
@@ -605,6 +633,11 @@ module tb_abq_csr;
         16'h324: image = servo.outlier_count;
         16'h328: image = servo.lock_loss_count;
         16'h330: image = servo.epoch_count;
+        16'h33C: image = {27'd0, switch_refused_model, 1'b0, servo.standby_state, servo.pilot_active};
+        16'h340: image = servo.switch_count;
+        16'h344: image = servo.standby_miss_count;
+        16'h348: image = servo.offset_a;
+        16'h34C: image = servo.offset_b;
         16'h40C: image = {16'd0, slot.offset_active};
         16'h410: image = slot.frame_number[31:0];
         16'h414: image = frame_high_model;
@@ -623,6 +656,8 @@ module tb_abq_csr;
         16'h6C0: image = stats.slips;
         16'h6C4: image = stats.lock_losses;
         16'h6D0: image = stats.hist_drops;
+        16'h6D4: image = stats.pilots[0];
+        16'h6D8: image = stats.pilots[1];
         16'h804: image = {30'd0, gate.waiting, gate.running};
         16'h918: image = {30'd0, sift.busy || decoy_busy(), sift.active};
         16'hA08: image = {29'd0, slot.decoy_enable, decoy.window_open, decoy.result_held};
@@ -645,7 +680,7 @@ module tb_abq_csr;
             if (addr == 16'h8A0 + 16'(4 * i)) image = gate.late[i];
             if (addr == 16'h8C0 + 16'(4 * i)) image = gate.skipped[i];
           end
-          for (int i = 0; i < 9; i++) begin
+          for (int i = 0; i < NUM_INPUTS; i++) begin
             if (addr == 16'h080 + 16'(4 * i)) image = overflow_model[i];
             if (addr == 16'h0C0 + 16'(4 * i)) image = dead_time_model[i];
             if (addr == 16'h108 + 16'(4 * i)) image = {24'd0, tdc.span_taps[i]};
@@ -675,7 +710,10 @@ module tb_abq_csr;
         16'h100: begin
           image[2] = tdc.cal_auto_swap;
           image[3] = tdc.cal_bg_enable;
-          image[12:4] = tdc.cal_mask;
+          image[12:4] = tdc.cal_mask[CH_MASK_W-1:0];
+          // Pilot B's select must follow bit 8; bit 13 reads 0, so a
+          // mismatch shows as a wrong image
+          image[13] = tdc.cal_mask[PILOT_B_INPUT] ^ tdc.cal_mask[PILOT_INPUT];
           image[20:16] = tdc.cal_hits_log2;
         end
         16'h130: image = {16'd0, tdc.table_input, 3'd0, tdc.table_bank, tdc.table_addr};
@@ -687,6 +725,8 @@ module tb_abq_csr;
         16'h308: image = servo.period;
         16'h30C: image = {servo.lock_win, 8'd0, servo.lock_n};
         16'h32C: image = {8'd0, servo.photon_shift, servo.photon_count};
+        16'h334: image = {29'd0, servo.auto_switch, servo.protect, servo.pilot_select};
+        16'h338: image = {4'd0, servo.avg_log2, servo.qualify_n, servo.switch_misses};
         16'h400: image = {fsync.fs_frames, 5'd0, slot.marker_len, slot.len_pilots_m1};
         16'h404: image = {4'd0, slot.gate_end, 4'd0, slot.gate_start};
         16'h408: image = {16'd0, slot.ap_window};
@@ -714,7 +754,7 @@ module tb_abq_csr;
         16'h910: image = {3'd0, slot.sift.accept.stop, 4'd0, slot.sift.accept.start};
         16'h914: image = slot.sift.seed;
         default: begin
-          for (int i = 0; i < 9; i++) begin
+          for (int i = 0; i < NUM_INPUTS; i++) begin
             if (addr == 16'h040 + 16'(4 * i)) image = {18'd0, tdc.skew[i]};
           end
           for (int j = 0; j < 4; j++) begin
@@ -756,6 +796,12 @@ module tb_abq_csr;
       servo.outlier_count = $urandom;
       servo.lock_loss_count = $urandom;
       servo.epoch_count = $urandom;
+      servo.pilot_active = 1'($urandom);
+      servo.standby_state = standby_state_e'($urandom_range(0, 2));
+      servo.switch_count = $urandom;
+      servo.standby_miss_count = $urandom;
+      servo.offset_a = $urandom;
+      servo.offset_b = $urandom;
       slot.frame_number = {16'($urandom), 32'($urandom)};
       slot.offset_active = 16'($urandom);
       slot.offset_pending = 1'($urandom);
@@ -779,6 +825,7 @@ module tb_abq_csr;
       stats.slips = $urandom;
       stats.lock_losses = $urandom;
       stats.hist_drops = $urandom;
+      for (int p = 0; p < NUM_PILOTS; p++) stats.pilots[p] = $urandom;
       gate.running = 1'($urandom);
       gate.waiting = 1'($urandom);
       for (int i = 0; i < NUM_DATA_INPUTS; i++) begin
@@ -857,17 +904,23 @@ module tb_abq_csr;
       overflow_source = overflow_source | commit_overflow;
       dead_time_source = dead_time_source | commit_dead_time;
       fs_drop_source = fs_drop_source | commit_fs_drop;
+      load_source = load_source | commit_load;
+      refused_source = refused_source | commit_refused;
       drive_sources();
       @(negedge bench.clk);
       cause_source = cause_source & ~commit_cause;
       overflow_source = overflow_source & ~commit_overflow;
       dead_time_source = dead_time_source & ~commit_dead_time;
       fs_drop_source = fs_drop_source & ~commit_fs_drop;
+      load_source = load_source & ~commit_load;
+      refused_source = refused_source & ~commit_refused;
       drive_sources();
       commit_cause = '0;
       commit_overflow = '0;
       commit_dead_time = '0;
       commit_fs_drop = 1'b0;
+      commit_load = 1'b0;
+      commit_refused = 1'b0;
       bus_idle();
     endtask
 
@@ -960,6 +1013,7 @@ module tb_abq_csr;
       idle(cycles);
       bench.rst_n = 1'b1;
       reset_mirror();
+      switch_refused_model = 1'b0;
       count_high_model = '0;
       frame_high_model = '0;
     endtask
@@ -998,7 +1052,7 @@ module tb_abq_csr;
             end
           end
           KIND_WO, KIND_W1C: read_expect(regs[i].addr, 32'h0, regs[i].name);
-          KIND_RO, KIND_DMA_ERR: begin
+          KIND_RO, KIND_DMA_ERR, KIND_PILOT_STAT: begin
             if (regs[i].addr == 16'h02C) continue;
             read_expect(regs[i].addr, status_image(regs[i].addr), regs[i].name);
           end
@@ -1010,7 +1064,8 @@ module tb_abq_csr;
       repeat (3) begin
         randomize_status();
         foreach (regs[i]) begin
-          if (regs[i].kind inside {KIND_RO, KIND_DMA_ERR} && regs[i].addr != 16'h02C) begin
+          if (regs[i].kind inside {KIND_RO, KIND_DMA_ERR, KIND_PILOT_STAT}
+              && regs[i].addr != 16'h02C) begin
             read_expect(regs[i].addr, status_image(regs[i].addr), regs[i].name);
           end
         end
@@ -1166,7 +1221,7 @@ module tb_abq_csr;
         write_expect(16'h010, 32'(1) << bit_index, 4'hF, 1'b0);
         read_expect(16'h010, 32'h0, "cause cleared afterwards");
       end
-      commit_overflow = 9'h100;
+      commit_overflow = 10'h200;
       write_expect(16'h010, 32'h10, 4'hF, 1'b0);
       read_expect(16'h010, 32'h10, "overflow set in the cycle of its clear");
 
@@ -1226,7 +1281,7 @@ module tb_abq_csr;
       check_counters("after a clear against an increment");
 
       // The cycle after the clear counts again
-      pulse_causes('0, 9'h0AA, 9'h155);
+      pulse_causes('0, 10'h2AA, 10'h155);
       check_counters("after one increment");
 
       // CLEAR needs its bit and its strobe
@@ -1282,9 +1337,14 @@ module tb_abq_csr;
       expect_equal("CH_MASK seen with START", 32'(start_mask_seen), 32'h0A5);
       expect_equal("HITS_LOG2 seen with START", 32'(start_hits_seen), 32'h0B);
       read_expect(16'h100, cal_word, "CAL_CTRL after START");
+      cal_word = 32'h000B_1A50;
+      write_expect(16'h100, cal_word | 32'h1, 4'hF, 1'b0);
+      expect_pulses("START with both pilots", PULSE_CAL_START, 2);
+      expect_equal("CH_MASK bit 8 seen with START", 32'(start_mask_seen), 32'h3A5);
+      read_expect(16'h100, cal_word, "CAL_CTRL after START with both pilots");
       write_expect(16'h100, cal_word | 32'h2, 4'hF, 1'b0);
       expect_pulses("SWAP", PULSE_CAL_SWAP, 1);
-      expect_pulses("START after SWAP", PULSE_CAL_START, 1);
+      expect_pulses("START after SWAP", PULSE_CAL_START, 2);
       write_expect(16'h100, cal_word | 32'h3, 4'hE, 1'b0);
       expect_pulses("SWAP without strobe", PULSE_CAL_SWAP, 1);
       read_expect(16'h100, cal_word, "CAL_CTRL after a write without byte 0");
@@ -1376,9 +1436,9 @@ module tb_abq_csr;
       expect_equal("read of the active bank", rdata, 32'(table_model[3][0][10]));
       mirror[16'h130] = {16'd0, 4'd3, 3'd0, 1'b0, 8'd11};
       read_expect(16'h130, mirror[16'h130], "TBL_ADDR after the read");
-      write_stored(find_reg(16'h130), {16'd0, 4'd9, 3'd0, 1'b1, 8'd5}, 4'hF);
+      write_stored(find_reg(16'h130), {16'd0, 4'd10, 3'd0, 1'b1, 8'd5}, 4'hF);
       table_access(1'b0, 32'h0, rdata, slverr, waits);
-      expect_equal("INPUT 9 PSLVERR", 32'(slverr), 1);
+      expect_equal("INPUT 10 PSLVERR", 32'(slverr), 1);
       write_stored(find_reg(16'h130), {16'd0, 4'd2, 3'd0, 1'b1, 8'd192}, 4'hF);
       table_access(1'b1, 32'h0, rdata, slverr, waits);
       expect_equal("ADDR 192 PSLVERR", 32'(slverr), 1);
@@ -1387,20 +1447,21 @@ module tb_abq_csr;
       // Random accesses with the full range of answer delays
       max_waits = 0;
       repeat (120) begin
-        input_id = 4'($urandom_range(0, 10));
+        input_id = 4'($urandom_range(0, 11));
         bank = 1'($urandom);
         addr = 8'($urandom_range(0, 195));
         write_stored(find_reg(16'h130), {16'd0, input_id, 3'd0, bank, addr}, 4'hF);
-        if ($urandom_range(0, 5) == 0) tdc.active_bank = 9'($urandom);
+        if ($urandom_range(0, 5) == 0) tdc.active_bank = NUM_INPUTS'($urandom);
         value = 13'($urandom);
         if ($urandom_range(0, 1) == 1) begin
-          refuse = input_id > 8 || addr > 191 || (tdc.active_bank[input_id] == bank);
+          refuse = input_id >= INPUT_W'(NUM_INPUTS) || addr > 191
+              || (tdc.active_bank[input_id] == bank);
           table_access(1'b1, {19'd0, value}, rdata, slverr, waits);
           expect_equal("random table write PSLVERR", 32'(slverr), 32'(refuse));
           if (!refuse)
             expect_equal("random table write", 32'(table_model[input_id][bank][addr]), 32'(value));
         end else begin
-          refuse = input_id > 8 || addr > 191;
+          refuse = input_id >= INPUT_W'(NUM_INPUTS) || addr > 191;
           table_access(1'b0, 32'h0, rdata, slverr, waits);
           expect_equal("random table read PSLVERR", 32'(slverr), 32'(refuse));
           if (!refuse)
@@ -1561,7 +1622,7 @@ module tb_abq_csr;
       bus_idle();
       mirror[16'h01C] = 32'h44;
       read_expect(16'h01C, 32'h44, "DEAD_TIME written after the reset");
-      read_expect(16'h018, 32'h1FF, "CH_EN at reset value");
+      read_expect(16'h018, 32'h3FF, "CH_EN at reset value");
 
       // Reset in the access cycle that PREADY would have ended
       write_stored(find_reg(16'h020), 32'h1111_1111, 4'hF);
@@ -1681,7 +1742,11 @@ module tb_abq_csr;
         end
         read_expect(16'h6C0, stats.slips, "STATS_SLIPS");
         read_expect(16'h6C4, stats.lock_losses, "STATS_LOCK_LOSS");
+        for (int p = 0; p < NUM_PILOTS; p++) begin
+          read_expect(16'h6D4 + 16'(4 * p), stats.pilots[p], $sformatf("STATS_PILOT%0d", p));
+        end
       end
+      write_expect(16'h6D8, 32'h1, 4'hF, 1'b1);
       write_expect(16'h640, 32'h1, 4'hF, 1'b1);
       write_expect(16'h6C4, 32'h1, 4'hF, 1'b1);
       write_expect(16'h6CC, 32'h1, 4'hF, 1'b1);
@@ -1744,7 +1809,7 @@ module tb_abq_csr;
       logic [31:0] skew_before;
       $display("test skew_guard");
       apply_reset(2);
-      read_expect(16'h038, 32'h1FF, "CH_STAT after reset");
+      read_expect(16'h038, 32'h3FF, "CH_STAT after reset");
       repeat (12) begin
         input_id = $urandom_range(0, NUM_INPUTS - 1);
         skew_before = stored_image(find_reg(16'h040 + 16'(4 * input_id)));
@@ -1760,7 +1825,7 @@ module tb_abq_csr;
         tdc.input_busy = '0;
         merge.pending  = '0;
         idle(2);
-        read_expect(16'h038, 32'h1FF, "CH_STAT with every input idle");
+        read_expect(16'h038, 32'h3FF, "CH_STAT with every input idle");
         write_stored(find_reg(16'h040 + 16'(4 * input_id)), $urandom, 4'($urandom));
       end
     endtask
@@ -1798,7 +1863,7 @@ module tb_abq_csr;
         if (access == 0) begin
           apb_transfer(1'b0, 16'h038, '0, 4'h0, rdata, slverr, waits);
           expect_equal($sformatf("CH_STAT, %s", what), rdata,
-                       32'h1FF & ~(32'(want_busy) << input_id));
+                       32'h3FF & ~(32'(want_busy) << input_id));
         end else begin
           apb_transfer(1'b1, addr, value, 4'hF, rdata, slverr, waits);
           expect_equal($sformatf("SKEW PSLVERR, %s", what), 32'(slverr), 32'(want_busy));
@@ -1923,7 +1988,7 @@ module tb_abq_csr;
       input_id = mirror[16'h130][15:12];
       bank = mirror[16'h130][8];
       addr = mirror[16'h130][7:0];
-      refuse = input_id > 8 || addr > 191;
+      refuse = input_id >= INPUT_W'(NUM_INPUTS) || addr > 191;
       table_access(1'b0, 32'h0, rdata, slverr, waits);
       expect_equal("TBL_DATA read PSLVERR", 32'(slverr), 32'(refuse));
       if (!refuse) begin
@@ -2005,6 +2070,193 @@ module tb_abq_csr;
       end
       expect_equal("config write pulses", 32'(pulse_count[PULSE_CONFIG_WRITE]),
                    32'(config_writes_expected));
+    endtask
+
+    // A PILOT_SEL or PILOT_SWITCH_CFG write with its setup in cycle s shows
+    // at the servo from cycle s + 3, and SWITCH pulses in cycle s + 3 only
+    task pilot_write_timing(logic [APB_ADDR_W-1:0] addr, logic [31:0] wdata, logic [3:0] strobe);
+      string name;
+      logic [31:0] old_value;
+      logic [31:0] new_value;
+      logic want_switch;
+      int index;
+      index = find_reg(addr);
+      name = regs[index].name;
+      old_value = mirror[addr];
+      new_value = ((old_value & ~strobe_mask(strobe)) | (wdata & strobe_mask(strobe))) &
+          regs[index].mask;
+      want_switch = addr == 16'h334 && strobe[0] && wdata[3];
+      apb.psel = 1'b1;
+      apb.penable = 1'b0;
+      apb.pwrite = 1'b1;
+      apb.paddr = addr;
+      apb.pwdata = wdata;
+      apb.pstrb = strobe;
+      expect_equal({name, " at the servo in the setup cycle"}, interface_image(addr), old_value);
+      @(negedge bench.clk);
+      apb.penable = 1'b1;
+      expect_equal({name, " PREADY in the access cycle"}, 32'(apb.pready), 1);
+      expect_equal({name, " PSLVERR"}, 32'(apb.pslverr), 0);
+      expect_equal({name, " at the servo in cycle s + 1"}, interface_image(addr), old_value);
+      expect_equal({name, " switch request in cycle s + 1"}, 32'(servo.switch_request), 0);
+      @(negedge bench.clk);
+      bus_idle();
+      expect_equal({name, " at the servo in cycle s + 2"}, interface_image(addr), old_value);
+      expect_equal({name, " switch request in cycle s + 2"}, 32'(servo.switch_request), 0);
+      @(negedge bench.clk);
+      expect_equal({name, " at the servo in cycle s + 3"}, interface_image(addr), new_value);
+      expect_equal({name, " switch request in cycle s + 3"}, 32'(servo.switch_request),
+                   32'(want_switch));
+      @(negedge bench.clk);
+      expect_equal({name, " switch request in cycle s + 4"}, 32'(servo.switch_request), 0);
+      mirror[addr] = new_value;
+      read_expect(addr, new_value, name);
+    endtask
+
+    // One-cycle pulses of the servo's side, from a falling edge
+    task pulse_load(logic active);
+      servo.pilot_active = active;
+      load_source = 1'b1;
+      drive_sources();
+      @(negedge bench.clk);
+      load_source = 1'b0;
+      drive_sources();
+      mirror[16'h334][0] = active;
+    endtask
+
+    task pulse_refused();
+      refused_source = 1'b1;
+      drive_sources();
+      @(negedge bench.clk);
+      refused_source = 1'b0;
+      drive_sources();
+    endtask
+
+    // PILOT_SEL, PILOT_SWITCH_CFG, PILOT_STAT and the second pilot's status
+    task test_pilot();
+      int switches;
+      $display("test pilot");
+      apply_reset(2);
+      clear_pulse_counts();
+      servo.pilot_active = 1'b0;
+      expect_equal("PILOT_SEL at the servo after reset", interface_image(16'h334), 32'h4);
+      expect_equal("PILOT_SWITCH_CFG at the servo after reset", interface_image(16'h338),
+                   32'h0801_0004);
+
+      // Timing, and SWITCH only with its bit and its strobe
+      pilot_write_timing(16'h334, 32'h0000_000B, 4'h1);
+      pilot_write_timing(16'h334, 32'h0000_0008, 4'hE);
+      pilot_write_timing(16'h334, 32'hFFFF_FFF6, 4'h1);
+      pilot_write_timing(16'h334, 32'h0000_000C, 4'h0);
+      pilot_write_timing(16'h338, $urandom, 4'hF);
+      pilot_write_timing(16'h338, $urandom, 4'($urandom));
+      pilot_write_timing(16'h338, 32'hFFFF_FFFF, 4'hF);
+      pilot_write_timing(16'h338, 32'h0, 4'hF);
+      expect_pulses("SWITCH", PULSE_SWITCH, 1);
+      read_expect(16'h334, 32'h6, "PILOT_SEL reads SWITCH as 0");
+
+      // Back-to-back requests each pulse once
+      write_expect(16'h334, 32'h0000_000E, 4'h1, 1'b0);
+      write_expect(16'h334, 32'h0000_000E, 4'h1, 1'b0);
+      expect_pulses("SWITCH twice", PULSE_SWITCH, 3);
+      switches = pulse_count[PULSE_SWITCH];
+
+      // The servo loads SELECT, and the other fields stay
+      pulse_load(1'b1);
+      read_expect(16'h334, mirror[16'h334], "PILOT_SEL after a load of B");
+      expect_equal("SELECT at the servo after a load of B", 32'(servo.pilot_select), 1);
+      pulse_load(1'b1);
+      pulse_load(1'b0);
+      read_expect(16'h334, mirror[16'h334], "PILOT_SEL after a load of A");
+      idle(1);
+      expect_equal("SELECT at the servo after a load of A", 32'(servo.pilot_select), 0);
+
+      // A load in the cycle a write is taken: SELECT from the servo, the
+      // other fields as written
+      servo.pilot_active = 1'b1;
+      commit_load = 1'b1;
+      write_expect(16'h334, 32'h0000_0002, 4'hF, 1'b0);
+      mirror[16'h334] = 32'h3;
+      read_expect(16'h334, 32'h3, "PILOT_SEL after a load of B against a write of A");
+      servo.pilot_active = 1'b0;
+      commit_load = 1'b1;
+      write_expect(16'h334, 32'h0000_0005, 4'h1, 1'b0);
+      mirror[16'h334] = 32'h4;
+      read_expect(16'h334, 32'h4, "PILOT_SEL after a load of A against a write of B");
+      servo.pilot_active = 1'b1;
+      commit_load = 1'b1;
+      write_expect(16'h334, 32'h0000_0008, 4'h1, 1'b0);
+      mirror[16'h334] = 32'h1;
+      read_expect(16'h334, 32'h1, "PILOT_SEL after a load against a SWITCH write");
+      expect_pulses("SWITCH written in the cycle of a load", PULSE_SWITCH, switches + 1);
+
+      // A write without strobes in the cycle of a load
+      servo.pilot_active = 1'b0;
+      commit_load = 1'b1;
+      write_expect(16'h334, 32'h0000_000F, 4'h0, 1'b0);
+      mirror[16'h334][0] = 1'b0;
+      read_expect(16'h334, mirror[16'h334], "PILOT_SEL after a load against a write without strobes");
+
+      // SWITCH_REFUSED: set by the servo, cleared only by a 1 with its strobe
+      randomize_status();
+      read_expect(16'h33C, status_image(16'h33C), "PILOT_STAT before a refusal");
+      pulse_refused();
+      read_expect(16'h33C, status_image(16'h33C), "PILOT_STAT after a refusal");
+      expect_equal("SWITCH_REFUSED model", 32'(switch_refused_model), 1);
+      write_expect(16'h33C, 32'hFFFF_FFEF, 4'hF, 1'b0);
+      read_expect(16'h33C, status_image(16'h33C), "PILOT_STAT after writing 0 to REFUSED");
+      write_expect(16'h33C, 32'h0000_0010, 4'hE, 1'b0);
+      read_expect(16'h33C, status_image(16'h33C), "PILOT_STAT after a clear without strobe");
+      expect_equal("SWITCH_REFUSED still set", 32'(switch_refused_model), 1);
+      write_expect(16'h33C, 32'hFFFF_FFFF, 4'h1, 1'b0);
+      read_expect(16'h33C, status_image(16'h33C), "PILOT_STAT after a clear");
+      expect_equal("SWITCH_REFUSED cleared", 32'(switch_refused_model), 0);
+
+      // A refusal in the cycle of its clear leaves it set
+      pulse_refused();
+      commit_refused = 1'b1;
+      write_expect(16'h33C, 32'h0000_0010, 4'h1, 1'b0);
+      read_expect(16'h33C, status_image(16'h33C), "PILOT_STAT after a set against a clear");
+      expect_equal("SWITCH_REFUSED set against a clear", 32'(switch_refused_model), 1);
+      commit_refused = 1'b1;
+      write_expect(16'h33C, 32'h0000_0000, 4'h1, 1'b0);
+      write_expect(16'h33C, 32'h0000_0010, 4'h1, 1'b0);
+      read_expect(16'h33C, status_image(16'h33C), "PILOT_STAT cleared afterwards");
+      expect_equal("SWITCH_REFUSED cleared afterwards", 32'(switch_refused_model), 0);
+
+      // Status and counts follow the servo, and refuse writes
+      repeat (4) begin
+        randomize_status();
+        for (int addr = 'h33C; addr <= 'h34C; addr += 4) begin
+          read_expect(APB_ADDR_W'(addr), status_image(APB_ADDR_W'(addr)), "second pilot status");
+        end
+      end
+      for (int addr = 'h340; addr <= 'h34C; addr += 4) begin
+        write_expect(APB_ADDR_W'(addr), $urandom, 4'hF, 1'b1);
+      end
+
+      // The switch cause
+      write_expect(16'h014, 32'(1) << IRQ_PILOT_SWITCH, 4'hF, 1'b0);
+      pulse_causes(IRQ_W'(1) << IRQ_PILOT_SWITCH, '0, '0);
+      idle(1);
+      expect_equal("irq after a switch", 32'(bench.irq), 1);
+      read_expect(16'h010, 32'h0008_0000, "IRQ_CAUSE after a switch");
+      write_expect(16'h010, 32'h0008_0000, 4'h4, 1'b0);
+      read_expect(16'h010, 32'h0, "IRQ_CAUSE after clearing PILOT_SWITCH");
+
+      // Reset returns the settings, the servo's copies and the flag
+      write_stored(find_reg(16'h334), 32'h3, 4'hF);
+      write_stored(find_reg(16'h338), 32'h0123_4567, 4'hF);
+      pulse_refused();
+      apply_reset(2);
+      read_expect(16'h334, 32'h4, "PILOT_SEL after reset");
+      read_expect(16'h338, 32'h0801_0004, "PILOT_SWITCH_CFG after reset");
+      read_expect(16'h33C, status_image(16'h33C), "PILOT_STAT after reset");
+      expect_equal("SWITCH_REFUSED after reset", 32'(switch_refused_model), 0);
+      expect_equal("PILOT_SEL at the servo after reset", interface_image(16'h334), 32'h4);
+      expect_equal("PILOT_SWITCH_CFG at the servo after reset", interface_image(16'h338),
+                   32'h0801_0004);
+      expect_pulses("SWITCH after reset", PULSE_SWITCH, switches + 1);
     endtask
 
     // Config write pulses: one per taken write with a strobe to FRAME_CFG,
@@ -2324,6 +2576,11 @@ module tb_abq_csr;
       commit_dead_time = '0;
       fs_drop_source = 1'b0;
       commit_fs_drop = 1'b0;
+      load_source = 1'b0;
+      commit_load = 1'b0;
+      refused_source = 1'b0;
+      commit_refused = 1'b0;
+      switch_refused_model = 1'b0;
       tdc.input_busy = '0;
       slot.run_state = 1'b0;
       decoy.run_inside = 1'b0;
@@ -2395,6 +2652,7 @@ module tb_abq_csr;
       if (selected("gate")) test_gate();
       if (selected("sift")) test_sift();
       if (selected("config_write")) test_config_write();
+      if (selected("pilot")) test_pilot();
       if (selected("random")) test_random();
 
       idle(4);
