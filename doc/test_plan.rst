@@ -70,7 +70,56 @@ Features and tests
      - ``tdc_cal_*``, ``tdc_accuracy`` (all ten inputs), ``merge_*``,
        ``slot_pilot_b_random``, ``slot_pilot_b_stress``, ``stats_*``,
        ``csr_pulses``, ``csr_table``, ``csr_stats``
-     - none yet, the stimulus has no pilot B
+     - ``top_p2_*`` (pilot B's pulses through the front end and the
+       merge in every case), ``top_p2_throughput_short``
+   * - Second pilot: automatic switch when pilot A fails for good, at
+       offsets 0, random and within 1 ns of +T_p/2 and -T_p/2, at the
+       tracking conditions. No slip, LOCK_LOSS 0, the tracking figures
+       over the 1 ms around the switch and for the whole run, records
+       equal to the model, the pilot bit of every frame start and
+       SWITCH_COUNT, PILOT_STAT, PILOT_SEL and the PILOT_SWITCH cause
+     - ``servo_*`` (second pilot)
+     - ``top_p2_switch_auto_0``, ``top_p2_switch_auto_random``,
+       ``top_p2_switch_auto_wrap_plus``, ``top_p2_switch_auto_wrap_minus``
+   * - Second pilot: refusals while the standby is ABSENT and SEEDING
+       (SWITCH_REFUSED set, nothing changes), and a manual switch back
+       to pilot A once it qualifies, equally hitless
+     - ``servo_*`` (second pilot)
+     - ``top_p2_switch_back``
+   * - Second pilot: a read-modify-write of PILOT_SEL after an automatic
+       switch, and a RESTART with pilot A dead that starts on pilot B
+     -
+     - ``top_p2_restart_on_b``
+   * - Second pilot: a switch with the photon-aided correction settled
+       about 60 u off (light 40 ps from the gate centre)
+     -
+     - ``top_p2_photon_switch``
+   * - Second pilot: rebases at D = +40 ns by COAST and D = -40 ns by a
+       lock loss, with the data inputs at the throughput load around them.
+       Slot numbers never decrease and records equal to the model, on
+       pilot B's grid after the rebase
+     - ``servo_*`` (second pilot)
+     - ``top_p2_rebase_coast``, ``top_p2_rebase_lock_loss``
+   * - Second pilot: both pilots lost, then pilot B alone recovers from
+       COAST; acquisition from cold on pilot B with pilot A absent; an
+       offset drifting by 1 ns across +T_p/2 against its truth;
+       qualification and STANDBY_MISS at 1 % and 5 % missing pulses
+     - ``servo_*`` (second pilot)
+     - ``top_p2_both_lost``, ``top_p2_cold_b``, ``top_p2_drift``,
+       ``top_p2_qualify_1pct``, ``top_p2_qualify_5pct``
+   * - Second pilot: a switch at the throughput load, reset in mid-switch
+       with an access in the first cycle after it, and the registers from
+       a random initial state
+     -
+     - ``top_p2_switch_throughput``, ``top_p2_reset_mid``,
+       ``top_p2_random_init``
+   * - Second pilot outside CI: the driver sequence with PROTECT and two
+       switches over 10 ms of tracking, 10 ms at SWITCH_MISSES 4 with
+       both pilots at 1 % missing (the switch count is reported), and the
+       throughput figure with both pilots
+     -
+     - ``top_p2_driver_sequence_full``, ``top_p2_switch_misses_10ms``,
+       ``top_p2_throughput`` (``make driver-sequence``)
    * - Frame sync acquisition, both modes
      - ``fsync_acquire_*``, ``fsync_stress*``, ``fsync_dense_*``,
        ``fsync_surface_*``, ``fsync_figure*``, ``fsync_noise_*``,
@@ -683,7 +732,13 @@ records from the first COAST frame start to the next LOCKED one must
 carry the unlocked flag and are left out of the tracking figures.
 Frame sync's verdicts do not show in the records, so
 the closed-loop run with QUALIFY set keeps frame sync off and expects
-no accepted frame. A closed-loop run accepted by frame sync is not run.
+no accepted frame. A closed-loop run accepted by frame sync is not run, so the second
+pilot's tests hold the switches to "no slip" through the records' grid
+positions, where a slip shows as a whole slot, and not through frame
+sync. After a rebase or a recovery from COAST the records are held to
+the grid of the pilot named by the frame start that ends the lost span,
+with a new whole number of periods. A request refused while the loop is
+in neither LOCKED nor HOLDOVER is not run at the top.
 A LEN commit in mid-window (part of DC2) is not run either, because the
 record model keeps LEN fixed while RUN = 1 and frame sync's model holds
 one FRAME_CFG per case. ``top_decoy_fsync_commit`` commits FRAME_CFG
@@ -812,6 +867,23 @@ as hit when any test of the set hits it.
    * - ``table_cg`` (abq_decoy)
      - a table read and write, lookups on one lane and on both
      - ``decoy_table``
+
+   * - ``switch_cg`` (abq_servo)
+     - a switch by each cause (automatic, manual), to each pilot, and
+       with the new active pilot's offset near 0, in the middle, and within
+       1 ns of +T_p/2 and of -T_p/2
+     - ``top_p2_switch_*``, ``top_p2_rebase_*``, ``servo_*``
+   * - ``standby_cg`` (abq_servo)
+     - the standby in ABSENT, SEEDING and QUALIFIED, seeded, qualified,
+       and lost back to ABSENT from SEEDING and from QUALIFIED
+     - ``top_p2_qualify_*``, ``top_p2_switch_back``, ``servo_*``
+   * - ``refusal_cg`` (abq_servo)
+     - a refused request with the loop locked and the standby ABSENT or
+       SEEDING, and one with the loop in another state
+     - ``top_p2_switch_back``, ``servo_*``
+   * - ``recovery_cg`` (abq_servo)
+     - a recovery from COAST that makes pilot A or pilot B active
+     - ``top_p2_both_lost``, ``top_p2_rebase_coast``, ``servo_*``
 
 Frame starts always leave as a pair, first word on lane 0 and second
 word on lane 1, so the other two lane and kind pairs have no bin.

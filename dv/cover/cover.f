@@ -6,3 +6,4 @@ abq_fsync_cover.sv
 abq_gate_cover.sv
 abq_sift_cover.sv
 abq_decoy_cover.sv
+abq_pilot_switch_cover.sv
