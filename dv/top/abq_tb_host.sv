@@ -113,7 +113,8 @@ module abq_tb_host
         abq_tb_pkg::fail($sformatf("frame-start second word without its first: %016h", word));
         return;
       end
-      if (word[57] || word[55:48] != 0) begin
+      // Bit 57 names the active pilot
+      if (word[55:48] != 0) begin
         abq_tb_pkg::fail($sformatf("reserved bits set in a frame start: %016h", word));
       end
       number = word[FRAME_W-1:0];
