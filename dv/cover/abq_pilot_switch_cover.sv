@@ -35,8 +35,8 @@ module abq_pilot_switch_cover
 
   covergroup switch_cg with function sample (logic manual, logic to_b, offset_zone_e where);
     cp_cause: coverpoint manual {
-      bins automatic = {1'b0};
-      bins manual = {1'b1};
+      bins by_hardware = {1'b0};
+      bins by_request = {1'b1};
     }
     cp_direction: coverpoint to_b {
       bins to_a = {1'b0};
