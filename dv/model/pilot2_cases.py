@@ -111,7 +111,8 @@ def automatic(seed, offset_ns):
         ["rd", "PILOT_STAT", "0x1", "0x1"],
         ["rd", "PILOT_SEL", "0x7", "0x7"],
         ["rd", "SWITCH_COUNT", "0x1"],
-        ["rd", "LOCK_STAT", "0x9", "0xF"],
+        ["comment", "PILOT_LOCK only, since a missing pilot B may put the loop in HOLDOVER"],
+        ["rd", "LOCK_STAT", "0x1", "0x1"],
         ["rd", "IRQ_CAUSE", "0x80000", "0x80000"],
     ] + closing(end)
     return case
