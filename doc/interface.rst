@@ -231,7 +231,8 @@ Calibration run
 
 CAL_CTRL.START runs a code-density calibration on the inputs selected by
 CH_MASK. Bit i of CH_MASK selects input i, and bit 8 selects both pilot
-inputs, 8 and 9. Each selected input has a 192-bin histogram of 24 bits. The run
+inputs, 8 and 9, but input 9 only while its CH_EN bit is set when the
+run starts. Each selected input has a 192-bin histogram of 24 bits. The run
 first clears the histograms in a sweep of 192 cycles, then counts every
 hit the front end takes on each selected input at its table address,
 before the dead-time mask, until H = 2^HITS_LOG2 hits were counted on
@@ -639,13 +640,17 @@ frame numbers go on without a step beyond the tracking figures.
 
 Pilot B has its own front end, calibration tables, skew, dead-time mask
 and counts, and goes through the merge like pilot A. Neither pilot makes
-a record. CAL_CTRL.CH_MASK bit 8 selects both pilot inputs, so a mask of
-0x1FF calibrates and swaps all ten inputs.
+a record. Input 9 is disabled after reset (CH_EN bit 9 is 0), so a
+block whose second pilot port is not connected works exactly as it did
+with one pilot, and a calibration run never waits for hits that cannot
+come. Firmware that uses pilot B sets CH_EN bit 9 before it calibrates.
+CAL_CTRL.CH_MASK bit 8 then selects both pilot inputs, so the driver
+sequence's mask of 0x1FF calibrates and swaps all ten inputs.
 
 With PILOT_SEL at its reset value (SELECT = A, PROTECT = 0) input 9 is
 ignored by the acquisition and the servo, and the block behaves as it
-did with one pilot. Input 9's events still reach the merge, the
-calibration and STATS_PILOT1.
+did with one pilot. Once enabled, input 9's events still reach the
+merge, the calibration and STATS_PILOT1.
 
 Offsets and the active pilot
 ............................
@@ -741,7 +746,11 @@ error of about 1.3 ps RMS from the jitter of its own events, and the
 loop's epochs add their own noise (about 0.8 ps RMS at BW_HZ = 1000), so
 a switch leaves a step of about 2 ps RMS in the grid. The steps of
 successive switches are independent, so n switches add up to about
-2 x sqrt(n) ps RMS. The floor of 4 on SWITCH_MISSES keeps switches rare
+2 x sqrt(n) ps RMS. A drifting offset adds a lag, because the average
+follows a drift of r per period about 2^AVG_LOG2 periods late, so a
+switch also steps the grid by about r x 2^AVG_LOG2. For a drift of 1 ns
+in 30 ms at AVG_LOG2 = 8 that is 0.9 ps, and for 1 ns in 3 ms it is
+8.7 ps. The floor of 4 on SWITCH_MISSES keeps switches rare
 under random missing pilots: at 1% missing on both pilots a run of four
 misses comes about once in 10^8 periods.
 
@@ -789,7 +798,9 @@ In COAST, two agreeing pilots of either input (of input 9, or of input 8
 when B is active, only while PROTECT is set) restart PULL_IN. When both
 inputs agree at the same decision, the pilot named by SELECT wins. The
 winner becomes the active pilot with offset 0 and is written into
-SELECT.
+SELECT. A recovery is not a switch: it counts nothing in SWITCH_COUNT
+and sets no PILOT_SWITCH cause, even when it moves the loop to the other
+pilot.
 
 Configuration and reset
 .......................
@@ -1280,7 +1291,7 @@ error state, and a write to its RESP bits is ignored.
    * - 0x018
      - CH_EN
      - [9:0] input enables, bit 8 pilot A, bit 9 pilot B
-     - 0x3FF
+     - 0x1FF
    * - 0x01C
      - DEAD_TIME
      - [7:0] cycles, values below 2 act as 2
