@@ -38,7 +38,7 @@ First review
      - high
      - WB_EN selects the writeback. With it clear RING_WR is updated and
        the interrupt raised once the B responses are back. CH_EN resets
-       to all nine inputs.
+       to all ten inputs.
      - top-level ``top_driver_sequence_open_loop`` (WB_EN clear)
        and ``top_wb_en``; DMA unit ``dma_writeback``
    * - DR3

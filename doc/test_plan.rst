@@ -720,7 +720,7 @@ as hit when any test of the set hits it.
      - ``dma_pack``, ``dma_bus_error_*``, ``dma_random_1``,
        ``dma_random_3``
    * - ``merge_cg`` (abq_merge)
-     - one, several and all nine inputs arriving in a cycle, two or nine
+     - one, several and all ten inputs arriving in a cycle, two or ten
        equal times, both lanes used, equal times on both lanes, a FIFO
        overflow
      - ``merge_ties``, ``merge_overflow``, ``merge_random_*``,
