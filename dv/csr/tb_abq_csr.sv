@@ -418,7 +418,7 @@ module tb_abq_csr;
       add_reg("STATUS", 16'h00C, KIND_RO, '0, '0);
       add_reg("IRQ_CAUSE", 16'h010, KIND_W1C, 32'h0, CAUSE_ALL);
       add_reg("IRQ_MASK", 16'h014, KIND_RW, 32'h0, CAUSE_ALL);
-      add_reg("CH_EN", 16'h018, KIND_RW, 32'h3FF, 32'h3FF);
+      add_reg("CH_EN", 16'h018, KIND_RW, 32'h1FF, 32'h3FF);
       add_reg("DEAD_TIME", 16'h01C, KIND_RW, 32'd8, 32'hFF);
       add_reg("PRELOAD_LO", 16'h020, KIND_RW, 32'h0, 32'hFFFF_FFFF);
       add_reg("PRELOAD_HI", 16'h024, KIND_RW, 32'h0, 32'hFFFF);
@@ -713,7 +713,8 @@ module tb_abq_csr;
           image[12:4] = tdc.cal_mask[CH_MASK_W-1:0];
           // Pilot B's select must follow bit 8; bit 13 reads 0, so a
           // mismatch shows as a wrong image
-          image[13] = tdc.cal_mask[PILOT_B_INPUT] ^ tdc.cal_mask[PILOT_INPUT];
+          image[13] = tdc.cal_mask[PILOT_B_INPUT]
+              ^ (tdc.cal_mask[PILOT_INPUT] && tdc.ch_en[PILOT_B_INPUT]);
           image[20:16] = tdc.cal_hits_log2;
         end
         16'h130: image = {16'd0, tdc.table_input, 3'd0, tdc.table_bank, tdc.table_addr};
@@ -1338,13 +1339,18 @@ module tb_abq_csr;
       expect_equal("HITS_LOG2 seen with START", 32'(start_hits_seen), 32'h0B);
       read_expect(16'h100, cal_word, "CAL_CTRL after START");
       cal_word = 32'h000B_1A50;
+      write_expect(16'h018, 32'h1FF, 4'hF, 1'b0);
       write_expect(16'h100, cal_word | 32'h1, 4'hF, 1'b0);
-      expect_pulses("START with both pilots", PULSE_CAL_START, 2);
+      expect_pulses("START with pilot B off", PULSE_CAL_START, 2);
+      expect_equal("CH_MASK bit 8 seen with pilot B off", 32'(start_mask_seen), 32'h1A5);
+      write_expect(16'h018, 32'h3FF, 4'hF, 1'b0);
+      write_expect(16'h100, cal_word | 32'h1, 4'hF, 1'b0);
+      expect_pulses("START with both pilots", PULSE_CAL_START, 3);
       expect_equal("CH_MASK bit 8 seen with START", 32'(start_mask_seen), 32'h3A5);
       read_expect(16'h100, cal_word, "CAL_CTRL after START with both pilots");
       write_expect(16'h100, cal_word | 32'h2, 4'hF, 1'b0);
       expect_pulses("SWAP", PULSE_CAL_SWAP, 1);
-      expect_pulses("START after SWAP", PULSE_CAL_START, 2);
+      expect_pulses("START after SWAP", PULSE_CAL_START, 3);
       write_expect(16'h100, cal_word | 32'h3, 4'hE, 1'b0);
       expect_pulses("SWAP without strobe", PULSE_CAL_SWAP, 1);
       read_expect(16'h100, cal_word, "CAL_CTRL after a write without byte 0");
@@ -1622,7 +1628,7 @@ module tb_abq_csr;
       bus_idle();
       mirror[16'h01C] = 32'h44;
       read_expect(16'h01C, 32'h44, "DEAD_TIME written after the reset");
-      read_expect(16'h018, 32'h3FF, "CH_EN at reset value");
+      read_expect(16'h018, 32'h1FF, "CH_EN at reset value");
 
       // Reset in the access cycle that PREADY would have ended
       write_stored(find_reg(16'h020), 32'h1111_1111, 4'hF);

@@ -27,7 +27,7 @@ REG_GATE_MIN_GAP = 0x80C
 REG_GATE_DELAY0 = 0x820
 REG_GATE_WIDTH0 = 0x840
 
-GATE_RESET = {REG_GATE_CTRL: (4 << 4) | (0xFF << 16), REG_CH_EN: 0x3FF}
+GATE_RESET = {REG_GATE_CTRL: (4 << 4) | (0xFF << 16), REG_CH_EN: 0x1FF}
 
 
 def signed(value, bits):
@@ -266,7 +266,7 @@ class Model:
             # A CH_EN write applies to strobes from its own setup cycle on
             since = reset_list[bisect.bisect_right(reset_list, cycle) - 1] \
                 if reset_list and reset_list[0] <= cycle else -1
-            ch_en = 0x3FF
+            ch_en = 0x1FF
             for setup, value in ch_en_writes:
                 if since < setup <= cycle:
                     ch_en = value

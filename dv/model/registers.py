@@ -84,7 +84,7 @@ COMMAND_BITS = {
 RESET_VALUES = {
     "RUN": 0,
     "IRQ_MASK": 0,
-    "CH_EN": 0x3FF,
+    "CH_EN": 0x1FF,
     "DEAD_TIME": 8,
     "PRELOAD_LO": 0,
     "PRELOAD_HI": 0,

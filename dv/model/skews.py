@@ -330,7 +330,7 @@ def taken_events(hits, delays, script, counts, plan):
             raise CaseError("%s is not modelled in a skew case" % event.name)
     changes = [(lo, hi + FRONT_END_SLACK, value & 0x3FF)
                for lo, hi, value in segment.register("CH_EN")]
-    enable = Timeline("CH_EN", 0x3FF, changes)
+    enable = Timeline("CH_EN", 0x1FF, changes)
     dead = segment.timeline("DEAD_TIME", lambda w: max(w & 0xFF, 2))
     points = skew_points(plan)
     events = []

@@ -37,7 +37,8 @@ module abq_csr_tdc (
 
   localparam int unsigned COUNTER_W = 32;
   localparam logic [DEAD_TIME_W-1:0] DEAD_TIME_RESET = 8'd8;
-  localparam logic [NUM_INPUTS-1:0] ALL_INPUTS = '1;
+  // Pilot B is off after reset, so a block without it calibrates as before
+  localparam logic [NUM_INPUTS-1:0] CH_EN_RESET = NUM_INPUTS'((1 << PILOT_B_INPUT) - 1);
   localparam logic [CH_MASK_W-1:0] ALL_MASK = '1;
   localparam int unsigned CH_MASK_LSB = 4;
   localparam int unsigned ACTIVE_BANK_LSB = 16;
@@ -155,7 +156,7 @@ module abq_csr_tdc (
   // Configuration
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      ch_en <= ALL_INPUTS;
+      ch_en <= CH_EN_RESET;
       dead_time <= DEAD_TIME_RESET;
       preload <= '0;
       skew <= '0;
@@ -301,8 +302,8 @@ module abq_csr_tdc (
   assign tdc.cal_swap = cal_swap_pulse;
   assign tdc.cal_auto_swap = cal_auto_swap;
   assign tdc.cal_bg_enable = cal_bg_enable;
-  // The top bit of CH_MASK selects both pilots
-  assign tdc.cal_mask = {cal_mask[PILOT_INPUT], cal_mask};
+  // The top bit of CH_MASK selects both pilots, pilot B only while enabled
+  assign tdc.cal_mask = {cal_mask[PILOT_INPUT] && ch_en[PILOT_B_INPUT], cal_mask};
   assign tdc.cal_hits_log2 = cal_hits_log2;
   assign tdc.table_request = table_request;
   assign tdc.table_write = table_write;
