@@ -138,6 +138,7 @@ module abq_servo_standby #(
   logic [LOG_W-1:0] gain_shift;
   logic [LOG_W-1:0] count_log;
   logic signed [ERR_W-1:0] error_taken;
+  logic signed [D_W-1:0] offset_taken;
   logic [2:0] mean_stage;
   average_t step;
   average_t sum;
@@ -201,10 +202,11 @@ module abq_servo_standby #(
       mean_stage <= {mean_stage[1:0], judged && found};
     end
     if (judged && found) begin
-      error_taken <= error;
+      error_taken  <= error;
+      offset_taken <= offset;
     end
     step <= AVG_W'(error_taken >>> gain_shift);
-    sum  <= AVG_W'(offset) + step;
+    sum  <= AVG_W'(offset_taken) + step;
   end
 
   always_ff @(posedge clk) begin
