@@ -46,6 +46,7 @@ module tb_abq_slot;
   assign handoff.epoch = '0;
   assign handoff.epoch_frac = '0;
   assign handoff.period = '0;
+  assign handoff.pilot_b = 1'b0;
 
   logic signed [DCO_W-1:0] dco_word;
   logic dco_strobe;
@@ -117,6 +118,13 @@ module tb_abq_slot;
     servo_ctl.lock_win = 16'd79;
     servo_ctl.photon_count = 16'd1024;
     servo_ctl.photon_shift = 8'd10;
+    servo_ctl.pilot_select = 1'b0;
+    servo_ctl.protect = 1'b0;
+    servo_ctl.auto_switch = 1'b1;
+    servo_ctl.switch_request = 1'b0;
+    servo_ctl.switch_misses = 8'd4;
+    servo_ctl.qualify_n = 16'd256;
+    servo_ctl.avg_log2 = 4'd8;
   end
 
   initial begin
