@@ -13,7 +13,6 @@ module tb_abq_servo;
   localparam real SLOT_U = 629.1456;
   localparam longint unsigned TICK_U = 4096;
   localparam longint unsigned START_CYCLES = 400;
-  localparam int unsigned SETTLE_US = 100;
   localparam real SLIP_PS = 200.0;
   localparam logic signed [63:0] PHI_LIMIT = 64'sh0000_8000_0000_0000;
 
@@ -78,6 +77,7 @@ module tb_abq_servo;
   bit expect_loss;
   int unsigned watchdog_cycles;
   int unsigned reset_at_us;
+  int unsigned settle_us;
   int unsigned restart_at_us;
   int unsigned handoff_at_us;
   int unsigned handoff_age;
@@ -289,8 +289,12 @@ module tb_abq_servo;
           slips++;
           if (slips <= 3) $display("servo: epoch %0d is %.1f ps off", epochs_closed, error_ps);
         end
-        if (since_lock >= real'(SETTLE_US) && step_ps == 0.0) begin
+        if (since_lock >= real'(settle_us) && step_ps == 0.0) begin
           deviation = error_ps - photon_ps;
+          if ($test$plusargs("trace") && epochs_closed % 500 == 0) begin
+            $display("servo: %.3f us epoch error %.2f ps", cycle_us(cycle) - cycle_us(START_CYCLES),
+                     deviation);
+          end
           error_sum += deviation;
           error_square += deviation * deviation;
           if (deviation > error_peak) error_peak = deviation;
@@ -330,6 +334,15 @@ module tb_abq_servo;
           && switch_pulses == 0) begin
         absent_after_qualified++;
       end
+      if ($test$plusargs("trace") && (servo_ctl.standby_state != standby_last || servo_ctl.switch_pulse
+          || servo_ctl.switch_refused_pulse || servo_ctl.pilot_active_load || epoch.restart
+          || servo_ctl.lock_lost_pulse || servo_ctl.lock_gained_pulse)) begin
+        $display("servo: %.3f us state %s standby %s active %0d switch %0d refused %0d load %0d restart %0d offsets %0d %0d",
+                 cycle_us(cycle) - cycle_us(START_CYCLES), servo_ctl.state.name(),
+                 servo_ctl.standby_state.name(), servo_ctl.pilot_active, servo_ctl.switch_pulse,
+                 servo_ctl.switch_refused_pulse, servo_ctl.pilot_active_load, epoch.restart,
+                 servo_ctl.offset_a, servo_ctl.offset_b);
+      end
       standby_last = servo_ctl.standby_state;
       if (epoch.restart && lock_seen || servo_ctl.pilot_active_load
           && servo_ctl.state == SERVO_PULL_IN && lock_seen) begin
@@ -339,6 +352,11 @@ module tb_abq_servo;
             : 0.0;
         lock_seen  = 1'b0;
         grid_known = 1'b0;
+        error_sum = 0.0;
+        error_square = 0.0;
+        error_peak = 0.0;
+        error_count = 0;
+        freq_sum = 0.0;
       end
     end
   end
@@ -445,6 +463,7 @@ module tb_abq_servo;
     if (!$value$plusargs("handoff_at_us=%d", handoff_at_us)) handoff_at_us = 0;
     if (!$value$plusargs("handoff_age=%d", handoff_age)) handoff_age = 3;
     if (!$value$plusargs("origin_cycles=%d", origin_cycles)) origin_cycles = 0;
+    if (!$value$plusargs("settle_us=%d", settle_us)) settle_us = 100;
     has_b = $value$plusargs("b_offset_ns=%f", b_offset_ns);
     if (!has_b) b_offset_ns = 0.0;
     b_offset_u = b_offset_ns * 1000.0 / FINE_PS;
@@ -699,8 +718,10 @@ module tb_abq_servo;
       end
       "pilot": begin
         // Second pilot: switches, refusals, the standby and its offset
-        real offset_b_u = real'(servo_ctl.offset_b) / 256.0;
-        real offset_a_u = real'(servo_ctl.offset_a) / 256.0;
+        real offset_b_u;
+        real offset_a_u;
+        offset_b_u = real'(servo_ctl.offset_b) / 256.0;
+        offset_a_u = real'(servo_ctl.offset_a) / 256.0;
         $display("servo: pilot %0d switches %0d refused %0d standby %s qualified %0d misses %0d offsets A %.2f ps B %.2f ps regrids %0d",
                  servo_ctl.pilot_active, servo_ctl.switch_count, refused_pulses,
                  servo_ctl.standby_state.name(), qualified_seen, servo_ctl.standby_miss_count,
