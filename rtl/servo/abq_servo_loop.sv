@@ -90,7 +90,6 @@ module abq_servo_loop #(
   localparam int unsigned OFFSET_W = 21;
   localparam int unsigned HALF_W = 17;
   localparam int unsigned QUEUE_DEPTH = 8;
-  localparam int unsigned QUEUE_PTR_W = 3;
   // A change of N reaches behind exactly five cycles later (two for E, then
   // ref_base, ref_begin and behind), so the catch-up waits that long
   localparam int unsigned SETTLE_CYCLES = 5;
