@@ -1,6 +1,7 @@
 // Checker of the servo: every epoch carries an exact reciprocal, open-loop
-// epochs advance by exactly 256 periods, and the DCO strobe is a single
-// cycle per epoch, one cycle after it
+// epochs advance by exactly 256 periods, the DCO strobe is a single cycle
+// per epoch, one cycle after it, and the second pilot switches only at a
+// decision to a qualified standby
 module abq_servo_chk (
     input logic clk,
     input logic rst_n,
@@ -17,7 +18,28 @@ module abq_servo_chk (
     input logic                                           recip_done,
     input logic                   [abq_pkg::PERIOD_W-1:0] recip_period,
     input logic                   [ abq_pkg::RECIP_W-1:0] recip_value,
-    input abq_pkg::time_t                                 watermark
+    input abq_pkg::time_t                                 watermark,
+
+    // Second pilot
+    input abq_pkg::servo_state_e                           loop_state,
+    input logic                                            loop_publish,
+    input logic                                            decide,
+    input logic                                            lose_lock,
+    input logic                                            recover,
+    input logic                                            recover_other,
+    input logic                                            start,
+    input logic                                            handoff,
+    input logic                                            protect,
+    input logic                                            qualified,
+    input logic                                            switch_now,
+    input logic                                            switch_pulse,
+    input logic                                            refused_pulse,
+    input logic                                            active,
+    input abq_pkg::standby_state_e                         standby_state,
+    input logic signed [abq_pkg::PILOT_OFFSET_W+1:0] offset_active,
+    input logic signed [abq_pkg::PILOT_OFFSET_W+1:0] offset_a,
+    input logic signed [abq_pkg::PILOT_OFFSET_W+1:0] offset_b,
+    input logic        [abq_pkg::PILOT_OFFSET_W+1:0] pilot_period
 );
   import abq_pkg::*;
 
@@ -183,6 +205,78 @@ module abq_servo_chk (
         "servo: watermark %h is 1.5 pilot periods past the newest epoch %h", watermark, newest_epoch
     );
 
+  // Second pilot
+  //
+  // Exactly one pilot outcome per period: no second decision before the
+  // period's epoch is out, and a decision that switches neither recovers
+  // nor loses lock.
+  localparam int unsigned D_W = PILOT_OFFSET_W + 2;
+  localparam logic signed [D_W:0] FINE_UNIT = (D_W + 1)'(1) <<< 16;
+
+  logic decided;
+  logic signed [D_W:0] half_period;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n || start || handoff || loop_state == SERVO_IDLE) begin
+      decided <= 1'b0;
+    end else if (decide) begin
+      decided <= 1'b1;
+    end else if (loop_publish) begin
+      decided <= 1'b0;
+    end
+  end
+
+  a_one_outcome :
+  assert property (@(posedge clk) disable iff (!rst_n) decide |-> !decided)
+  else $error("servo: two decisions for one period");
+
+  a_switch_at_decision :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      switch_now |-> decide && qualified && !lose_lock && !recover
+          && loop_state inside {SERVO_LOCKED, SERVO_HOLDOVER})
+  else $error("servo: switch outside a decision or to a standby that is not qualified");
+
+  a_switch_pulse :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      switch_pulse == $past(switch_now) && !(switch_pulse && refused_pulse))
+  else $error("servo: switch pulse does not follow the switch, or comes with a refusal");
+
+  // The active pilot changes only at a switch, a COAST recovery onto the
+  // other pilot, a start or a hand-off, or while the loop is idle
+  a_active_changes :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      active != $past(active) |-> $past(switch_now || recover_other || start || handoff
+          || loop_state == SERVO_IDLE))
+  else $error("servo: active pilot changed without a switch");
+
+  // The standby runs only while PROTECT is set and the loop is locked or
+  // in holdover
+  a_standby_runs :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      standby_state != STANDBY_ABSENT |-> $past(protect)
+          && $past(loop_state) inside {SERVO_LOCKED, SERVO_HOLDOVER})
+  else $error("servo: standby %s with the loop in %s", standby_state.name(), loop_state.name());
+
+  // Offsets stay within half a period; F moves by parts per million between
+  // the writes, so one fine unit of slack is allowed
+  assign half_period = $signed({2'b00, pilot_period[D_W-1:1]}) + FINE_UNIT;
+
+  a_offsets_in_range :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      loop_state != SERVO_IDLE |-> (D_W + 1)'(offset_a) <= half_period
+          && (D_W + 1)'(offset_a) >= -half_period && (D_W + 1)'(offset_b) <= half_period
+          && (D_W + 1)'(offset_b) >= -half_period)
+  else $error("servo: pilot offsets %h %h outside half a period", offset_a, offset_b);
+
+  // The active offset is 0 in PULL_IN and COAST, once the rebase or the
+  // recovery that led there has been written two cycles after its decision
+  a_active_offset_zero :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      loop_state inside {SERVO_PULL_IN, SERVO_COAST}
+          && $past(loop_state) inside {SERVO_PULL_IN, SERVO_COAST}
+          && $past(loop_state, 2) inside {SERVO_PULL_IN, SERVO_COAST} |-> offset_active == '0)
+  else $error("servo: active offset %h in %s", offset_active, loop_state.name());
+
 endmodule
 
 bind abq_servo abq_servo_chk u_servo_chk (
@@ -200,5 +294,24 @@ bind abq_servo abq_servo_chk u_servo_chk (
     .recip_done  (recip_done),
     .recip_period(recip_period),
     .recip_value (recip_value),
-    .watermark   (lanes.watermark)
+    .watermark   (lanes.watermark),
+    .loop_state   (loop_state),
+    .loop_publish (loop_epoch.publish),
+    .decide       (decide),
+    .lose_lock    (lose_lock),
+    .recover      (recover),
+    .recover_other(recover_other),
+    .start        (loop_start),
+    .handoff      (loop_handoff),
+    .protect      (ctl.protect),
+    .qualified    (standby_qualified),
+    .switch_now   (switch_now),
+    .switch_pulse (switch_pulse),
+    .refused_pulse(refused_pulse),
+    .active       (active),
+    .standby_state(standby_state),
+    .offset_active(offset_active),
+    .offset_a     (offset_a),
+    .offset_b     (offset_b),
+    .pilot_period (pilot_period)
 );
