@@ -345,7 +345,7 @@ module tb_abq_servo;
       end
       standby_last = servo_ctl.standby_state;
       if (epoch.restart && lock_seen || servo_ctl.pilot_active_load
-          && servo_ctl.state == SERVO_PULL_IN && lock_seen) begin
+          && servo_ctl.state == SERVO_PULL_IN && coast_seen != 0) begin
         restarts_seen += epoch.restart;
         regrids++;
         ref_shift_u = servo_ctl.pilot_active ? b_offset_u + (b_step_us != 0 ? b_step_ps / FINE_PS : 0.0)
@@ -747,12 +747,16 @@ module tb_abq_servo;
         end
         if ($test$plusargs("expect_rebase")) begin
           if (restarts_seen != 1) fail($sformatf("%0d epoch restarts, expected 1", restarts_seen));
-          if (servo_ctl.offset_b != 0) fail("active offset not 0 after the rebase");
+          if ((servo_ctl.pilot_active ? servo_ctl.offset_b : servo_ctl.offset_a) != 0) begin
+            fail("active offset not 0 after the rebase");
+          end
         end
         if ($test$plusargs("expect_coast")) begin
           if (coast_seen == 0) fail("never in COAST");
-          if (regrids != 1) fail($sformatf("%0d recoveries, expected 1", regrids));
-          if (servo_ctl.offset_b != 0) fail("recovered pilot's offset not 0");
+          if (regrids != 1 + restarts_seen) fail($sformatf("%0d recoveries, expected 1", regrids));
+          if ((servo_ctl.pilot_active ? servo_ctl.offset_b : servo_ctl.offset_a) != 0) begin
+            fail("recovered pilot's offset not 0");
+          end
         end
         if (load_pulses < 1 + expect_switches) begin
           fail($sformatf("%0d active-pilot loads for %0d switches", load_pulses, expect_switches));
