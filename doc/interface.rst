@@ -526,7 +526,8 @@ publishing, until it has caught up with W.
 
 Pilot events wait in an 8-entry queue (a full queue drops the event and
 counts an outlier). The decision for pilot k is made once W is half a
-pilot period past E_k. The phase error is e_k = t + A - E_k for the
+pilot period past E_k, or later with a second pilot (see `Second
+pilot`_). The phase error is e_k = t + A - E_k for the
 event nearest E_k, where A is the photon offset below. In PULL_IN and
 COAST every event within half a period is a candidate. In LOCKED and
 HOLDOVER only events within LOCK_WIN are.
@@ -671,23 +672,47 @@ loop steps the epochs from the first pilot of the pilot named by SELECT
 when it starts, and takes no further notice of either pilot.
 
 In LOCKED and HOLDOVER the active pilot's candidates lie within LOCK_WIN
-of E_k + D_active, and the decision for period k is made once W has
-passed the later of E_k + T_p/2 and E_k + D_active + LOCK_WIN. With
-D_active = 0 that is the decision time of one pilot. An event lies in at
-most one period's window, and events of a later period wait for that
-period's decision, because with a negative offset the window of period
-k opens before the decision of period k - 1.
+of E_k + D_active. The decision for period k is made once W has passed
+the latest of E_k + T_p/2, E_k + D_active + LOCK_WIN and, while the
+standby is SEEDING or QUALIFIED, E_k + D_standby + LOCK_WIN, so that
+every event the decision needs has arrived. With both offsets 0, or with
+D_active = 0 and no standby, that is the decision time of one pilot.
+
+Each pilot has its own queue, and its events are sorted into periods by
+its own offset D_p. An event before E_k + D_p - T_p/2 belongs to no period
+still open and is dropped (for the active pilot it counts an outlier).
+Period k ends at E_k + D_p + T_p/2 for an offset of 0 or less, and at the
+later of E_k + T_p/2 and E_k + D_p + W_p for a positive one, where W_p is
+that pilot's window (LOCK_WIN, or T_p/2 in PULL_IN and COAST). Events at
+or past the end wait in the queue for a later period, because with a
+negative offset the window of period k opens before the decision of
+period k - 1. An event therefore lies in at most one period's window. In
+LOCKED an event of period k outside LOCK_WIN is an outlier and a bad
+pilot, as with one pilot.
 
 The next bundle must be published before W reaches E_{k+1}, so a late
 decision bounds LOCK_WIN. While PROTECT is set or D_active is not 0, a
 LOCK_WIN above LOCK_WIN_MAX acts as LOCK_WIN_MAX (see the table below).
+The bundle leaves the servo 14 cycles after W passes the decision point
+(three to register and compare the watermark, ten for the update, one to
+publish), and later when pilot events are still queued ahead of the
+decision. The latest decision is E_k + T_p/2 + LOCK_WIN, and T_p/2 is at
+least 80,522 u with F within 100 ppm of 256 x 629.1456 u, so LOCK_WIN
+must stay below 80,522 - 14 x 4,096 = 23,178 u. LOCK_WIN_MAX = 16,384 u
+(4 cycles, 10.4 ns) leaves 1.6 cycles for queued events. A detection
+past E_{k+1} that still finds only E_k is mapped correctly while its dt
+fits in the slot map's 18 bits, which at the latest bundle
+(E_k + 153,250 u) leaves 26 cycles of merge backlog.
 
 PULL_IN and COAST use windows of half a period around E_k and always run
 with D_active = 0. When the loop enters PULL_IN on a loss of lock, or
 COAST at the end of holdover, with D_active not 0, it rebases: the
 epochs move by D_active, D_active becomes 0, and the other pilot's offset
-is reduced by the same amount and wrapped into [-T_p/2, T_p/2). A rebase
-is an epoch restart at the slot map, exactly as a hand-off is. No record
+is reduced by the same amount and wrapped into [-T_p/2, T_p/2). The
+epoch published after the rebasing decision is E_{k+1} + D_active, and it
+starts a new series with pilot index 0. A rebase is an epoch restart at
+the slot map, exactly as a hand-off is, and records between the restart
+and the first epoch of the new series are uncovered. No record
 is mapped across it, slot numbers never decrease, the frame number
 continues and the next frame starts at the first m = d after the new
 epoch 0 (see Frames). The grid therefore moves at a rebase, and frame
@@ -710,8 +735,10 @@ counts a standby miss). PILOT_STAT.STANDBY reads its state.
      - Behaviour
    * - ABSENT
      - the first standby event seeds D = (t - E_j) wrapped into
-       [-T_p/2, T_p/2), where E_j is the newest epoch not after t, and
-       the detector enters SEEDING with no measurement counted
+       [-T_p/2, T_p/2), where E_j is the newest epoch not after t with
+       its fraction cut to 16 bits, and the detector enters SEEDING with
+       no measurement counted. The seeding event stays in the queue and
+       is measured at its period's decision like any other.
    * - SEEDING
      - at each decision of the active pilot for period k, the standby
        event nearest E_k + D within LOCK_WIN gives the measurement
@@ -722,7 +749,8 @@ counts a standby miss). PILOT_STAT.STANDBY reads its state.
      - measured as in SEEDING. The standby can now take over.
 
 In SEEDING and QUALIFIED, SWITCH_MISSES consecutive standby misses
-return the detector to ABSENT. The n-th measurement after the seed
+return the detector to ABSENT. A decision that loses lock measures no
+standby. The n-th measurement after the seed
 (n = 1, 2, ...) adds m >>> s to D with s = min(1 + floor(log2 n),
 AVG_LOG2), so the gain starts at 1/2, halves each time the count of
 measurements doubles, and stays at 2^-AVG_LOG2 once it gets there. D
@@ -754,11 +782,14 @@ QUALIFIED standby. It is made in one of two ways.
 - Automatic, while PILOT_SEL.AUTO and PROTECT are set and the loop is
   LOCKED or HOLDOVER: the active pilot has had no candidate within
   LOCK_WIN at SWITCH_MISSES consecutive decisions, this one included,
-  and the standby is QUALIFIED at this decision. SWITCH_MISSES below 4
+  and the standby is QUALIFIED after this decision's measurement (one
+  that qualifies at it counts, one that returns to ABSENT at it does
+  not). SWITCH_MISSES below 4
   acts as 4.
 - Manual: writing PILOT_SEL.SWITCH = 1 requests a switch. The request is
   judged at the next decision of the loop. It is taken if the loop is
-  LOCKED or HOLDOVER and the standby is QUALIFIED. Otherwise it is
+  LOCKED or HOLDOVER, the decision keeps lock and the standby is
+  QUALIFIED after this decision's measurement. Otherwise it is
   refused: PILOT_STAT.SWITCH_REFUSED is set and nothing changes. A
   request written while the loop is in any other state is refused when
   it reaches the servo, without waiting for a decision.
@@ -772,9 +803,11 @@ standby in ABSENT. A switch in HOLDOVER returns the loop to LOCKED at
 once, because the new pilot is already qualified. The lock state, the
 miss and bad-pilot runs, the gains and the gear are otherwise kept, and
 the first measured pilot of the new active clears the runs as any
-measured pilot does. The new pilot's events that already went by when
-the switch is made do not count, so if its event for period k + 1 has
-gone, that period is a miss.
+measured pilot does. The new pilot's events stay in its own queue, so
+its event of period k + 1 counts even when it came before the switch.
+The old active's events still waiting are dropped and not counted. The
+new active's offset is the standby's offset after the measurement of
+the switching decision.
 
 At every switch SELECT is set to the new active pilot, SWITCH_COUNT
 counts one (saturating), and the PILOT_SWITCH cause is set. The active
@@ -789,7 +822,9 @@ In COAST, two agreeing pilots of either input (of input 9, or of input 8
 when B is active, only while PROTECT is set) restart PULL_IN. When both
 inputs agree at the same decision, the pilot named by SELECT wins. The
 winner becomes the active pilot with offset 0 and is written into
-SELECT.
+SELECT, and the other pilot's offset is kept. In COAST the other pilot's
+events are searched within half a period of E_k, as the active's are,
+and a full queue of them counts a standby miss.
 
 Configuration and reset
 .......................
@@ -817,9 +852,11 @@ offsets and the standby too, but keep the counts.
    * - Quantity
      - Value
    * - LOCK_WIN_MAX
-     - to be stated by the servo's timing
+     - 16,384 u (about 10.4 ns)
    * - latest decision
-     - E_k + T_p/2 or E_k + D_active + LOCK_WIN, the later
+     - E_k + T_p/2, E_k + D_active + LOCK_WIN or, while the standby
+       measures, E_k + D_standby + LOCK_WIN, the latest. At most
+       E_k + T_p/2 + LOCK_WIN_MAX.
    * - gate generator
      - LATE begins at a merge backlog stated in `Which epoch a gate uses`_
        for the latest decision
@@ -2263,6 +2300,9 @@ no other period is touched. With OFFSET 0 and GATE_DELAY = -131,072 u
 that first gate has its emission cycle 38.6 cycles after E_k, so LATE
 begins when p passes E_k by more than 18.6 cycles, that is at B = 14
 with B counted as above. Other settings reach further and begin later.
+With a second pilot the decision can come up to LOCK_WIN_MAX (4 cycles)
+later (see `Second pilot`_), and so does p. For the latest decision
+LATE begins at B = 10.
 
 Epoch times are also kept relative to the count, in 46 bits, so an
 epoch must lie near the count to be used. An epoch with time E is
