@@ -674,7 +674,7 @@ when it starts, and takes no further notice of either pilot.
 In LOCKED and HOLDOVER the active pilot's candidates lie within LOCK_WIN
 of E_k + D_active. The decision for period k is made once W has passed
 the latest of E_k + T_p/2, E_k + D_active + LOCK_WIN and, while the
-standby is SEEDING or QUALIFIED, E_k + D_standby + LOCK_WIN, so that
+standby measures, E_k + D_standby + LOCK_WIN, so that
 every event the decision needs has arrived. With both offsets 0, or with
 D_active = 0 and no standby, that is the decision time of one pilot.
 
@@ -737,8 +737,9 @@ counts a standby miss). PILOT_STAT.STANDBY reads its state.
      - the first standby event seeds D = (t - E_j) wrapped into
        [-T_p/2, T_p/2), where E_j is the newest epoch not after t with
        its fraction cut to 16 bits, and the detector enters SEEDING with
-       no measurement counted. The seeding event stays in the queue and
-       is measured at its period's decision like any other.
+       no measurement counted. The first decision after the seed neither
+       measures the standby nor waits for it, so a seed never delays an
+       epoch, and measurements start at the decision after that.
    * - SEEDING
      - at each decision of the active pilot for period k, the standby
        event nearest E_k + D within LOCK_WIN gives the measurement

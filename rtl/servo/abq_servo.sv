@@ -89,6 +89,7 @@ module abq_servo #(
   logic loop_clear;
   logic loop_handoff;
   standby_state_e standby_state;
+  logic standby_open;
   logic standby_measure;
   logic standby_seed;
   logic standby_hold;
@@ -265,6 +266,7 @@ module abq_servo #(
       .protect          (ctl.protect),
       .offset_active    (offset_active),
       .offset_other     (offset_other),
+      .standby_open     (standby_open),
       .standby_measure  (standby_measure),
       .standby_seed     (standby_seed),
       .standby_hold     (standby_hold),
@@ -321,6 +323,7 @@ module abq_servo #(
       .avg_log2       (ctl.avg_log2),
       .switch_misses  (ctl.switch_misses),
       .state          (standby_state),
+      .open           (standby_open),
       .measure        (standby_measure),
       .seed           (standby_seed),
       .hold           (standby_hold),

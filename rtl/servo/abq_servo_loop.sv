@@ -45,6 +45,7 @@ module abq_servo_loop #(
     input logic                                              protect,
     input logic signed [abq_pkg::PILOT_OFFSET_W+1:0] offset_active,
     input logic signed [abq_pkg::PILOT_OFFSET_W+1:0] offset_other,
+    input logic                                              standby_open,
     input logic                                              standby_measure,
     input logic                                              standby_seed,
     input logic                                              standby_hold,
@@ -252,7 +253,7 @@ module abq_servo_loop #(
   assign clear = decide || take_first;
   assign coast_watch = protect && state == SERVO_COAST;
   assign other_on = standby_measure || coast_watch;
-  assign other_open = other_on || standby_seed;
+  assign other_open = other_on || standby_open || standby_seed;
   assign other_flush = stop || take_handoff || take_first || !other_open;
   assign window = state == SERVO_LOCKED || state == SERVO_HOLDOVER ? HALF_W'(lock_win) : half;
   assign other_window = coast_watch ? half : HALF_W'(lock_win);

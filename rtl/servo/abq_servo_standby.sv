@@ -1,7 +1,9 @@
 // Standby detector. While it runs, the first event of the other pilot seeds
-// its offset D from the newest epoch not after it, and each decision then
-// measures the other pilot against the loop's epochs as the active pilot is
-// measured, m = t + A - E - D, and moves D by m >>> s. The gain s grows with
+// its offset D from the newest epoch not after it, and from the second
+// decision after the seed each decision measures the other pilot against
+// the loop's epochs as the active pilot is measured, m = t + A - E - D, and
+// moves D by m >>> s. The first decision goes ahead without the standby, so
+// a seed never delays an epoch. The gain s grows with
 // the log of the measurement count up to AVG_LOG2, QUALIFY_N measurements
 // qualify the standby and SWITCH_MISSES misses in a row return it to ABSENT.
 module abq_servo_standby #(
@@ -33,6 +35,7 @@ module abq_servo_standby #(
     input logic [abq_pkg::SWITCH_MISSES_W-1:0] switch_misses,
 
     output abq_pkg::standby_state_e                               state,
+    output logic                                                  open,
     output logic                                                  measure,
     output logic                                                  seed,
     output logic                                                  hold,
@@ -49,9 +52,6 @@ module abq_servo_standby #(
   localparam int unsigned D_FRAC_W = 16;
   localparam int unsigned LOG_W = 5;
   localparam int unsigned FIXED_W = TIME_W + D_FRAC_W;
-  // A seed reaches the centres and the decision point in ten cycles
-  localparam int unsigned HOLD_CYCLES = 10;
-  localparam int unsigned HOLD_W = $clog2(HOLD_CYCLES + 1);
 
   typedef logic signed [AVG_W-1:0] average_t;
 
@@ -93,11 +93,10 @@ module abq_servo_standby #(
   average_t from_newest;
   average_t from_older;
   average_t seed_value;
-  logic [HOLD_W-1:0] hold_count;
 
   assign seen = pilot_other & {LANES{run && state == STANDBY_ABSENT && !clear && !release_standby}};
   assign seed = |seen;
-  assign hold = hold_count != '0;
+  assign open = run && state != STANDBY_ABSENT;
 
   always_ff @(posedge clk) begin
     if (publish) begin
@@ -116,14 +115,14 @@ module abq_servo_standby #(
     if (!rst_n || clear || !run) begin
       seed_pipe <= '0;
       seed_write <= 1'b0;
-      hold_count <= '0;
+      hold <= 1'b0;
     end else begin
       seed_pipe <= {seed_pipe[1:0], seed};
       seed_write <= seed_pipe[2];
       if (seed) begin
-        hold_count <= HOLD_W'(HOLD_CYCLES);
-      end else if (hold_count != '0) begin
-        hold_count <= hold_count - 1'b1;
+        hold <= 1'b1;
+      end else if (decide) begin
+        hold <= 1'b0;
       end
     end
   end
@@ -145,7 +144,7 @@ module abq_servo_standby #(
   logic [1:0] miss_step;
 
   assign next_count = {1'b0, measured} + 1'b1;
-  assign measure = run && state != STANDBY_ABSENT;
+  assign measure = open && !hold;
   assign judged = decide && measure && !lose_lock;
 
   always_comb begin
