@@ -843,8 +843,8 @@ active pilot, so the loop goes on with the pilot it follows.
 
 Reset returns PILOT_SEL and PILOT_SWITCH_CFG to their reset values, the
 active pilot to A, the standby to ABSENT, both offsets to 0 and
-SWITCH_COUNT and STANDBY_MISS to 0. RESTART and ACQ START clear both
-offsets and the standby too, but keep the counts.
+SWITCH_COUNT and STANDBY_MISS to 0. RESTART and an acquisition
+hand-off clear both offsets and the standby too, but keep the counts.
 
 .. list-table::
    :header-rows: 1
