@@ -57,7 +57,8 @@ Data flow
      - one pilot event per 2 cycles
    * - abq_servo
      - epochs, reciprocal, PI loop, lock, holdover, photon offset, DCO
-       word
+       word, a phase detector per pilot, standby detector, switch and
+       rebase
      - one epoch per pilot period
    * - abq_slot_map
      - slot, phase, flags, frame numbering, frame starts, offsets,
@@ -204,6 +205,19 @@ past its epoch, so missing pilots are found without a timer. Its
 accumulators saturate and only the epoch is modular, which makes the
 48-bit wrap ordinary. The photon term lives in its own bounded offset,
 so the integrator does not cancel it.
+
+Each pilot has its own phase detector (abq_servo_search) with its own
+queue, window centre and reach, so a switch only changes which detector
+feeds the loop and no queued event has to move. The decision waits for
+both detectors, which is why the standby's offset can push it up to
+LOCK_WIN past half a period. The standby detector (abq_servo_standby)
+measures against the same epochs with the same photon offset A as the
+active pilot and averages its offset over a few pipeline stages between
+decisions. The switch (abq_servo_switch) holds the active pilot and
+both offsets and makes its choice combinationally in the decision cycle,
+so the loop's lock rules and the switch see the same outcome. A rebase
+adds the active offset to N in the update stage before N += F and
+restarts the epochs at the slot map, as a hand-off does.
 
 Frame sync
 ----------

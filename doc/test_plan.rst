@@ -71,6 +71,13 @@ Features and tests
        ``slot_pilot_b_random``, ``slot_pilot_b_stress``, ``stats_*``,
        ``csr_pulses``, ``csr_table``, ``csr_stats``
      - none yet, the stimulus has no pilot B
+   * - Second pilot in the servo: automatic and manual switches, a
+       refusal, rebases into PULL_IN and into COAST, COAST recovery on
+       either pilot, the standby at 1 % and 5 % missing pilots, and
+       offsets near both ends of the period, with the tracking figures
+       held across each switch
+     - ``servo_pilot_*``
+     - none yet
    * - Frame sync acquisition, both modes
      - ``fsync_acquire_*``, ``fsync_stress*``, ``fsync_dense_*``,
        ``fsync_surface_*``, ``fsync_figure*``, ``fsync_noise_*``,
