@@ -78,13 +78,13 @@ Features and tests
        over the 1 ms around the switch and for the whole run, records
        equal to the model, the pilot bit of every frame start and
        SWITCH_COUNT, PILOT_STAT, PILOT_SEL and the PILOT_SWITCH cause
-     - ``servo_*`` (second pilot)
+     - ``servo_pilot_*``
      - ``top_p2_switch_auto_0``, ``top_p2_switch_auto_random``,
        ``top_p2_switch_auto_wrap_plus``, ``top_p2_switch_auto_wrap_minus``
    * - Second pilot: refusals while the standby is ABSENT and SEEDING
        (SWITCH_REFUSED set, nothing changes), and a manual switch back
        to pilot A once it qualifies, equally hitless
-     - ``servo_*`` (second pilot)
+     - ``servo_pilot_*``
      - ``top_p2_switch_back``
    * - Second pilot: a read-modify-write of PILOT_SEL after an automatic
        switch, and a RESTART with pilot A dead that starts on pilot B
@@ -98,13 +98,13 @@ Features and tests
        lock loss, with the data inputs at the throughput load around them.
        Slot numbers never decrease and records equal to the model, on
        pilot B's grid after the rebase
-     - ``servo_*`` (second pilot)
+     - ``servo_pilot_*``
      - ``top_p2_rebase_coast``, ``top_p2_rebase_lock_loss``
    * - Second pilot: both pilots lost, then pilot B alone recovers from
        COAST; acquisition from cold on pilot B with pilot A absent; an
        offset drifting by 1 ns across +T_p/2 against its truth;
        qualification and STANDBY_MISS at 1 % and 5 % missing pulses
-     - ``servo_*`` (second pilot)
+     - ``servo_pilot_*``
      - ``top_p2_both_lost``, ``top_p2_cold_b``, ``top_p2_drift``,
        ``top_p2_qualify_1pct``, ``top_p2_qualify_5pct``
    * - Second pilot: a switch at the throughput load, reset in mid-switch
