@@ -1,31 +1,60 @@
-# Second pilot: switch control and standby detector at full width.
-# switch: a switch is made only at a decision that keeps lock in LOCKED or
-# HOLDOVER and only to a standby that the decision leaves QUALIFIED by a
-# reference model of the standby written from the specification; the active
-# pilot moves only at a switch, a recovery on the other pilot, a start, a
-# hand-off or in IDLE, and a switch moves it once; every switch pulses,
-# loads SELECT, counts once and frees the standby; a request outside LOCKED
-# and HOLDOVER is refused. The loop's side is free within its rules
-# (decisions at least four cycles apart and never while a seed is held,
-# lock lost and recoveries only at decisions), and the settings are free and
-# constant after reset.
+# Second pilot at full width, in two tasks that together give the rule:
+# the loop takes exactly one pilot outcome per period, from the active pilot
+# only, and a switch happens only at a decision and only to a qualified
+# standby.
+# switch: the switch control and the standby detector. A switch is made only
+# at a decision that keeps lock in LOCKED or HOLDOVER and only to a standby
+# that the decision leaves QUALIFIED, judged by a reference model of the
+# standby written from the specification. The active pilot moves only at a
+# switch, a recovery on the other pilot, a start, a hand-off or in IDLE, and
+# a switch moves it once. Every switch pulses, loads SELECT, counts once and
+# frees the standby, and a request outside LOCKED and HOLDOVER is refused.
+# The loop's side is free within the rules that outcome proves of the loop,
+# and the settings are free and constant after reset. k-induction at depth
+# 14 (the seed hold is ten cycles).
+# outcome: the loop with every input free and its watermark compares, both
+# phase detectors and the pilot errors cut to free values, so any timing and
+# any measurement is covered. One decision per period of the loop (none
+# until the epoch it leads to is published), decisions at least four cycles
+# apart and never while a seed is held, lock lost and recoveries only at
+# decisions, and the outcome applied at a decision is the active pilot's, or
+# the other pilot's at a recovery from COAST onto it. k-induction at depth
+# 20.
+# Left out: the loop's arithmetic and the detectors' queues (cut here; the
+# servo bench checks them), settings changed while the loop runs, and the
+# register file's two-cycle delay to the servo.
+# The same properties run in simulation as concurrent assertions of
+# abq_pilot_switch_chk, bound into the servo.
 [tasks]
 switch
+outcome
 
 [options]
 mode prove
-depth 14
+switch: depth 14
+outcome: depth 20
 
 [engines]
 smtbmc bitwuzla
 
 [script]
-read_slang --top abq_pilot_switch_formal abq_pkg.sv abq_lane_if.sv abq_servo_switch.sv abq_servo_standby.sv abq_pilot_switch_formal.sv
-prep -top abq_pilot_switch_formal
+switch: read_slang --top abq_pilot_switch_formal abq_pkg.sv abq_lane_if.sv abq_servo_switch.sv abq_servo_standby.sv abq_pilot_switch_formal.sv
+switch: prep -top abq_pilot_switch_formal
+outcome: read_slang --top abq_pilot_loop_formal abq_pkg.sv abq_lane_if.sv abq_acq_handoff_if.sv abq_epoch_if.sv abq_servo_mul.sv abq_servo_sat.sv abq_servo_search.sv abq_servo_status.sv abq_servo_loop.sv abq_pilot_loop_formal.sv
+outcome: prep -top abq_pilot_loop_formal
+outcome: cutpoint w:u_loop.crossed w:u_loop.behind w:u_loop.ready w:u_loop.found w:u_loop.found_abs w:u_loop.found_offset w:u_loop.found_outlier w:u_loop.outside w:u_loop.drops w:u_loop.error
 
 [files]
 ../rtl/pkg/abq_pkg.sv
 ../rtl/if/abq_lane_if.sv
+../rtl/if/abq_acq_handoff_if.sv
+../rtl/if/abq_epoch_if.sv
 ../rtl/servo/abq_servo_switch.sv
 ../rtl/servo/abq_servo_standby.sv
+../rtl/servo/abq_servo_mul.sv
+../rtl/servo/abq_servo_sat.sv
+../rtl/servo/abq_servo_search.sv
+../rtl/servo/abq_servo_status.sv
+../rtl/servo/abq_servo_loop.sv
 abq_pilot_switch_formal.sv
+abq_pilot_loop_formal.sv
