@@ -1,9 +1,8 @@
-// Assertions on the second pilot's switch, bound into abq_servo. The switch
-// and standby properties are those of formal/pilot_switch.sby, and the loop
-// properties are the rules that proof assumes of the loop, checked here on
-// the real one.
+// Assertions on the second pilot's switch, bound into abq_servo: the
+// properties of both tasks of formal/pilot_switch.sby
 module abq_pilot_switch_chk #(
-    parameter int unsigned DECIDE_GAP = 4
+    parameter int unsigned DECIDE_GAP = 4,
+    parameter int unsigned ERR_W = 38
 ) (
     input logic clk,
     input logic rst_n,
@@ -19,6 +18,12 @@ module abq_pilot_switch_chk #(
     input logic                  recover,
     input logic                  recover_other,
     input logic                  publish,
+
+    // Outcome of a decision
+    input logic signed [ERR_W-1:0] active_error,
+    input logic signed [ERR_W-1:0] other_error,
+    input logic                    error_measured,
+    input logic signed [ERR_W-1:0] error_apply,
 
     // Standby
     input abq_pkg::standby_state_e standby_state,
@@ -82,6 +87,14 @@ module abq_pilot_switch_chk #(
 
   no_start_at_decision :
   assert property (@(posedge clk) disable iff (!rst_n) !(start && decide));
+
+  // The outcome applied at a decision is the active pilot's, or the other
+  // pilot's at a recovery from COAST onto it
+  outcome_applied :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      decide |=> error_measured ? error_apply == $past(
+      recover_other ? other_error : active_error
+  ) : error_apply == '0);
 
   // Switch only at a decision that keeps lock in LOCKED or HOLDOVER, and
   // only to a standby that the decision leaves QUALIFIED
@@ -165,6 +178,10 @@ bind abq_servo abq_pilot_switch_chk u_pilot_switch_chk (
     .recover        (recover),
     .recover_other  (recover_other),
     .publish        (loop_epoch.publish),
+    .active_error   (u_loop.error[active]),
+    .other_error    (u_loop.error[!active]),
+    .error_measured (u_loop.error_measured),
+    .error_apply    (u_loop.error_apply),
     .standby_state  (standby_state),
     .standby_measure(standby_measure),
     .standby_hold   (standby_hold),
