@@ -27,8 +27,10 @@ def calibration_run(hits, delays, event, segment, ready_cycle):
     """Tables, SPAN_TAPS and DONE of one code-density run. The START lands somewhere in the
     write's window, so every first counted hit it allows is tried; an entry that differs
     between them is given with its spread."""
-    if segment.register("CH_EN"):
-        raise CaseError("CH_EN changes in a case with a calibration run")
+    # CH_EN may be written before the START and not after it
+    if any(high + CAL_REACH >= event.lo for _, high, _ in segment.register("CH_EN")):
+        raise CaseError("CH_EN changes after a calibration run's START")
+    enabled = segment.timeline("CH_EN").values[-1]
     mask = field("CAL_CTRL", event.value, "CH_MASK")
     hits_log2 = min(24, max(8, field("CAL_CTRL", event.value, "HITS_LOG2")))
     total = 1 << hits_log2
@@ -36,8 +38,14 @@ def calibration_run(hits, delays, event, segment, ready_cycle):
     meta = {}
     built = []
     for index in range(NUM_INPUTS):
-        # The mask's top bit selects both pilots
+        # The mask's top bit selects both pilots, but pilot B only while it is enabled
         if not (mask >> min(index, PILOT_INPUT)) & 1:
+            continue
+        if index > PILOT_INPUT and not (enabled >> index) & 1:
+            continue
+        if not (enabled >> index) & 1:
+            inputs[index] = None
+            meta["cal_incomplete_%d" % index] = 1
             continue
         mine = (hits.input_id == index) & (hits.cycle >= max(segment.start, ready_cycle))
         port = hits.cycle[mine]

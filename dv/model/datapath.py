@@ -410,7 +410,7 @@ def build(case, delays, hits, script):
         if mine.size == 0:
             continue
         port = cycles[mine]
-        enable = Timeline("CH_EN[%d]" % index, 1,
+        enable = Timeline("CH_EN[%d]" % index, (RESET_VALUES["CH_EN"] >> index) & 1,
                           [(lo, hi + FRONT_END_SLACK, (v >> index) & 1)
                            for lo, hi, v in segment.register("CH_EN")])
         enabled, unsure = enable.at(port)

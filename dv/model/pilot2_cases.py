@@ -16,6 +16,8 @@ LOCK_BY = 190000
 SEL_A = 0x6
 SEL_B = 0x7
 SWITCH = 0x8
+# Pilot B is off after reset; firmware enables it before it calibrates
+ENABLE_B = ["wr", "CH_EN", "0x3FF"]
 
 
 def data_light(first, last, rate=2.0, phase=0.0):
@@ -27,7 +29,8 @@ def data_light(first, last, rate=2.0, phase=0.0):
 def preamble(gate=None, photon=None):
     steps = [["comment", "written by dv/model/pilot2_cases.py"],
              ["comment", "calibrated tables and skews on all ten inputs, loaded through the "
-                         "window"]]
+                         "window"],
+             ENABLE_B]
     for index in range(10):
         steps.append(["load_table", index, 1, "ideal"])
     for index in range(10):
@@ -355,7 +358,8 @@ def throughput_two(name, seed):
     case["pilot_b"] = {"offset_ns": -18.6, "jitter_ps": 30.0,
                        "start_cycle": case["pilot"]["start_cycle"],
                        "stop_cycle": case["pilot"]["stop_cycle"]}
-    case["script"].insert(0, ["comment", "written by dv/model/pilot2_cases.py from %s" % name])
+    case["script"][0:0] = [["comment", "written by dv/model/pilot2_cases.py from %s" % name],
+                           ENABLE_B]
     return case
 
 
@@ -376,6 +380,9 @@ def driver_two(seed):
             if source["stop_cycle"] < lock else end - 2000
     script = [step for step in case["script"] if step[0] != "end"]
     script.insert(0, ["comment", "written by dv/model/pilot2_cases.py from driver_sequence_full"])
+    start = [n for n, step in enumerate(script) if step[:2] == ["wr", "CAL_CTRL"]][0]
+    script.insert(start, ENABLE_B)
+    script.insert(script.index(["rd_log", "SPAN_TAPS8"]) + 1, ["rd_log", "SPAN_TAPS9"])
     script += [["wait_cycle", lock + 20000],
                ["wr", "PILOT_SEL", SEL_A],
                ["comment", "pilot A drops out and comes back; the loop switches to B and "
@@ -402,6 +409,9 @@ def misses_10ms(seed):
     script = [step for step in case["script"] if step[0] not in ("end", "wait_cycle") or
               step[1] < 1000000]
     script.insert(0, ["comment", "written by dv/model/pilot2_cases.py from tracking_10ms"])
+    script.insert(1, ENABLE_B)
+    script.insert(script.index(["load_table", 8, 1, "ideal"]) + 1, ["load_table", 9, 1, "ideal"])
+    script.insert(script.index(["skew_ideal", 8]) + 1, ["skew_ideal", 9])
     script += [["wait_cycle", 650000],
                ["wr", "PILOT_SEL", SEL_A],
                ["wr", "PILOT_SWITCH_CFG", {"SWITCH_MISSES": 4}]] + closing(end)
@@ -411,6 +421,7 @@ def misses_10ms(seed):
 
 def reset_values(note):
     return [["comment", note],
+            ["rd", "CH_EN", "0x1FF"],
             ["rd", "PILOT_SEL", "0x4"],
             ["rd", "PILOT_SWITCH_CFG", "0x08010004"],
             ["rd", "PILOT_STAT", "0x0"],
@@ -450,7 +461,8 @@ def random_init(seed):
                        "start_cycle": case["pilot"]["start_cycle"],
                        "stop_cycle": case["pilot"]["stop_cycle"]}
     script = case["script"]
-    script[0:0] = reset_values("written by dv/model/pilot2_cases.py from random_init")
+    script[0:0] = reset_values("written by dv/model/pilot2_cases.py from random_init") + [
+        ENABLE_B]
     return case
 
 

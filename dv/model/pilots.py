@@ -2,8 +2,8 @@
 
 import numpy as np
 
-from datapath import FINE, CaseError, sign_extend
-from registers import field
+from datapath import FINE, FRONT_END_SLACK, CaseError, Timeline, sign_extend
+from registers import RESET_VALUES, field
 from stimulus import (PILOT_B_INPUT, PILOT_INPUT, TICKS_PER_CYCLE, TICKS_PER_U,
                       pilot_b_offset_ticks, pilot_grid)
 
@@ -16,9 +16,18 @@ DECISION_SLACK_HI = 400
 QUALIFY_MARGIN = 64
 
 
-def presence(hits, input_id, origin, period, first, last):
-    """One flag per pilot period first..last: a pulse of this input reached the ports."""
-    mine = hits.input_id == input_id
+def presence(hits, input_id, origin, period, first, last, segment):
+    """One flag per pilot period first..last: a pulse of this input reached the ports while
+    its CH_EN bit was set."""
+    mine = np.nonzero(hits.input_id == input_id)[0]
+    enable = Timeline("CH_EN[%d]" % input_id, (RESET_VALUES["CH_EN"] >> input_id) & 1,
+                      [(lo, hi + FRONT_END_SLACK, (value >> input_id) & 1)
+                       for lo, hi, value in segment.register("CH_EN")])
+    enabled, unsure = enable.at(hits.cycle[mine])
+    if unsure.any():
+        raise CaseError("pilot input %d hit at cycle %d while CH_EN changes" %
+                        (input_id, hits.cycle[mine][unsure][0]))
+    mine = mine[enabled == 1]
     times = hits.cycle[mine] * TICKS_PER_CYCLE - hits.elapsed[mine]
     index = np.round((times - origin) / period).astype(np.int64) - first
     flags = np.zeros(last - first + 1, dtype=bool)
@@ -65,9 +74,9 @@ class Pilots:
         self.last = int((segment.end * TICKS_PER_CYCLE - self.origin) / self.period) + 1
         self.present = {
             PILOT_INPUT: presence(hits, PILOT_INPUT, self.origin, self.period, self.first,
-                                  self.last),
+                                  self.last, segment),
             PILOT_B_INPUT: presence(hits, PILOT_B_INPUT, self.origin, self.period, self.first,
-                                    self.last)}
+                                    self.last, segment)}
         self.switches = []
         self.refusals = []
         self.intervals = []
