@@ -108,11 +108,19 @@ Features and tests
      - ``top_p2_both_lost``, ``top_p2_cold_b``, ``top_p2_drift``,
        ``top_p2_qualify_1pct``, ``top_p2_qualify_5pct``
    * - Second pilot: a switch at the throughput load, reset in mid-switch
-       with an access in the first cycle after it, and the registers from
-       a random initial state
+       with an access in the first cycle after it and records in open loop
+       after it (pilot B disabled by the reset, then enabled, and making no
+       record), and the registers from a random initial state
      -
      - ``top_p2_switch_throughput``, ``top_p2_reset_mid``,
        ``top_p2_random_init``
+   * - Second pilot: writes of PILOT_SEL at any cycle of a decision. SWITCH
+       requests with the standby ABSENT stepped through a pilot period a
+       cycle at a time are each refused once with nothing changed, and
+       PILOT_SEL written back to back across two automatic switches leaves
+       both switches hitless with PROTECT and AUTO as written
+     -
+     - ``top_p2_select_writes``
    * - Second pilot outside CI: the driver sequence with PROTECT and two
        switches over 10 ms of tracking, 10 ms at SWITCH_MISSES 4 with
        both pilots at 1 % missing (the switch count is reported), and the

@@ -346,6 +346,59 @@ def throughput_switch(seed):
     return case
 
 
+def select_writes(seed):
+    """Firmware cannot see the decision cycle. SWITCH requests with the standby ABSENT step
+    through a pilot period about a cycle at a time and each is refused once, and PILOT_SEL
+    is written back to back across the decisions of two automatic switches, with the two
+    write streams a cycle apart, and never disturbs them."""
+    sweep = LOCK_BY + 2000
+    trials = 44
+    qualify = sweep + int(trials * 16 * PERIOD) + 2000
+    death_a = qualify + 25000
+    back_a = death_a + 20000
+    death_b = back_a + 25000
+    back_b = death_b + 20000
+    end = back_b + 40000
+    case = base(seed, end, -21.3, b={"dropouts": [[death_b, back_b]]})
+    case["pilot"]["dropouts"] = [[death_a, back_a]]
+    case["pilot_switch"]["standby_reads"] = [["standby_absent", sweep - 500],
+                                             ["standby_before_a", death_a - 3000],
+                                             ["standby_before_b", death_b - 3000]]
+    steps = [["wait_cycle", LOCK_BY + 1000],
+             ["comment", "PROTECT and AUTO clear, so every request is refused"],
+             ["wr", "PILOT_SEL", 0x0],
+             ["wait_cycle", sweep - 500],
+             ["rd_log", "PILOT_STAT", "standby_absent"]]
+    for trial in range(trials):
+        steps += [["wait_cycle", int(round(sweep + trial * 16 * PERIOD)) + trial],
+                  ["wr", "PILOT_SEL", SWITCH],
+                  ["wait", 200],
+                  ["rd", "PILOT_STAT", "0x10", "0x11"],
+                  ["wr", "PILOT_STAT", {"SWITCH_REFUSED": 1}],
+                  ["rd", "PILOT_STAT", "0x0", "0x11"]]
+    steps += [["rd", "SWITCH_COUNT", "0x0"],
+              ["wait_cycle", qualify],
+              ["wr", "PILOT_SEL", SEL_A]]
+    for number, (death, before, after) in enumerate(((death_a, SEL_A, "0x1"),
+                                                     (death_b, SEL_B, "0x0"))):
+        steps += [["wait_cycle", death - 3000],
+                  ["rd_log", "PILOT_STAT", "standby_before_%s" % "ab"[number]],
+                  ["wr", "IRQ_CAUSE", "0x80000"],
+                  ["comment", "the value read before the switch, written back across it"],
+                  ["wait_cycle", death + 40 + number]]
+        steps += [["mark", "storm_%d" % number]]
+        steps += [["wr", "PILOT_SEL", before] for _ in range(300)]
+        steps += [["mark", "storm_%d_end" % number],
+                  ["wait_cycle", death + 12000],
+                  ["rd", "PILOT_STAT", after, "0x11"],
+                  ["rd", "PILOT_SEL", "0x6", "0xE"],
+                  ["rd", "SWITCH_COUNT", "0x%x" % (number + 1)],
+                  ["rd", "LOCK_STAT", "0x1", "0x1"],
+                  ["rd", "IRQ_CAUSE", "0x80000", "0x80000"]]
+    case["script"] = preamble() + acquire() + steps + closing(end)
+    return case
+
+
 def derived(name):
     with open(os.path.join(CASES, name + ".json")) as handle:
         return json.load(handle)
@@ -442,14 +495,23 @@ def reset_mid(seed):
     script = script[:script.index(["wait_cycle", death + 20000])]
     script += [["wait_cycle", switch - 40],
                ["reset", 20]] + reset_values("the first access in the cycle after the reset") + [
+        ["comment", "records again in open loop, with pilot A back and pilot B enabled"],
+        ENABLE_B,
+        ["wr", "IRQ_MASK", {"MASK": 1}],
+        ["wr", "FRAME_CFG", {"LEN_PILOTS_M1": 15, "MARKER_LEN": 0}],
+        ["ring"],
+        ["wait_cycle", switch + 2000],
+        ["wr", "RUN", 1],
         ["wait", 2000],
         ["rd", "PILOT_STAT", "0x0"],
-        ["end", switch + 4000]]
+        ["rd", "SWITCH_COUNT", "0x0"],
+        ["end", switch + 32000]]
     case["script"] = script
-    case["pilot"]["stop_cycle"] = death
-    case["pilot_b"]["stop_cycle"] = switch + 3000
+    case["pilot"]["dropouts"] = [[death, switch + 1000]]
+    case["pilot"]["stop_cycle"] = switch + 31000
+    case["pilot_b"]["stop_cycle"] = switch + 31000
     for source in case["sources"]:
-        source["stop_cycle"] = switch + 3000
+        source["stop_cycle"] = switch + 30000
     return case
 
 
@@ -492,6 +554,7 @@ def main():
         "p2_qualify_1pct": qualify(2013, 0.01),
         "p2_qualify_5pct": qualify(2014, 0.05),
         "p2_switch_throughput": throughput_switch(2015),
+        "p2_select_writes": select_writes(2022),
     }
     cases.update({
         "p2_reset_mid": reset_mid(2020),
