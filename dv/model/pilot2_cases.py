@@ -411,6 +411,10 @@ def throughput_two(name, seed):
     case["pilot_b"] = {"offset_ns": -18.6, "jitter_ps": 30.0,
                        "start_cycle": case["pilot"]["start_cycle"],
                        "stop_cycle": case["pilot"]["stop_cycle"]}
+    # The swaps move pilot B's bank too
+    for step in case["script"]:
+        if step[:2] == ["rd", "CAL_STAT"]:
+            step[2:] = [value.replace("0x01FF0000", "0x03FF0000") for value in step[2:]]
     case["script"][0:0] = [["comment", "written by dv/model/pilot2_cases.py from %s" % name],
                            ENABLE_B]
     return case
