@@ -569,8 +569,8 @@ cycles at each change.
    * - HOLDOVER
      - a lone event, an outlier or no event counts as a miss. Two
        consecutive pilots within LOCK_WIN that agree within LOCK_WIN
-       resume LOCKED. HOLDOVER_PILOTS consecutive misses lose lock and
-       enter COAST.
+       resume LOCKED. HOLDOVER_PILOTS consecutive misses lose lock
+       (LOCK_LOSS, LOCK_LOST cause) and enter COAST.
    * - COAST
      - epochs run on at F. Two agreeing pilots restart PULL_IN.
 
