@@ -27,10 +27,11 @@ def calibration_run(hits, delays, event, segment, ready_cycle):
     """Tables, SPAN_TAPS and DONE of one code-density run. The START lands somewhere in the
     write's window, so every first counted hit it allows is tried; an entry that differs
     between them is given with its spread."""
-    # CH_EN may be written before the START and not after it
-    if any(high + CAL_REACH >= event.lo for _, high, _ in segment.register("CH_EN")):
+    # CH_EN may be written before the START, which then sees it, and not after it
+    later = segment.writes[segment.writes.index(event) + 1:]
+    if any(other.name == "CH_EN" for other in later):
         raise CaseError("CH_EN changes after a calibration run's START")
-    enabled = segment.timeline("CH_EN").values[-1]
+    enabled = segment.value_before(event, "CH_EN")
     mask = field("CAL_CTRL", event.value, "CH_MASK")
     hits_log2 = min(24, max(8, field("CAL_CTRL", event.value, "HITS_LOG2")))
     total = 1 << hits_log2
@@ -228,6 +229,8 @@ def build_loop(case, delays, hits, segment, counts, events, dead_time_drops, exp
             meta[key] = loop[key]
     if loop.get("lose_lock"):
         meta["lose_lock"] = 1
+        for low, high in segment.commands("SERVO_CTRL", 1):
+            meta.setdefault("restart_window", []).append("%d %d" % (low, high))
 
     expected.items = []
     expected.loop_rows = rows

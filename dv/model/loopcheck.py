@@ -6,7 +6,7 @@ import os
 
 import numpy as np
 
-from datapath import in_gate
+from datapath import LATENCY_MAX, in_gate
 
 CODE_FRAME = 0xF
 CODE_DROP = 0xE
@@ -219,6 +219,7 @@ def check_loop(out_dir, meta, seen, regs, events, invariant_problems):
     # A case that loses lock in a dropout runs from the first COAST frame start to the next
     # LOCKED one in COAST and PULL_IN, where records are flagged and off the tracked grid
     lost = []
+    restarts = []
     # A lock loss into PULL_IN (a rebase) starts a lost span too in the second pilot's cases
     losing = (STATE_IDLE, STATE_COAST, STATE_PULL_IN) if "grid_pilot" in meta else (STATE_COAST,)
     if "lose_lock" in meta and lock_cycle is not None:
@@ -233,6 +234,22 @@ def check_loop(out_dir, meta, seen, regs, events, invariant_problems):
                 begin = None
         if begin is not None:
             lost.append((begin, len(seen)))
+        # A RESTART drops lock before the first frame start of PULL_IN, so its lost span
+        # starts at the first record that may reach the slot map after it
+        for text in meta.get("restart_window", []):
+            low, high = (int(v) for v in text.split())
+            first = next((at for row, (at, _) in pairs if row["port"] >= low - LATENCY_MAX),
+                         None)
+            if first is None or lock_cycle is None or low < lock_cycle:
+                continue
+            following = [span for span in lost if span[1] >= first]
+            if following:
+                lost[lost.index(following[0])] = (min(first, following[0][0]), following[0][1])
+            else:
+                lost.append((first, len(seen)))
+            later_starts = [position for position in start_positions if position > first]
+            restarts.append((high, later_starts[0] if later_starts else len(seen)))
+        lost.sort()
         figures.append("lock_lost_spans %s" % " ".join("%d..%d" % span for span in lost))
         if not lost:
             failures.append("the case loses lock, but no frame start shows COAST after lock")
@@ -293,6 +310,12 @@ def check_loop(out_dir, meta, seen, regs, events, invariant_problems):
 
         if in_lost(seen_index):
             alignment = None
+            # After a RESTART and before the next frame start a record is uncovered or mapped
+            # in PULL_IN, flagged either way
+            for high, next_start in restarts:
+                if row["port"] > high and seen_index < next_start and \
+                        not seen_fields["unlocked"]:
+                    flag_failures.append("%s: no unlocked flag after the RESTART" % where)
             # Between two frame starts of COAST or PULL_IN every record is flagged
             slot = bisect.bisect_left(start_positions, seen_index)
             if 0 < slot < len(start_positions):
