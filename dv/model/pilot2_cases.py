@@ -246,7 +246,9 @@ def rebase(seed, offset_ns, how):
         ["poll_until", "LOCK_STAT", "0x1", "0x1", event + 150000, "relock"],
         ["rd", "PILOT_STAT", "0x1", "0x1"],
         ["rd", "PILOT_OFFSET_B", "0x0"],
-        ["rd", "LOCK_LOSS", "0x1" if how == "lock_loss" else "0x0"],
+        ["comment", "running out of holdover into COAST loses lock as LOCK_N bad pilots do"],
+        ["rd", "LOCK_LOSS", "0x1"],
+        ["rd", "IRQ_CAUSE", "0x400", "0x400"],
     ] + closing(end)
     return case
 
