@@ -203,8 +203,10 @@ def photon(seed):
     case["sources"] = [data_light(START - 1000, end - 1000, phase=0.1)]
     case["closed_loop"]["photon_settle_cycle"] = LOCK_BY + 60000
     case["closed_loop"]["light_phase_slots"] = 0.1
-    script = preamble(gate={"GATE_START": 3796, "GATE_END": 300},
-                      photon={"PHOTON_COUNT": 1024, "PHOTON_SHIFT": 4})
+    # The gate holds all the light, so the residual mean is not cut by its edge, and
+    # PHOTON_SHIFT 10 applies the whole mean at each update, since T_s is 10.22
+    script = preamble(gate={"GATE_START": 3096, "GATE_END": 1000},
+                      photon={"PHOTON_COUNT": 1024, "PHOTON_SHIFT": 10})
     case["script"] = script + acquire() + [
         ["wait_cycle", LOCK_BY + 1000],
         ["wr", "PILOT_SEL", SEL_A],
