@@ -737,7 +737,10 @@ rules to the records the host read, with sifting off and the settings
 fixed for the run. The records are held to the tracked grid only while
 the servo is locked or in holdover, so in a case that loses lock the
 records from the first COAST frame start to the next LOCKED one must
-carry the unlocked flag and are left out of the tracking figures.
+carry the unlocked flag and are left out of the tracking figures. A
+RESTART starts such a span at the first record that may reach the slot
+map after it, and the records after it up to the next frame start must
+carry the flag too.
 Frame sync's verdicts do not show in the records, so
 the closed-loop run with QUALIFY set keeps frame sync off and expects
 no accepted frame. A closed-loop run accepted by frame sync is not run, so the second
