@@ -234,6 +234,15 @@ def check_loop(out_dir, meta, seen, regs, events, invariant_problems):
                 begin = None
         if begin is not None:
             lost.append((begin, len(seen)))
+        # A rebase restarts the epochs at the slot map without a frame start, so the span
+        # takes in the uncovered records just before its first frame start
+        for number, (first, last) in enumerate(lost):
+            while first > 0 and seen[first - 1] >> 60 < CODE_DROP:
+                word = fields(seen[first - 1])
+                if not (word["unlocked"] and word["phase"] == 0 and word["slot"] == length - 1):
+                    break
+                first -= 1
+            lost[number] = (first, last)
         # A RESTART drops lock before the first frame start of PULL_IN, so its lost span
         # starts at the first record that may reach the slot map after it
         for text in meta.get("restart_window", []):
@@ -442,7 +451,10 @@ def check_loop(out_dir, meta, seen, regs, events, invariant_problems):
             failures.append("seen word %d: servo state %d after lock" % (index + 1, state))
         dco = (second >> 32) & 0xFFFFFF
         dco -= (1 << 24) if dco >> 23 else 0
-        if abs(dco - dco_expect) > dco_tolerance:
+        # The photon-aided correction moves the frequency with the grid until it settles
+        settling = "photon_settle" in meta and \
+            later[0]["port"] < int(meta["photon_settle"][0].split()[0])
+        if abs(dco - dco_expect) > dco_tolerance and not settling:
             failures.append("seen word %d: DCO word %d, the pilot offset gives %.1f" %
                             (index + 1, dco, dco_expect))
         error = second & 0xFFFFFFFF
