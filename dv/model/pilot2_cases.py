@@ -197,11 +197,13 @@ def restart_on_b(seed):
 
 def photon(seed):
     """The photon-aided correction settled about 60 u off, then a switch."""
-    death = 320000
+    # The grid follows each step of A at the loop's 1 kHz, so A rings for about 200,000
+    # cycles after its first update before it settles
+    death = 420000
     end = death + 190000
     case = base(seed, end, 8.8, a_stop=death)
     case["sources"] = [data_light(START - 1000, end - 1000, phase=0.1)]
-    case["closed_loop"]["photon_settle_cycle"] = LOCK_BY + 60000
+    case["closed_loop"]["photon_settle_cycle"] = death - 20000
     case["closed_loop"]["light_phase_slots"] = 0.1
     # The gate holds all the light, so the residual mean is not cut by its edge, and
     # PHOTON_SHIFT 10 applies the whole mean at each update, since T_s is 10.22
