@@ -209,13 +209,16 @@ def photon(seed):
     # PHOTON_SHIFT 10 applies the whole mean at each update, since T_s is 10.22
     script = preamble(gate={"GATE_START": 3096, "GATE_END": 1000},
                       photon={"PHOTON_COUNT": 1024, "PHOTON_SHIFT": 10})
-    case["script"] = script + acquire() + [
+    # The first steps of A move the frequency too, so LOCK_FREQ is read at the end
+    steps = [step for step in acquire() if step != ["rd_log", "LOCK_FREQ"]]
+    case["script"] = script + steps + [
         ["wait_cycle", LOCK_BY + 1000],
         ["wr", "PILOT_SEL", SEL_A],
         ["wait_cycle", death + 20000],
         ["rd", "PILOT_STAT", "0x1", "0x1"],
         ["rd", "SWITCH_COUNT", "0x1"],
     ] + closing(end)
+    case["script"].insert(-1, ["rd_log", "LOCK_FREQ"])
     return case
 
 
