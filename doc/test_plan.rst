@@ -71,6 +71,18 @@ Features and tests
        ``slot_pilot_b_random``, ``slot_pilot_b_stress``, ``stats_*``,
        ``csr_pulses``, ``csr_table``, ``csr_stats``
      - none yet, the stimulus has no pilot B
+   * - Acquisition on the pilot that PILOT_SEL.SELECT names at START, with
+       the other pilot half a period away, SELECT flipped during the run,
+       and the hand-off's pilot
+     - ``acq_pilot_b``, ``acq_pilot_b_alone``, ``acq_pilot_a_other``
+     - none
+   * - PILOT_SEL, PILOT_SWITCH_CFG and PILOT_STAT: reset values, the write's
+       arrival at the servo in cycle s + 3 with the SWITCH request, SWITCH
+       as a command, SELECT loaded by the servo against a write in the same
+       cycle, SWITCH_REFUSED set, cleared and set against its clear, the
+       counts and offsets, and the PILOT_SWITCH cause
+     - ``csr_pilot``, ``csr_irq``, ``csr_reset_values``
+     - none
    * - Frame sync acquisition, both modes
      - ``fsync_acquire_*``, ``fsync_stress*``, ``fsync_dense_*``,
        ``fsync_surface_*``, ``fsync_figure*``, ``fsync_noise_*``,
@@ -873,6 +885,17 @@ The proofs run with ``make formal``. Each file gives its size and depth.
        and 210 s side by side. Both also run as
        concurrent assertions in abq_decoy_chk (``records_counted_once``,
        ``result_in_streak``, ``window_contiguous``)
+   * - formal/pilot_switch.sby
+     - a switch only at a decision that keeps lock in LOCKED or HOLDOVER
+       and only to a standby that the decision leaves QUALIFIED, the
+       active pilot moved only for a cause and once per switch, and in the
+       loop one decision per period whose applied outcome is the active
+       pilot's
+     - switch takes the switch control and the standby detector at full
+       width with the loop's side free, k-induction of depth 14. outcome
+       takes the loop with its watermark compares, phase detectors and
+       pilot errors cut, k-induction of depth 20. Both also run as
+       concurrent assertions in abq_pilot_switch_chk
 
 Coverage
 --------
