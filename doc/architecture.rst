@@ -199,6 +199,12 @@ period per cycle. Pilot events of those cycles are binned against the
 lagging epoch and land far from the peak, about 60 of the roughly 980
 events of a dwell at 20 ppm, so they only add to the background.
 
+The acquisition samples PILOT_SEL.SELECT with its other settings at START
+and bins only that pilot's events. The other pilot arrives at an
+arbitrary offset, often half a period away, and would otherwise put a
+second peak of the same height into every histogram, so the contrast
+test would fail.
+
 The servo loop decides each pilot once the watermark is half a period
 past its epoch, so missing pilots are found without a timer. Its
 accumulators saturate and only the epoch is modular, which makes the
