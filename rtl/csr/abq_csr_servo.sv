@@ -82,7 +82,7 @@ module abq_csr_servo (
   logic acq_abort_pulse;
   logic restart_pulse;
   logic switch_write;
-  logic switch_pulse;
+  logic switch_written;
   logic refused_clear;
 
   // Read image and decode
@@ -307,7 +307,7 @@ module abq_csr_servo (
 
   // Second pilot's settings to the servo. They pass one more register than
   // the other settings, so a write reaches the servo in the second cycle
-  // after its transfer with the SWITCH request of the same write.
+  // after its transfer, together with the SWITCH request written with it.
   assign switch_write = write_commit && addr == REG_PILOT_SEL && wdata[SEL_SWITCH]
       && wmask[SEL_SWITCH];
 
@@ -319,7 +319,7 @@ module abq_csr_servo (
       servo.switch_misses <= SWITCH_MISSES_RESET;
       servo.qualify_n <= QUALIFY_N_RESET;
       servo.avg_log2 <= AVG_LOG2_RESET;
-      switch_pulse <= 1'b0;
+      switch_written <= 1'b0;
       servo.switch_request <= 1'b0;
     end else begin
       servo.pilot_select <= pilot_select;
@@ -328,8 +328,8 @@ module abq_csr_servo (
       servo.switch_misses <= switch_misses;
       servo.qualify_n <= qualify_n;
       servo.avg_log2 <= avg_log2;
-      switch_pulse <= switch_write;
-      servo.switch_request <= switch_pulse;
+      switch_written <= switch_write;
+      servo.switch_request <= switch_written;
     end
   end
 
