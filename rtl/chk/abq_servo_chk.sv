@@ -21,25 +21,25 @@ module abq_servo_chk (
     input abq_pkg::time_t                                 watermark,
 
     // Second pilot
-    input abq_pkg::servo_state_e                           loop_state,
-    input logic                                            loop_publish,
-    input logic                                            decide,
-    input logic                                            lose_lock,
-    input logic                                            recover,
-    input logic                                            recover_other,
-    input logic                                            start,
-    input logic                                            handoff,
-    input logic                                            protect,
-    input logic                                            qualified,
-    input logic                                            switch_now,
-    input logic                                            switch_pulse,
-    input logic                                            refused_pulse,
-    input logic                                            active,
-    input abq_pkg::standby_state_e                         standby_state,
-    input logic signed [abq_pkg::PILOT_OFFSET_W+1:0] offset_active,
-    input logic signed [abq_pkg::PILOT_OFFSET_W+1:0] offset_a,
-    input logic signed [abq_pkg::PILOT_OFFSET_W+1:0] offset_b,
-    input logic        [abq_pkg::PILOT_OFFSET_W+1:0] pilot_period
+    input abq_pkg::servo_state_e                                 loop_state,
+    input logic                                                  loop_publish,
+    input logic                                                  decide,
+    input logic                                                  lose_lock,
+    input logic                                                  recover,
+    input logic                                                  recover_other,
+    input logic                                                  start,
+    input logic                                                  handoff,
+    input logic                                                  protect,
+    input logic                                                  qualified,
+    input logic                                                  switch_now,
+    input logic                                                  switch_pulse,
+    input logic                                                  refused_pulse,
+    input logic                                                  active,
+    input abq_pkg::standby_state_e                               standby_state,
+    input logic signed             [abq_pkg::PILOT_OFFSET_W+1:0] offset_active,
+    input logic signed             [abq_pkg::PILOT_OFFSET_W+1:0] offset_a,
+    input logic signed             [abq_pkg::PILOT_OFFSET_W+1:0] offset_b,
+    input logic                    [abq_pkg::PILOT_OFFSET_W+1:0] pilot_period
 );
   import abq_pkg::*;
 
@@ -177,7 +177,7 @@ module abq_servo_chk (
   end
 
   assign pace_next = pace + CYCLE;
-  assign backlog = pace - watermark;
+  assign backlog   = pace - watermark;
 
   always_ff @(posedge clk) begin
     last_watermark <= watermark;
@@ -237,24 +237,29 @@ module abq_servo_chk (
   else $error("servo: switch outside a decision or to a standby that is not qualified");
 
   a_switch_pulse :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      switch_pulse == $past(switch_now) && !(switch_pulse && refused_pulse))
+  assert property (@(posedge clk) disable iff (!rst_n) switch_pulse == $past(
+      switch_now
+  ) && !(switch_pulse && refused_pulse))
   else $error("servo: switch pulse does not follow the switch, or comes with a refusal");
 
   // The active pilot changes only at a switch, a COAST recovery onto the
   // other pilot, a start or a hand-off, or while the loop is idle
   a_active_changes :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      active != $past(active) |-> $past(switch_now || recover_other || start || handoff
-          || loop_state == SERVO_IDLE))
+  assert property (@(posedge clk) disable iff (!rst_n) active != $past(
+      active
+  ) |-> $past(
+      switch_now || recover_other || start || handoff || loop_state == SERVO_IDLE
+  ))
   else $error("servo: active pilot changed without a switch");
 
   // The standby runs only while PROTECT is set and the loop is locked or
   // in holdover
   a_standby_runs :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      standby_state != STANDBY_ABSENT |-> $past(protect)
-          && $past(loop_state) inside {SERVO_LOCKED, SERVO_HOLDOVER})
+  assert property (@(posedge clk) disable iff (!rst_n) standby_state != STANDBY_ABSENT |-> $past(
+      protect
+  ) && $past(
+      loop_state
+  ) inside {SERVO_LOCKED, SERVO_HOLDOVER})
   else $error("servo: standby %s with the loop in %s", standby_state.name(), loop_state.name());
 
   // Offsets stay within half a period; F moves by parts per million between
@@ -273,28 +278,31 @@ module abq_servo_chk (
   a_active_offset_zero :
   assert property (@(posedge clk) disable iff (!rst_n)
       loop_state inside {SERVO_PULL_IN, SERVO_COAST}
-          && $past(loop_state) inside {SERVO_PULL_IN, SERVO_COAST}
-          && $past(loop_state, 2) inside {SERVO_PULL_IN, SERVO_COAST} |-> offset_active == '0)
+          && $past(
+      loop_state
+  ) inside {SERVO_PULL_IN, SERVO_COAST} && $past(
+      loop_state, 2
+  ) inside {SERVO_PULL_IN, SERVO_COAST} |-> offset_active == '0)
   else $error("servo: active offset %h in %s", offset_active, loop_state.name());
 
 endmodule
 
 bind abq_servo abq_servo_chk u_servo_chk (
-    .clk         (clk),
-    .rst_n       (rst_n),
-    .closed_mode (closed_mode),
-    .publish     (epoch.publish),
-    .restart     (epoch.restart),
-    .bundle      (epoch.bundle),
-    .ctl_restart (ctl.restart),
-    .state       (state),
-    .dco_strobe  (dco_strobe),
-    .dco_word    (dco_word),
-    .epoch_count (epoch_count),
-    .recip_done  (recip_done),
-    .recip_period(recip_period),
-    .recip_value (recip_value),
-    .watermark   (lanes.watermark),
+    .clk          (clk),
+    .rst_n        (rst_n),
+    .closed_mode  (closed_mode),
+    .publish      (epoch.publish),
+    .restart      (epoch.restart),
+    .bundle       (epoch.bundle),
+    .ctl_restart  (ctl.restart),
+    .state        (state),
+    .dco_strobe   (dco_strobe),
+    .dco_word     (dco_word),
+    .epoch_count  (epoch_count),
+    .recip_done   (recip_done),
+    .recip_period (recip_period),
+    .recip_value  (recip_value),
+    .watermark    (lanes.watermark),
     .loop_state   (loop_state),
     .loop_publish (loop_epoch.publish),
     .decide       (decide),

@@ -31,8 +31,9 @@ module abq_servo_search_chk #(
 
   // The window of a period only changes between its decisions, so a kept
   // candidate is inside it whenever the window has stayed put
-  assert property (@(posedge clk) disable iff (!rst_n)
-      best_valid && !clear && $stable(window) |-> best_abs < OFFSET_W'(window))
+  assert property (@(posedge clk) disable iff (!rst_n) best_valid && !clear && $stable(
+      window
+  ) |-> best_abs < OFFSET_W'(window))
   else $error("servo search: kept candidate %0d outside the window %0d", best_abs, window);
 
 endmodule

@@ -203,7 +203,7 @@ module abq_servo #(
         ? 16'(LOCK_WIN_MAX) : ctl.lock_win;
   end
 
-  assign loop_clear = !(closed_mode || handoff.valid) || ctl.restart;
+  assign loop_clear   = !(closed_mode || handoff.valid) || ctl.restart;
   assign loop_handoff = !loop_clear && handoff.valid;
 
   // Closed loop

@@ -40,16 +40,16 @@ module abq_servo_loop #(
     input logic signed [                 31:0] photon_offset,
 
     // Second pilot
-    input logic                                              active,
-    input logic                                              select,
-    input logic                                              protect,
+    input logic                                      active,
+    input logic                                      select,
+    input logic                                      protect,
     input logic signed [abq_pkg::PILOT_OFFSET_W+1:0] offset_active,
     input logic signed [abq_pkg::PILOT_OFFSET_W+1:0] offset_other,
-    input logic                                              standby_open,
-    input logic                                              standby_measure,
-    input logic                                              standby_seed,
-    input logic                                              standby_hold,
-    input logic                                              switch_now,
+    input logic                                      standby_open,
+    input logic                                      standby_measure,
+    input logic                                      standby_seed,
+    input logic                                      standby_hold,
+    input logic                                      switch_now,
 
     output abq_pkg::servo_state_e                         state,
     output logic                                          locked,
@@ -68,17 +68,17 @@ module abq_servo_loop #(
     output logic signed           [                 31:0] freq_ppb,
     output logic signed           [                 31:0] phase_fs,
 
-    output logic                                                decide,
-    output logic                                                lose_lock,
-    output logic                                                rebase,
-    output logic                                                recover,
-    output logic                                                recover_other,
-    output logic                                                active_found,
-    output logic                                                other_found,
-    output logic signed           [                 37:0] other_error,
-    output logic                  [                 1:0] other_drops,
-    output logic                  [abq_pkg::PILOT_OFFSET_W+1:0] pilot_period,
-    output logic                                                start
+    output logic                                      decide,
+    output logic                                      lose_lock,
+    output logic                                      rebase,
+    output logic                                      recover,
+    output logic                                      recover_other,
+    output logic                                      active_found,
+    output logic                                      other_found,
+    output logic signed [                       37:0] other_error,
+    output logic        [                        1:0] other_drops,
+    output logic        [abq_pkg::PILOT_OFFSET_W+1:0] pilot_period,
+    output logic                                      start
 );
   import abq_pkg::*;
 
@@ -148,8 +148,6 @@ module abq_servo_loop #(
 
   // Phase detectors of both pilots, as the active and the other
   localparam int unsigned D_W = PILOT_OFFSET_W + 2;
-  localparam int unsigned BIAS_W = D_W + 1;
-  localparam int unsigned END_W = HALF_W + 2;
   logic queue_open;
   logic search;
   logic clear;
@@ -157,28 +155,15 @@ module abq_servo_loop #(
   logic other_on;
   logic other_open;
   logic other_flush;
-  logic [NUM_PILOTS-1:0] detector_open;
-  logic [NUM_PILOTS-1:0] detector_flush;
-  logic [NUM_PILOTS-1:0] detector_search;
-  logic [LANES-1:0] detector_lanes[NUM_PILOTS];
-  logic signed [D_W-1:0] detector_offset[NUM_PILOTS];
-  logic signed [BIAS_W-1:0] bias[NUM_PILOTS];
-  time_t centre[NUM_PILOTS];
-  logic [HALF_W-1:0] reach[NUM_PILOTS];
-  logic [HALF_W-1:0] detector_window[NUM_PILOTS];
-  logic [NUM_PILOTS-1:0] ready;
-  logic [NUM_PILOTS-1:0] found;
-  logic signed [OFFSET_W-1:0] found_offset[NUM_PILOTS];
-  logic [OFFSET_W-1:0] found_abs[NUM_PILOTS];
-  logic [NUM_PILOTS-1:0] found_outlier;
-  logic [NUM_PILOTS-1:0] outside;
-  logic [1:0] drops[NUM_PILOTS];
-  logic signed [ERR_W-1:0] error[NUM_PILOTS];
+  logic active_ready;
+  logic other_ready;
+  logic active_outside;
+  logic signed [OFFSET_W-1:0] other_offset;
+  logic [1:0] other_drops_raw;
+  logic signed [ERR_W-1:0] active_error;
   logic [HALF_W-1:0] window;
   logic [HALF_W-1:0] other_window;
-  logic signed [END_W-1:0] end_active;
-  logic signed [END_W-1:0] end_other;
-  logic [END_W-2:0] end_reach;
+  logic [HALF_W:0] end_reach;
   logic best_valid;
   logic signed [OFFSET_W-1:0] best_offset;
   logic [OFFSET_W-1:0] best_abs;
@@ -258,100 +243,57 @@ module abq_servo_loop #(
   assign window = state == SERVO_LOCKED || state == SERVO_HOLDOVER ? HALF_W'(lock_win) : half;
   assign other_window = coast_watch ? half : HALF_W'(lock_win);
 
-  always_comb begin
-    for (int pilot = 0; pilot < NUM_PILOTS; pilot++) begin
-      if (active == 1'(pilot)) begin
-        detector_lanes[pilot] = pilot == 0 ? pilot_a : pilot_b;
-        detector_open[pilot] = queue_open;
-        detector_flush[pilot] = stop || take_handoff;
-        detector_search[pilot] = search;
-        detector_offset[pilot] = offset_active;
-        detector_window[pilot] = window;
-      end else begin
-        detector_lanes[pilot] = pilot == 0 ? pilot_a : pilot_b;
-        detector_open[pilot] = other_open;
-        detector_flush[pilot] = other_flush;
-        detector_search[pilot] = search && !standby_hold;
-        detector_offset[pilot] = coast_watch ? '0 : offset_other;
-        detector_window[pilot] = other_window;
-      end
-    end
-  end
+  abq_servo_detect #(
+      .QUEUE_DEPTH(QUEUE_DEPTH),
+      .OFFSET_W   (OFFSET_W),
+      .HALF_W     (HALF_W),
+      .ERR_W      (ERR_W)
+  ) u_detect (
+      .clk           (clk),
+      .rst_n         (rst_n),
+      .lanes         (lanes),
+      .pilot_a       (pilot_a),
+      .pilot_b       (pilot_b),
+      .active        (active),
+      .active_open   (queue_open),
+      .active_flush  (stop || take_handoff),
+      .other_open    (other_open),
+      .other_flush   (other_flush),
+      .other_hold    (standby_hold),
+      .other_centred (coast_watch),
+      .other_measure (standby_measure),
+      .search        (search),
+      .clear         (clear),
+      .photon_offset (offset_used),
+      .offset_active (offset_active),
+      .offset_other  (offset_other),
+      .epoch         (e_full[FRAC_W+:TIME_W]),
+      .epoch_frac    (e_full[FRAC_W-1-:E_FRAC_W]),
+      .half          (half),
+      .window        (window),
+      .other_window  (other_window),
+      .active_ready  (active_ready),
+      .other_ready   (other_ready),
+      .best_valid    (best_valid),
+      .best_offset   (best_offset),
+      .best_abs      (best_abs),
+      .region_outlier(region_outlier),
+      .active_outside(active_outside),
+      .drop_count    (drop_count),
+      .other_found   (other_found),
+      .other_offset  (other_offset),
+      .other_drops   (other_drops_raw),
+      .active_error  (active_error),
+      .other_error   (other_error),
+      .end_reach     (end_reach)
+  );
 
-  // Window centre c = E - (A - D) and reach of each detector: a positive
-  // offset ends the period at the later of c + half - D and c + window, so
-  // that no event waits past the decision point
-  always_ff @(posedge clk) begin
-    for (int pilot = 0; pilot < NUM_PILOTS; pilot++) begin
-      bias[pilot] <= BIAS_W'(offset_used) - BIAS_W'(detector_offset[pilot]);
-      centre[pilot] <= e_full[FRAC_W+:TIME_W] - TIME_W'(bias[pilot] >>> E_FRAC_W);
-      if (detector_offset[pilot][D_W-1]) begin
-        reach[pilot] <= half;
-      end else if (half - HALF_W'(detector_offset[pilot] >>> E_FRAC_W) > detector_window[pilot]) begin
-        reach[pilot] <= half - HALF_W'(detector_offset[pilot] >>> E_FRAC_W);
-      end else begin
-        reach[pilot] <= detector_window[pilot];
-      end
-    end
-  end
-
-  for (genvar pilot = 0; pilot < NUM_PILOTS; pilot++) begin : g_detector
-    abq_servo_search #(
-        .QUEUE_DEPTH(QUEUE_DEPTH),
-        .OFFSET_W   (OFFSET_W),
-        .HALF_W     (HALF_W)
-    ) u_search (
-        .clk           (clk),
-        .rst_n         (rst_n),
-        .lanes         (lanes),
-        .pilot         (detector_lanes[pilot]),
-        .open          (detector_open[pilot]),
-        .flush         (detector_flush[pilot]),
-        .search        (detector_search[pilot]),
-        .clear         (clear),
-        .centre        (centre[pilot]),
-        .half          (half),
-        .reach         (reach[pilot]),
-        .window        (detector_window[pilot]),
-        .ready         (ready[pilot]),
-        .best_valid    (found[pilot]),
-        .best_offset   (found_offset[pilot]),
-        .best_abs      (found_abs[pilot]),
-        .region_outlier(found_outlier[pilot]),
-        .outside       (outside[pilot]),
-        .drop_count    (drops[pilot])
-    );
-
-    assign error[pilot] = (ERR_W'(found_offset[pilot]) <<< E_FRAC_W)
-        + ERR_W'({1'b0, bias[pilot][E_FRAC_W-1:0]}) - ERR_W'({1'b0, e_full[FRAC_W-1-:E_FRAC_W]});
-  end
-
-  assign best_valid = found[active];
-  assign best_offset = found_offset[active];
-  assign best_abs = found_abs[active];
-  assign region_outlier = found_outlier[active];
-  assign drop_count = drops[active];
-  assign other_found = found[!active];
-  assign other_drops = other_open ? drops[!active] : '0;
-
-  // The decision point is the latest of c + reach over the detectors in use
-  always_ff @(posedge clk) begin
-    end_active <= END_W'(detector_window[active]) + END_W'(detector_offset[active] >>> E_FRAC_W);
-    end_other <= standby_measure ? END_W'(other_window)
-        + END_W'(detector_offset[!active] >>> E_FRAC_W) : '0;
-    if (end_active > $signed(END_W'(half)) && end_active >= end_other) begin
-      end_reach <= (END_W - 1)'(end_active);
-    end else if (end_other > $signed(END_W'(half))) begin
-      end_reach <= (END_W - 1)'(end_other);
-    end else begin
-      end_reach <= (END_W - 1)'(half);
-    end
-  end
+  assign other_drops = other_open ? other_drops_raw : '0;
 
   // Decide once the watermark has passed the decision point and every
   // queued pilot before it has been looked at
-  assign decide = search && crossed && ready[active] && (!other_on || !standby_hold && ready[!active]);
-  assign error_now = recover_other ? error[!active] : error[active];
+  assign decide = search && crossed && active_ready && (!other_on || !standby_hold && other_ready);
+  assign error_now = recover_other ? other_error : active_error;
   assign lock_good = best_valid && best_abs < OFFSET_W'(lock_win);
   assign offset_step = (OFFSET_W + 1)'(best_offset) - (OFFSET_W + 1)'(prev_offset);
   assign lock_reached = hold_done && lock_good && {1'b0, good_run} + 1'b1 >= {1'b0, lock_n};
@@ -359,8 +301,7 @@ module abq_servo_loop #(
   assign agree = best_valid && prev_good && step_abs < OFFSET_W'(lock_win);
 
   // The other pilot in COAST, and which pilot a recovery follows
-  assign other_error = error[!active];
-  assign other_step = (OFFSET_W + 1)'(found_offset[!active]) - (OFFSET_W + 1)'(prev_other_offset);
+  assign other_step = (OFFSET_W + 1)'(other_offset) - (OFFSET_W + 1)'(prev_other_offset);
   assign other_step_abs = other_step[OFFSET_W] ? OFFSET_W'(-other_step) : OFFSET_W'(other_step);
   assign other_agree = coast_watch && other_found && prev_other_good
       && other_step_abs < OFFSET_W'(lock_win);
@@ -496,13 +437,13 @@ module abq_servo_loop #(
       prev_other_good <= state == SERVO_COAST && other_found && !recover;
     end
     if (decide) begin
-      prev_other_offset <= found_offset[!active];
+      prev_other_offset <= other_offset;
     end
   end
 
   assign tick = decide;
   assign lock_gained_pulse = gear_lock;
-  assign outlier_step = 2'(outside[active]) + drop_count;
+  assign outlier_step = 2'(active_outside) + drop_count;
 
   // Counters and pulses, all saturating
   always_ff @(posedge clk) begin
@@ -626,8 +567,7 @@ module abq_servo_loop #(
     // E = N + phi in three parts, the carries added in the next stage. The
     // top part only takes the sign of phi.
     {e_low_carry, e_low} <= {1'b0, n_acc[E_PART_W-1:0]} + {1'b0, phi[E_PART_W-1:0]};
-    {e_mid_carry, e_mid} <= {1'b0, n_acc[E_PART_W+:E_PART_W]}
-        + {1'b0, phi[E_PART_W+:E_PART_W]};
+    {e_mid_carry, e_mid} <= {1'b0, n_acc[E_PART_W+:E_PART_W]} + {1'b0, phi[E_PART_W+:E_PART_W]};
     e_top <= n_acc[FIXED_W-1-:E_TOP_W] + {E_TOP_W{phi[ACC_W-1]}};
     e_full <= {e_top + E_TOP_W'(e_top_carry), e_mid + E_PART_W'(e_low_carry), e_low};
 

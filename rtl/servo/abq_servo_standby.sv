@@ -14,24 +14,24 @@ module abq_servo_standby #(
 
     abq_lane_if.monitor lanes,
 
-    input logic [abq_pkg::LANES-1:0] pilot_other,
-    input logic                      run,
-    input logic                      clear,
-    input logic                      release_standby,
-    input logic                      decide,
-    input logic                      lose_lock,
-    input logic                      found,
-    input logic signed [ERR_W-1:0]   error,
-    input logic        [      1:0]   drops,
+    input logic        [abq_pkg::LANES-1:0] pilot_other,
+    input logic                             run,
+    input logic                             clear,
+    input logic                             release_standby,
+    input logic                             decide,
+    input logic                             lose_lock,
+    input logic                             found,
+    input logic signed [         ERR_W-1:0] error,
+    input logic        [               1:0] drops,
 
-    input logic signed [abq_pkg::PILOT_OFFSET_W+1:0] offset,
-    input logic        [abq_pkg::PILOT_OFFSET_W+1:0] pilot_period,
-    input logic                                      publish,
-    input abq_pkg::time_t                            epoch,
-    input logic        [                        15:0] epoch_frac,
+    input logic signed    [abq_pkg::PILOT_OFFSET_W+1:0] offset,
+    input logic           [abq_pkg::PILOT_OFFSET_W+1:0] pilot_period,
+    input logic                                         publish,
+    input abq_pkg::time_t                               epoch,
+    input logic           [                       15:0] epoch_frac,
 
     input logic [abq_pkg::QUALIFY_N_W-1:0] qualify_n,
-    input logic [ abq_pkg::AVG_LOG2_W-1:0] avg_log2,
+    input logic [abq_pkg::AVG_LOG2_W-1:0] avg_log2,
     input logic [abq_pkg::SWITCH_MISSES_W-1:0] switch_misses,
 
     output abq_pkg::standby_state_e                               state,
@@ -42,8 +42,8 @@ module abq_servo_standby #(
     output logic                                                  qualified,
     output logic                                                  seed_write,
     output logic                                                  mean_write,
-    output logic signed            [abq_pkg::PILOT_OFFSET_W+1:0] write_value,
-    output logic                   [                        31:0] miss_count
+    output logic signed             [abq_pkg::PILOT_OFFSET_W+1:0] write_value,
+    output logic                    [                       31:0] miss_count
 );
   import abq_pkg::*;
 
@@ -107,8 +107,8 @@ module abq_servo_standby #(
       seed_time <= seen[0] ? lanes.lane[0].time_stamp : lanes.lane[1].time_stamp;
     end
     from_newest <= AVG_W'({seed_time, D_FRAC_W'(0)} - newest);
-    from_older <= AVG_W'({seed_time, D_FRAC_W'(0)} - older);
-    seed_value <= from_newest[AVG_W-1] ? from_older : from_newest;
+    from_older  <= AVG_W'({seed_time, D_FRAC_W'(0)} - older);
+    seed_value  <= from_newest[AVG_W-1] ? from_older : from_newest;
   end
 
   always_ff @(posedge clk) begin
@@ -117,7 +117,7 @@ module abq_servo_standby #(
       seed_write <= 1'b0;
       hold <= 1'b0;
     end else begin
-      seed_pipe <= {seed_pipe[1:0], seed};
+      seed_pipe  <= {seed_pipe[1:0], seed};
       seed_write <= seed_pipe[2];
       if (seed) begin
         hold <= 1'b1;

@@ -17,17 +17,17 @@ module abq_servo_switch (
     input logic [abq_pkg::SWITCH_MISSES_W-1:0] switch_misses,
 
     // Loop
-    input abq_pkg::servo_state_e                              state,
-    input logic                                               clear,
-    input logic                                               start,
-    input logic                                               handoff,
-    input logic                                               handoff_pilot,
-    input logic                                               decide,
-    input logic                                               lose_lock,
-    input logic                                               rebase,
-    input logic                                               recover,
-    input logic                                               recover_other,
-    input logic                                               active_found,
+    input abq_pkg::servo_state_e                               state,
+    input logic                                                clear,
+    input logic                                                start,
+    input logic                                                handoff,
+    input logic                                                handoff_pilot,
+    input logic                                                decide,
+    input logic                                                lose_lock,
+    input logic                                                rebase,
+    input logic                                                recover,
+    input logic                                                recover_other,
+    input logic                                                active_found,
     input logic                  [abq_pkg::PILOT_OFFSET_W+1:0] pilot_period,
 
     // Standby
@@ -46,7 +46,7 @@ module abq_servo_switch (
     output logic                                      active_load,
     output logic                                      switch_pulse,
     output logic                                      refused_pulse,
-    output logic                  [             31:0] switch_count
+    output logic        [                       31:0] switch_count
 );
   import abq_pkg::*;
 
@@ -73,10 +73,8 @@ module abq_servo_switch (
   // Switch at a decision
   assign auto_due = auto_switch && protect && !active_found
       && {1'b0, active_misses} + 1'b1 >= {1'b0, misses_in_effect};
-  assign switch_now = decide && running && !lose_lock && qualified
-      && (request_pending || auto_due);
-  assign refuse_now = switch_request && !running
-      || decide && request_pending && !switch_now;
+  assign switch_now = decide && running && !lose_lock && qualified && (request_pending || auto_due);
+  assign refuse_now = switch_request && !running || decide && request_pending && !switch_now;
 
   always_ff @(posedge clk) begin
     if (!rst_n || clear || start || handoff) begin
@@ -90,7 +88,7 @@ module abq_servo_switch (
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       request_pending <= 1'b0;
-      refused_pulse <= 1'b0;
+      refused_pulse   <= 1'b0;
     end else begin
       refused_pulse <= refuse_now || request_pending && (clear || start || handoff);
       if (clear || start || handoff || decide) begin
