@@ -484,7 +484,9 @@ module tb_abq_servo;
       if ($value$plusargs("avg_log2=%d", value)) servo_ctl.avg_log2 = 4'(value);
       if ($value$plusargs("switch_misses=%d", value)) servo_ctl.switch_misses = 8'(value);
     end
-    ref_shift_u = 0.0;
+    // A start or a hand-off on pilot B puts the grid on pilot B's edges
+    servo_ctl.pilot_select = $test$plusargs("select_b");
+    ref_shift_u = $test$plusargs("select_b") || $test$plusargs("handoff_b") ? b_offset_u : 0.0;
     origin = origin_cycles * TICK_U;
     use_handoff = $test$plusargs("handoff");
     expect_loss = $test$plusargs("expect_loss");
@@ -523,11 +525,12 @@ module tb_abq_servo;
       @(posedge clk);
       seed_pilot = longint'($floor((real'(cycle * TICK_U) - first_pilot) / pilot_true)) -
           longint'(handoff_age);
-      seed_epoch = pilot_time(seed_pilot) + 30.0 / FINE_PS;
+      seed_epoch = pilot_time(seed_pilot) + 30.0 / FINE_PS + ref_shift_u;
       seed_period = slot_true * (1.0 + 0.0625e-6) * 4194304.0;
       handoff.epoch <= TIME_W'(longint'($floor(seed_epoch)) + origin);
       handoff.epoch_frac <= EPOCH_FRAC_W'(longint'((seed_epoch - $floor(seed_epoch)) * 4194304.0));
       handoff.period <= PERIOD_W'(longint'(seed_period));
+      handoff.pilot_b <= $test$plusargs("handoff_b");
       handoff.valid <= 1'b1;
       @(posedge clk);
       handoff.valid <= 1'b0;
@@ -740,10 +743,11 @@ module tb_abq_servo;
         if ($test$plusargs("expect_qualified")) begin
           if (servo_ctl.standby_state != STANDBY_QUALIFIED) fail("standby not QUALIFIED");
           if (absent_after_qualified != 0) fail("qualified standby fell back to ABSENT");
-          offset_b_u -= b_offset_u;
+          // The standby's offset against its truth, modulo one period
+          offset_b_u = servo_ctl.pilot_active ? offset_a_u + b_offset_u : offset_b_u - b_offset_u;
           offset_b_u -= real'(longint'(offset_b_u / pilot_true)) * pilot_true;
           if (magnitude(offset_b_u * FINE_PS) > 5.0)
-            fail($sformatf("offset B %.2f ps off", offset_b_u * FINE_PS));
+            fail($sformatf("standby offset %.2f ps off", offset_b_u * FINE_PS));
         end
         if ($test$plusargs("expect_rebase")) begin
           if (restarts_seen != 1) fail($sformatf("%0d epoch restarts, expected 1", restarts_seen));
