@@ -1,11 +1,10 @@
 // Standby detector. While it runs, the first event of the other pilot seeds
-// its offset D from the newest epoch not after it, and from the second
-// decision after the seed each decision measures the other pilot against
-// the loop's epochs as the active pilot is measured, m = t + A - E - D, and
-// moves D by m >>> s. The first decision goes ahead without the standby, so
-// a seed never delays an epoch. The gain s grows with
-// the log of the measurement count up to AVG_LOG2, QUALIFY_N measurements
-// qualify the standby and SWITCH_MISSES misses in a row return it to ABSENT.
+// its offset D from the newest epoch not after it. From the second decision
+// after the seed, each decision measures the other pilot as the loop
+// measures the active one, m = t + A - E - D, and moves D by m >>> s, with s
+// growing with the log of the measurement count up to AVG_LOG2. QUALIFY_N
+// measurements qualify the standby and SWITCH_MISSES misses in a row return
+// it to ABSENT.
 module abq_servo_standby #(
     parameter int unsigned ERR_W = 38
 ) (
@@ -111,6 +110,8 @@ module abq_servo_standby #(
     seed_value  <= from_newest[AVG_W-1] ? from_older : from_newest;
   end
 
+  // The first decision after a seed goes ahead without the standby, so a
+  // seed never delays an epoch while its offset reaches the detector
   always_ff @(posedge clk) begin
     if (!rst_n || clear || !run) begin
       seed_pipe <= '0;
