@@ -758,8 +758,10 @@ measurements doubles, and stays at 2^-AVG_LOG2 once it gets there. D
 starts as the running mean of its measurements and then becomes an
 exponential average. D is kept in fine units with 16 fraction bits. An
 offset that drifts past +/-T_p/2 wraps by T_p, which only moves the
-standby's association by one period. A QUALIFY_N below 2^AVG_LOG2 acts
-as 2^AVG_LOG2.
+standby's association by one period. A wrap past +T_p/2 leaves the next
+decision without a standby event, which counts one standby miss, and a
+wrap past -T_p/2 drops one event as before its period. A QUALIFY_N below
+2^AVG_LOG2 acts as 2^AVG_LOG2.
 
 The standby detector stops, and its state returns to ABSENT, when
 PROTECT is written 0, when the loop leaves LOCKED and HOLDOVER, and at a
