@@ -1,6 +1,5 @@
 Test plan
-=========
-
+==
 The block is checked in three ways. Proofs cover what simulation misses
 most easily: order, ownership, loss and progress. Unit testbenches
 exercise the hardest units on their own (front end and calibration,
@@ -83,6 +82,13 @@ Features and tests
        counts and offsets, and the PILOT_SWITCH cause
      - ``csr_pilot``, ``csr_irq``, ``csr_reset_values``
      - none
+   * - Second pilot in the servo: automatic and manual switches, a
+       refusal, rebases into PULL_IN and into COAST, COAST recovery on
+       either pilot, the standby at 1 % and 5 % missing pilots, and
+       offsets near both ends of the period, with the tracking figures
+       held across each switch
+     - ``servo_pilot_*``
+     - none yet
    * - Frame sync acquisition, both modes
      - ``fsync_acquire_*``, ``fsync_stress*``, ``fsync_dense_*``,
        ``fsync_surface_*``, ``fsync_figure*``, ``fsync_noise_*``,

@@ -1,9 +1,10 @@
 // Standby detector. While it runs, the first event of the other pilot seeds
-// its offset D from the newest epoch not after it, and each decision then
-// measures the other pilot against the loop's epochs as the active pilot is
-// measured, m = t + A - E - D, and moves D by m >>> s. The gain s grows with
-// the log of the measurement count up to AVG_LOG2, QUALIFY_N measurements
-// qualify the standby and SWITCH_MISSES misses in a row return it to ABSENT.
+// its offset D from the newest epoch not after it. From the second decision
+// after the seed, each decision measures the other pilot as the loop
+// measures the active one, m = t + A - E - D, and moves D by m >>> s, with s
+// growing with the log of the measurement count up to AVG_LOG2. QUALIFY_N
+// measurements qualify the standby and SWITCH_MISSES misses in a row return
+// it to ABSENT.
 module abq_servo_standby #(
     parameter int unsigned ERR_W = 38
 ) (
@@ -12,35 +13,36 @@ module abq_servo_standby #(
 
     abq_lane_if.monitor lanes,
 
-    input logic [abq_pkg::LANES-1:0] pilot_other,
-    input logic                      run,
-    input logic                      clear,
-    input logic                      release_standby,
-    input logic                      decide,
-    input logic                      lose_lock,
-    input logic                      found,
-    input logic signed [ERR_W-1:0]   error,
-    input logic        [      1:0]   drops,
+    input logic        [abq_pkg::LANES-1:0] pilot_other,
+    input logic                             run,
+    input logic                             clear,
+    input logic                             release_standby,
+    input logic                             decide,
+    input logic                             lose_lock,
+    input logic                             found,
+    input logic signed [         ERR_W-1:0] error,
+    input logic        [               1:0] drops,
 
-    input logic signed [abq_pkg::PILOT_OFFSET_W+1:0] offset,
-    input logic        [abq_pkg::PILOT_OFFSET_W+1:0] pilot_period,
-    input logic                                      publish,
-    input abq_pkg::time_t                            epoch,
-    input logic        [                        15:0] epoch_frac,
+    input logic signed    [abq_pkg::PILOT_OFFSET_W+1:0] offset,
+    input logic           [abq_pkg::PILOT_OFFSET_W+1:0] pilot_period,
+    input logic                                         publish,
+    input abq_pkg::time_t                               epoch,
+    input logic           [                       15:0] epoch_frac,
 
     input logic [abq_pkg::QUALIFY_N_W-1:0] qualify_n,
-    input logic [ abq_pkg::AVG_LOG2_W-1:0] avg_log2,
+    input logic [abq_pkg::AVG_LOG2_W-1:0] avg_log2,
     input logic [abq_pkg::SWITCH_MISSES_W-1:0] switch_misses,
 
     output abq_pkg::standby_state_e                               state,
+    output logic                                                  open,
     output logic                                                  measure,
     output logic                                                  seed,
     output logic                                                  hold,
     output logic                                                  qualified,
     output logic                                                  seed_write,
     output logic                                                  mean_write,
-    output logic signed            [abq_pkg::PILOT_OFFSET_W+1:0] write_value,
-    output logic                   [                        31:0] miss_count
+    output logic signed             [abq_pkg::PILOT_OFFSET_W+1:0] write_value,
+    output logic                    [                       31:0] miss_count
 );
   import abq_pkg::*;
 
@@ -49,9 +51,6 @@ module abq_servo_standby #(
   localparam int unsigned D_FRAC_W = 16;
   localparam int unsigned LOG_W = 5;
   localparam int unsigned FIXED_W = TIME_W + D_FRAC_W;
-  // A seed reaches the centres and the decision point in ten cycles
-  localparam int unsigned HOLD_CYCLES = 10;
-  localparam int unsigned HOLD_W = $clog2(HOLD_CYCLES + 1);
 
   typedef logic signed [AVG_W-1:0] average_t;
 
@@ -93,11 +92,10 @@ module abq_servo_standby #(
   average_t from_newest;
   average_t from_older;
   average_t seed_value;
-  logic [HOLD_W-1:0] hold_count;
 
   assign seen = pilot_other & {LANES{run && state == STANDBY_ABSENT && !clear && !release_standby}};
   assign seed = |seen;
-  assign hold = hold_count != '0;
+  assign open = run && state != STANDBY_ABSENT;
 
   always_ff @(posedge clk) begin
     if (publish) begin
@@ -108,22 +106,24 @@ module abq_servo_standby #(
       seed_time <= seen[0] ? lanes.lane[0].time_stamp : lanes.lane[1].time_stamp;
     end
     from_newest <= AVG_W'({seed_time, D_FRAC_W'(0)} - newest);
-    from_older <= AVG_W'({seed_time, D_FRAC_W'(0)} - older);
-    seed_value <= from_newest[AVG_W-1] ? from_older : from_newest;
+    from_older  <= AVG_W'({seed_time, D_FRAC_W'(0)} - older);
+    seed_value  <= from_newest[AVG_W-1] ? from_older : from_newest;
   end
 
+  // The first decision after a seed goes ahead without the standby, so a
+  // seed never delays an epoch while its offset reaches the detector
   always_ff @(posedge clk) begin
     if (!rst_n || clear || !run) begin
       seed_pipe <= '0;
       seed_write <= 1'b0;
-      hold_count <= '0;
+      hold <= 1'b0;
     end else begin
-      seed_pipe <= {seed_pipe[1:0], seed};
+      seed_pipe  <= {seed_pipe[1:0], seed};
       seed_write <= seed_pipe[2];
       if (seed) begin
-        hold_count <= HOLD_W'(HOLD_CYCLES);
-      end else if (hold_count != '0) begin
-        hold_count <= hold_count - 1'b1;
+        hold <= 1'b1;
+      end else if (decide) begin
+        hold <= 1'b0;
       end
     end
   end
@@ -145,7 +145,7 @@ module abq_servo_standby #(
   logic [1:0] miss_step;
 
   assign next_count = {1'b0, measured} + 1'b1;
-  assign measure = run && state != STANDBY_ABSENT;
+  assign measure = open && !hold;
   assign judged = decide && measure && !lose_lock;
 
   always_comb begin
