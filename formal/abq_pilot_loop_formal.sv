@@ -1,7 +1,7 @@
 // Harness of the servo loop's decisions. Every input is free, and the
-// script cuts the watermark compares, both phase detectors, the pilot errors
-// and the multipliers, so the decision and update sequence is proved for any
-// timing and any measurement.
+// script cuts the watermark compares, both phase detectors and the pilot
+// errors, so the decision and update sequence is proved for any timing and
+// any measurement.
 module abq_pilot_loop_formal (
     input logic clk,
 
@@ -39,6 +39,7 @@ module abq_pilot_loop_formal (
     input logic                                      protect,
     input logic signed [abq_pkg::PILOT_OFFSET_W+1:0] offset_active,
     input logic signed [abq_pkg::PILOT_OFFSET_W+1:0] offset_other,
+    input logic                                      standby_open,
     input logic                                      standby_measure,
     input logic                                      standby_seed,
     input logic                                      standby_hold,
@@ -113,6 +114,7 @@ module abq_pilot_loop_formal (
       .protect          (protect),
       .offset_active    (offset_active),
       .offset_other     (offset_other),
+      .standby_open     (standby_open),
       .standby_measure  (standby_measure),
       .standby_seed     (standby_seed),
       .standby_hold     (standby_hold),
@@ -174,8 +176,8 @@ module abq_pilot_loop_formal (
     past_valid <= rst_n;
     past_decide <= decide;
     past_recover_other <= recover_other;
-    past_active_error <= u_loop.error[active];
-    past_other_error <= u_loop.error[!active];
+    past_active_error <= u_loop.u_detect.error[active];
+    past_other_error <= u_loop.u_detect.error[!active];
   end
 
   // Cycles since the last decision, saturating
@@ -194,20 +196,38 @@ module abq_pilot_loop_formal (
     end
   end
 
-  // One decision per period of the loop, decisions apart and never while a
-  // seed is held, lock lost and recoveries only at decisions
+  // One decision per period of the loop, decisions apart, lock lost and
+  // recoveries only at decisions
   always_comb begin
     if (rst_n) begin
       if (decide) begin
         assert (!decided);
         assert (since_decide >= GAP_W'(DECIDE_GAP - 1));
-        assert (!(standby_measure && standby_hold));
       end
       assert (!lose_lock || decide);
       assert (!rebase || lose_lock);
       assert (!recover || decide && state == SERVO_COAST);
       assert (!recover_other || recover);
       assert (!(loop_start && decide));
+    end
+  end
+
+  // Reachability: a second decision after the epoch of the first, and one
+  // in LOCKED
+  logic decided_before;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n || dropped) begin
+      decided_before <= 1'b0;
+    end else if (decide) begin
+      decided_before <= 1'b1;
+    end
+  end
+
+  always_comb begin
+    if (rst_n) begin
+      cover (decide && decided_before);
+      cover (decide && decided_before && state == SERVO_LOCKED);
     end
   end
 

@@ -83,6 +83,7 @@ module abq_pilot_switch_formal (
   logic refused_pulse;
   logic [31:0] switch_count;
   standby_state_e standby_state;
+  logic standby_open;
   logic standby_measure;
   logic standby_seed;
   logic standby_hold;
@@ -153,6 +154,7 @@ module abq_pilot_switch_formal (
       .avg_log2       (avg_log2),
       .switch_misses  (switch_misses),
       .state          (standby_state),
+      .open           (standby_open),
       .measure        (standby_measure),
       .seed           (standby_seed),
       .hold           (standby_hold),
@@ -184,9 +186,9 @@ module abq_pilot_switch_formal (
   end
 
   // The loop's rules: a valid state, nothing running until the settings
-  // have settled, decisions apart and never while a seed is held, lock lost
-  // and recoveries only at decisions, a rebase only with a loss of lock and
-  // a recovery only in COAST
+  // have settled, decisions apart, lock lost and recoveries only at
+  // decisions, a rebase only with a loss of lock and a recovery only in
+  // COAST
   always_comb begin
     assume (state_code <= 3'(SERVO_COAST));
     if (age < AGE_W'(SETTLE)) begin
@@ -194,7 +196,6 @@ module abq_pilot_switch_formal (
     end
     if (decide) begin
       assume (since_decide >= AGE_W'(DECIDE_GAP));
-      assume (!(standby_measure && standby_hold));
     end
     assume (!lose_lock || decide);
     assume (!rebase || lose_lock);
@@ -236,9 +237,10 @@ module abq_pilot_switch_formal (
   assign qualify_effect = {1'b0, qualify_n} < (QUALIFY_N_W + 1)'(1) << avg_effect
       ? (QUALIFY_N_W + 1)'(1) << avg_effect : {1'b0, qualify_n};
 
-  // Reference model of the standby. The first event in ABSENT seeds it,
-  // each decision that keeps lock measures it, QUALIFY_N measurements since
-  // the seed qualify it and SWITCH_MISSES misses in a row make it ABSENT.
+  // Reference model of the standby. The first event in ABSENT seeds it, the
+  // first decision after the seed passes it by, each later decision that
+  // keeps lock measures it, QUALIFY_N measurements since the seed qualify it
+  // and SWITCH_MISSES misses in a row make it ABSENT.
   standby_state_e model_state;
   standby_state_e model_next;
   logic [QUALIFY_N_W-1:0] model_count;
@@ -247,12 +249,14 @@ module abq_pilot_switch_formal (
   logic [SWITCH_MISSES_W-1:0] misses_next;
   logic model_stop;
   logic model_seed;
+  logic model_hold;
   logic model_measure;
 
   assign model_stop = clear || release_standby || !run;
   assign model_seed = run && model_state == STANDBY_ABSENT && !clear && !release_standby
       && |other_event;
-  assign model_measure = decide && run && model_state != STANDBY_ABSENT && !lose_lock;
+  assign model_measure = decide && run && model_state != STANDBY_ABSENT && !model_hold
+      && !lose_lock;
 
   always_comb begin
     model_next  = model_state;
@@ -283,6 +287,16 @@ module abq_pilot_switch_formal (
   end
 
   always_ff @(posedge clk) begin
+    if (!rst_n || clear || !run) begin
+      model_hold <= 1'b0;
+    end else if (model_seed) begin
+      model_hold <= 1'b1;
+    end else if (decide) begin
+      model_hold <= 1'b0;
+    end
+  end
+
+  always_ff @(posedge clk) begin
     if (!rst_n || model_stop) begin
       model_state  <= STANDBY_ABSENT;
       model_count  <= '0;
@@ -294,26 +308,13 @@ module abq_pilot_switch_formal (
     end
   end
 
-  // Readiness one cycle late as the detector registers it, and the hold
-  // after a seed
-  localparam int unsigned HOLD_CYCLES = 10;
-  localparam int unsigned HOLD_W = $clog2(HOLD_CYCLES + 1);
-  localparam int unsigned SINCE_W = 4;
-
+  // Readiness one cycle late, as the detector registers it
   logic [QUALIFY_N_W-1:0] model_count_q;
   logic [SWITCH_MISSES_W-1:0] model_misses_q;
-  logic [SINCE_W-1:0] since_seed;
 
   always_ff @(posedge clk) begin
     model_count_q  <= model_count;
     model_misses_q <= model_misses;
-    if (!rst_n || clear || !run) begin
-      since_seed <= '1;
-    end else if (model_seed) begin
-      since_seed <= '0;
-    end else if (since_seed != '1) begin
-      since_seed <= since_seed + 1'b1;
-    end
   end
 
   // Harness history
@@ -392,6 +393,16 @@ module abq_pilot_switch_formal (
     end
   end
 
+  // Reachability: a switch on a standby already QUALIFIED and on the
+  // decision that qualifies it, and a refusal at a decision
+  always_comb begin
+    if (rst_n && past_valid) begin
+      cover (switch_now && model_state == STANDBY_QUALIFIED);
+      cover (switch_now && model_state == STANDBY_SEEDING);
+      cover (refused_pulse && !past_request_alone && !past_dropped);
+    end
+  end
+
   // Lemmas: the standby follows its model, and the settings in effect are
   // the specification's once settled
   always_comb begin
@@ -401,11 +412,7 @@ module abq_pilot_switch_formal (
       assert (u_standby.miss_run == model_misses);
       assert (model_state == STANDBY_ABSENT || model_state == STANDBY_SEEDING
               || model_state == STANDBY_QUALIFIED);
-      if (since_seed < SINCE_W'(HOLD_CYCLES)) begin
-        assert (u_standby.hold_count == HOLD_W'(HOLD_CYCLES) - HOLD_W'(since_seed));
-      end else begin
-        assert (u_standby.hold_count == '0);
-      end
+      assert (standby_hold == model_hold);
       if (age > AGE_W'(SETTLE)) begin
         assert (u_standby.qualify_ready == {1'b0, model_count_q} + 1'b1 >= qualify_effect);
         assert (u_standby.absent_ready == {1'b0, model_misses_q} + 1'b1 >= {1'b0, misses_effect});
