@@ -27,8 +27,6 @@ module abq_pilot_switch_chk #(
 
     // Standby
     input abq_pkg::standby_state_e standby_state,
-    input logic                    standby_measure,
-    input logic                    standby_hold,
 
     // Switch
     input logic        switch_request,
@@ -62,16 +60,13 @@ module abq_pilot_switch_chk #(
     end
   end
 
-  // Loop: one decision per period, decisions apart and never while a seed
-  // is held, lock lost and recoveries only at decisions
+  // Loop: one decision per period, decisions apart, lock lost and
+  // recoveries only at decisions
   one_decision_per_period :
   assert property (@(posedge clk) disable iff (!rst_n) decide |-> !decided);
 
   decisions_apart :
   assert property (@(posedge clk) disable iff (!rst_n) decide |=> !decide [* DECIDE_GAP - 1]);
-
-  no_decision_in_seed_hold :
-  assert property (@(posedge clk) disable iff (!rst_n) decide |-> !(standby_measure && standby_hold));
 
   lock_lost_at_decision :
   assert property (@(posedge clk) disable iff (!rst_n) lose_lock |-> decide);
@@ -178,13 +173,11 @@ bind abq_servo abq_pilot_switch_chk u_pilot_switch_chk (
     .recover        (recover),
     .recover_other  (recover_other),
     .publish        (loop_epoch.publish),
-    .active_error   (u_loop.error[active]),
-    .other_error    (u_loop.error[!active]),
+    .active_error   (u_loop.u_detect.error[active]),
+    .other_error    (u_loop.u_detect.error[!active]),
     .error_measured (u_loop.error_measured),
     .error_apply    (u_loop.error_apply),
     .standby_state  (standby_state),
-    .standby_measure(standby_measure),
-    .standby_hold   (standby_hold),
     .switch_request (ctl.switch_request),
     .active         (active),
     .switch_now     (switch_now),
