@@ -469,18 +469,28 @@ module tb_abq_stats #(
 
   always @(negedge clk) drive_cycle();
 
-  // Merge lanes, from a process of their own so that the record stream
-  // draws the same numbers as without them
+  // Merge lanes. They draw from a generator of their own, because some
+  // simulators share $urandom between processes and the record stream must
+  // draw the same numbers as without the lanes.
+  logic [63:0] lane_random = 64'h9E37_79B9_7F4A_7C15;
+
+  function automatic int unsigned lane_draw(int unsigned limit);
+    lane_random ^= lane_random << 13;
+    lane_random ^= lane_random >> 7;
+    lane_random ^= lane_random << 17;
+    return int'(lane_random[63:32] % limit);
+  endfunction
+
   always @(negedge clk) begin
     lanes.valid = '0;
     for (int lane = 0; lane < LANES; lane++) begin
-      lanes.lane[lane].input_id = INPUT_W'($urandom_range(0, NUM_INPUTS - 1));
-      lanes.lane[lane].time_stamp = TIME_W'({$urandom, $urandom});
-      lanes.lane[lane].code = CODE_W'($urandom);
-      lanes.lane[lane].gap = GAP_W'($urandom);
+      lanes.lane[lane].input_id = INPUT_W'(lane_draw(NUM_INPUTS));
+      lanes.lane[lane].time_stamp = TIME_W'(lane_random);
+      lanes.lane[lane].code = CODE_W'(lane_draw(256));
+      lanes.lane[lane].gap = GAP_W'(lane_draw(65536));
     end
-    if (traffic_on && $urandom_range(0, 99) < lane_percent) begin
-      lanes.valid = $urandom_range(0, 3) == 0 ? 2'b11 : 2'b01;
+    if (traffic_on && lane_draw(100) < lane_percent) begin
+      lanes.valid = lane_draw(4) == 0 ? 2'b11 : 2'b01;
       for (int lane = 0; lane < LANES; lane++) begin
         if (lanes.valid[lane] && pilot_of(int'(lanes.lane[lane].input_id)) >= 0) pilots_sent++;
       end
