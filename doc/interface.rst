@@ -709,8 +709,10 @@ with D_active = 0. When the loop enters PULL_IN on a loss of lock, or
 COAST at the end of holdover, with D_active not 0, it rebases: the
 epochs move by D_active, D_active becomes 0, and the other pilot's offset
 is reduced by the same amount and wrapped into [-T_p/2, T_p/2). The
-epoch published after the rebasing decision is E_{k+1} + D_active, and it
-starts a new series with pilot index 0. A rebase is an epoch restart at
+epochs then catch up with W as after a hand-off: the new series starts,
+with pilot index 0, at the first of E_{k+1} + D_active, E_{k+2} +
+D_active, ... that lies more than half a pilot period ahead of W, so no
+detection already mapped lies after it. A rebase is an epoch restart at
 the slot map, exactly as a hand-off is, and records between the restart
 and the first epoch of the new series are uncovered. No record
 is mapped across it, slot numbers never decrease, the frame number

@@ -78,7 +78,8 @@ module abq_servo_loop #(
     output logic signed [                       37:0] other_error,
     output logic        [                        1:0] other_drops,
     output logic        [abq_pkg::PILOT_OFFSET_W+1:0] pilot_period,
-    output logic                                      start
+    output logic                                      start,
+    output logic signed [                       31:0] photon_used
 );
   import abq_pkg::*;
 
@@ -176,6 +177,7 @@ module abq_servo_loop #(
   logic other_agree;
   logic signed [D_W-1:0] rebase_offset;
   logic rebase_pending;
+  logic rebasing;
   logic rebase_restart;
   logic [FIXED_W-1:0] n_step;
 
@@ -227,12 +229,14 @@ module abq_servo_loop #(
 
   assign take_handoff = enable && !restart && handoff.valid;
   assign start = take_first;
+  assign photon_used = offset_used;
   assign take_first = loop_phase == PHASE_IDLE && enable && !restart && !handoff.valid
       && pair_valid && pilot_seen;
 
   // Detectors: the active pilot's while the loop runs, the other's for the
   // standby and, while PROTECT is set, for a recovery from COAST
   assign queue_open = loop_phase == PHASE_SEARCH || loop_phase == PHASE_UPDATE
+      || loop_phase == PHASE_CATCH && rebasing
       || loop_phase == PHASE_IDLE && enable && !restart && pair_valid && !pilot_seen;
   assign search = loop_phase == PHASE_SEARCH && settle == '0;
   assign clear = decide || take_first;
@@ -486,7 +490,7 @@ module abq_servo_loop #(
       rebase_pending <= 1'b0;
     end else if (decide) begin
       rebase_pending <= rebase;
-    end else if (stage[UPDATE_STAGE+1]) begin
+    end else if (stage[PIPE_STAGES-1]) begin
       rebase_pending <= 1'b0;
     end
     if (decide) begin
@@ -495,6 +499,16 @@ module abq_servo_loop #(
   end
 
   assign rebase_restart = stage[0] && rebase_pending;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n || stop || take_handoff || take_first) begin
+      rebasing <= 1'b0;
+    end else if (stage[PIPE_STAGES-1] && rebase_pending) begin
+      rebasing <= 1'b1;
+    end else if (loop_phase != PHASE_CATCH) begin
+      rebasing <= 1'b0;
+    end
+  end
   assign n_step = stage[UPDATE_STAGE] ? FIXED_W'(rebase_offset) <<< (FRAC_W - E_FRAC_W)
       : FIXED_W'(freq >> STEP_SHIFT);
 
@@ -578,7 +592,10 @@ module abq_servo_loop #(
   end
 
   // Loop phase
-  assign publish_now = stage[PIPE_STAGES-1] || loop_phase == PHASE_CATCH && settle == '0 && !behind;
+  // After a rebase the epochs catch up with W as after a hand-off, because
+  // the moved epoch can lie behind events already mapped
+  assign publish_now = stage[PIPE_STAGES-1] && !rebase_pending
+      || loop_phase == PHASE_CATCH && settle == '0 && !behind;
 
   always_ff @(posedge clk) begin
     if (!rst_n || stop) begin
@@ -605,7 +622,7 @@ module abq_servo_loop #(
       end else if (decide) begin
         loop_phase <= PHASE_UPDATE;
       end else if (stage[PIPE_STAGES-1]) begin
-        loop_phase <= PHASE_SEARCH;
+        loop_phase <= rebase_pending ? PHASE_CATCH : PHASE_SEARCH;
         settle <= 3'(SETTLE_CYCLES);
         offset_used <= photon_offset;
       end
