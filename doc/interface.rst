@@ -736,9 +736,9 @@ counts a standby miss). PILOT_STAT.STANDBY reads its state.
    * - State
      - Behaviour
    * - ABSENT
-     - the first standby event seeds D = (t - E_j) wrapped into
+     - the first standby event seeds D = (t + A - E_j) wrapped into
        [-T_p/2, T_p/2), where E_j is the newest epoch not after t with
-       its fraction cut to 16 bits, and the detector enters SEEDING with
+       its fraction cut to 16 bits and A is the loop's photon offset, and the detector enters SEEDING with
        no measurement counted. The first decision after the seed neither
        measures the standby nor waits for it, so a seed never delays an
        epoch, and measurements start at the decision after that.

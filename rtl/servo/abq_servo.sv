@@ -86,6 +86,7 @@ module abq_servo #(
   logic signed [37:0] other_error;
   logic [1:0] other_drops;
   logic loop_start;
+  logic signed [31:0] photon_used;
   logic loop_clear;
   logic loop_handoff;
   standby_state_e standby_state;
@@ -297,7 +298,8 @@ module abq_servo #(
       .other_error      (other_error),
       .other_drops      (other_drops),
       .pilot_period     (pilot_period),
-      .start            (loop_start)
+      .start            (loop_start),
+      .photon_used      (photon_used)
   );
 
   // Second pilot: the standby detector and the switch
@@ -315,6 +317,7 @@ module abq_servo #(
       .error          (other_error),
       .drops          (other_drops),
       .offset         (offset_other),
+      .photon_offset  (photon_used),
       .pilot_period   (pilot_period),
       .publish        (loop_epoch.publish),
       .epoch          (loop_epoch.bundle.epoch),

@@ -1,5 +1,5 @@
 // Standby detector. While it runs, the first event of the other pilot seeds
-// its offset D from the newest epoch not after it. From the second decision
+// its offset D = t + A - E from the newest epoch E not after it. From the second decision
 // after the seed, each decision measures the other pilot as the loop
 // measures the active one, m = t + A - E - D, and moves D by m >>> s, with s
 // growing with the log of the measurement count up to AVG_LOG2. QUALIFY_N
@@ -24,6 +24,7 @@ module abq_servo_standby #(
     input logic        [               1:0] drops,
 
     input logic signed    [abq_pkg::PILOT_OFFSET_W+1:0] offset,
+    input logic signed    [                       31:0] photon_offset,
     input logic           [abq_pkg::PILOT_OFFSET_W+1:0] pilot_period,
     input logic                                         publish,
     input abq_pkg::time_t                               epoch,
@@ -105,8 +106,8 @@ module abq_servo_standby #(
     if (seed) begin
       seed_time <= seen[0] ? lanes.lane[0].time_stamp : lanes.lane[1].time_stamp;
     end
-    from_newest <= AVG_W'({seed_time, D_FRAC_W'(0)} - newest);
-    from_older  <= AVG_W'({seed_time, D_FRAC_W'(0)} - older);
+    from_newest <= AVG_W'({seed_time, D_FRAC_W'(0)} - newest) + AVG_W'(photon_offset);
+    from_older  <= AVG_W'({seed_time, D_FRAC_W'(0)} - older) + AVG_W'(photon_offset);
     seed_value  <= from_newest[AVG_W-1] ? from_older : from_newest;
   end
 
