@@ -95,11 +95,14 @@ module tb_abq_servo;
   real b_step_ps;
   int unsigned b_step_us;
   int unsigned a_stop_us;
+  int unsigned b_drop_at_us;
+  int unsigned b_drop_us;
   int unsigned request_at_us;
   int unsigned early_request_us;
   int unsigned expect_switches;
   int unsigned expect_refused;
   int unsigned expect_active;
+  int unsigned max_standby_miss;
   real ref_shift_u;
   int unsigned regrids;
   int unsigned refused_pulses;
@@ -191,7 +194,8 @@ module tb_abq_servo;
       item.input_id = PILOT_INPUT;
       items.push_back(item);
     end
-    if (has_b && $urandom_range(999) >= b_miss_pm) begin
+    if (has_b && $urandom_range(999) >= b_miss_pm && !(b_drop_us != 0
+        && at_us >= real'(b_drop_at_us) && at_us < real'(b_drop_at_us + b_drop_us))) begin
       real b_shift = b_offset_u;
       if (b_step_us != 0 && at_us >= real'(b_step_us)) b_shift += b_step_ps / FINE_PS;
       item.t = longint'(base + b_shift + jitter_ps / FINE_PS * gaussian());
@@ -471,6 +475,8 @@ module tb_abq_servo;
     if (!$value$plusargs("b_step_ps=%f", b_step_ps)) b_step_ps = 0.0;
     if (!$value$plusargs("b_step_us=%d", b_step_us)) b_step_us = 0;
     if (!$value$plusargs("a_stop_us=%d", a_stop_us)) a_stop_us = 0;
+    if (!$value$plusargs("b_drop_at_us=%d", b_drop_at_us)) b_drop_at_us = 0;
+    if (!$value$plusargs("b_drop_us=%d", b_drop_us)) b_drop_us = 0;
     if (!$value$plusargs("request_at_us=%d", request_at_us)) request_at_us = 0;
     if (!$value$plusargs("early_request_us=%d", early_request_us)) early_request_us = 0;
     if (!$value$plusargs("switches=%d", expect_switches)) expect_switches = 0;
@@ -761,6 +767,11 @@ module tb_abq_servo;
           if ((servo_ctl.pilot_active ? servo_ctl.offset_b : servo_ctl.offset_a) != 0) begin
             fail("recovered pilot's offset not 0");
           end
+        end
+        if ($value$plusargs("max_standby_miss=%d", max_standby_miss)
+            && servo_ctl.standby_miss_count > max_standby_miss) begin
+          fail($sformatf("%0d standby misses, at most %0d expected", servo_ctl.standby_miss_count,
+                         max_standby_miss));
         end
         if (load_pulses < 1 + expect_switches) begin
           fail($sformatf("%0d active-pilot loads for %0d switches", load_pulses, expect_switches));
