@@ -714,8 +714,10 @@ with D_active = 0. When the loop enters PULL_IN on a loss of lock, or
 COAST at the end of holdover, with D_active not 0, it rebases: the
 epochs move by D_active, D_active becomes 0, and the other pilot's offset
 is reduced by the same amount and wrapped into [-T_p/2, T_p/2). The
-epoch published after the rebasing decision is E_{k+1} + D_active, and it
-starts a new series with pilot index 0. A rebase is an epoch restart at
+epochs then catch up with W as after a hand-off: the new series starts,
+with pilot index 0, at the first of E_{k+1} + D_active, E_{k+2} +
+D_active, ... that lies more than half a pilot period ahead of W, so no
+detection already mapped lies after it. A rebase is an epoch restart at
 the slot map, exactly as a hand-off is, and records between the restart
 and the first epoch of the new series are uncovered. No record
 is mapped across it, slot numbers never decrease, the frame number
@@ -739,9 +741,9 @@ counts a standby miss). PILOT_STAT.STANDBY reads its state.
    * - State
      - Behaviour
    * - ABSENT
-     - the first standby event seeds D = (t - E_j) wrapped into
+     - the first standby event seeds D = (t + A - E_j) wrapped into
        [-T_p/2, T_p/2), where E_j is the newest epoch not after t with
-       its fraction cut to 16 bits, and the detector enters SEEDING with
+       its fraction cut to 16 bits and A is the loop's photon offset, and the detector enters SEEDING with
        no measurement counted. The first decision after the seed neither
        measures the standby nor waits for it, so a seed never delays an
        epoch, and measurements start at the decision after that.
@@ -763,8 +765,10 @@ measurements doubles, and stays at 2^-AVG_LOG2 once it gets there. D
 starts as the running mean of its measurements and then becomes an
 exponential average. D is kept in fine units with 16 fraction bits. An
 offset that drifts past +/-T_p/2 wraps by T_p, which only moves the
-standby's association by one period. A QUALIFY_N below 2^AVG_LOG2 acts
-as 2^AVG_LOG2.
+standby's association by one period. A wrap past +T_p/2 leaves the next
+decision without a standby event, which counts one standby miss, and a
+wrap past -T_p/2 drops one event as before its period. A QUALIFY_N below
+2^AVG_LOG2 acts as 2^AVG_LOG2.
 
 The standby detector stops, and its state returns to ABSENT, when
 PROTECT is written 0, when the loop leaves LOCKED and HOLDOVER, and at a

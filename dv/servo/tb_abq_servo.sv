@@ -95,11 +95,14 @@ module tb_abq_servo;
   real b_step_ps;
   int unsigned b_step_us;
   int unsigned a_stop_us;
+  int unsigned b_drop_at_us;
+  int unsigned b_drop_us;
   int unsigned request_at_us;
   int unsigned early_request_us;
   int unsigned expect_switches;
   int unsigned expect_refused;
   int unsigned expect_active;
+  int unsigned max_standby_miss;
   real ref_shift_u;
   int unsigned regrids;
   int unsigned refused_pulses;
@@ -191,7 +194,8 @@ module tb_abq_servo;
       item.input_id = PILOT_INPUT;
       items.push_back(item);
     end
-    if (has_b && $urandom_range(999) >= b_miss_pm) begin
+    if (has_b && $urandom_range(999) >= b_miss_pm && !(b_drop_us != 0
+        && at_us >= real'(b_drop_at_us) && at_us < real'(b_drop_at_us + b_drop_us))) begin
       real b_shift = b_offset_u;
       if (b_step_us != 0 && at_us >= real'(b_step_us)) b_shift += b_step_ps / FINE_PS;
       item.t = longint'(base + b_shift + jitter_ps / FINE_PS * gaussian());
@@ -471,6 +475,8 @@ module tb_abq_servo;
     if (!$value$plusargs("b_step_ps=%f", b_step_ps)) b_step_ps = 0.0;
     if (!$value$plusargs("b_step_us=%d", b_step_us)) b_step_us = 0;
     if (!$value$plusargs("a_stop_us=%d", a_stop_us)) a_stop_us = 0;
+    if (!$value$plusargs("b_drop_at_us=%d", b_drop_at_us)) b_drop_at_us = 0;
+    if (!$value$plusargs("b_drop_us=%d", b_drop_us)) b_drop_us = 0;
     if (!$value$plusargs("request_at_us=%d", request_at_us)) request_at_us = 0;
     if (!$value$plusargs("early_request_us=%d", early_request_us)) early_request_us = 0;
     if (!$value$plusargs("switches=%d", expect_switches)) expect_switches = 0;
@@ -484,7 +490,9 @@ module tb_abq_servo;
       if ($value$plusargs("avg_log2=%d", value)) servo_ctl.avg_log2 = 4'(value);
       if ($value$plusargs("switch_misses=%d", value)) servo_ctl.switch_misses = 8'(value);
     end
-    ref_shift_u = 0.0;
+    // A start or a hand-off on pilot B puts the grid on pilot B's edges
+    servo_ctl.pilot_select = $test$plusargs("select_b");
+    ref_shift_u = $test$plusargs("select_b") || $test$plusargs("handoff_b") ? b_offset_u : 0.0;
     origin = origin_cycles * TICK_U;
     use_handoff = $test$plusargs("handoff");
     expect_loss = $test$plusargs("expect_loss");
@@ -523,11 +531,12 @@ module tb_abq_servo;
       @(posedge clk);
       seed_pilot = longint'($floor((real'(cycle * TICK_U) - first_pilot) / pilot_true)) -
           longint'(handoff_age);
-      seed_epoch = pilot_time(seed_pilot) + 30.0 / FINE_PS;
+      seed_epoch = pilot_time(seed_pilot) + 30.0 / FINE_PS + ref_shift_u;
       seed_period = slot_true * (1.0 + 0.0625e-6) * 4194304.0;
       handoff.epoch <= TIME_W'(longint'($floor(seed_epoch)) + origin);
       handoff.epoch_frac <= EPOCH_FRAC_W'(longint'((seed_epoch - $floor(seed_epoch)) * 4194304.0));
       handoff.period <= PERIOD_W'(longint'(seed_period));
+      handoff.pilot_b <= $test$plusargs("handoff_b");
       handoff.valid <= 1'b1;
       @(posedge clk);
       handoff.valid <= 1'b0;
@@ -740,10 +749,11 @@ module tb_abq_servo;
         if ($test$plusargs("expect_qualified")) begin
           if (servo_ctl.standby_state != STANDBY_QUALIFIED) fail("standby not QUALIFIED");
           if (absent_after_qualified != 0) fail("qualified standby fell back to ABSENT");
-          offset_b_u -= b_offset_u;
+          // The standby's offset against its truth, modulo one period
+          offset_b_u = servo_ctl.pilot_active ? offset_a_u + b_offset_u : offset_b_u - b_offset_u;
           offset_b_u -= real'(longint'(offset_b_u / pilot_true)) * pilot_true;
           if (magnitude(offset_b_u * FINE_PS) > 5.0)
-            fail($sformatf("offset B %.2f ps off", offset_b_u * FINE_PS));
+            fail($sformatf("standby offset %.2f ps off", offset_b_u * FINE_PS));
         end
         if ($test$plusargs("expect_rebase")) begin
           if (restarts_seen != 1) fail($sformatf("%0d epoch restarts, expected 1", restarts_seen));
@@ -757,6 +767,11 @@ module tb_abq_servo;
           if ((servo_ctl.pilot_active ? servo_ctl.offset_b : servo_ctl.offset_a) != 0) begin
             fail("recovered pilot's offset not 0");
           end
+        end
+        if ($value$plusargs("max_standby_miss=%d", max_standby_miss)
+            && servo_ctl.standby_miss_count > max_standby_miss) begin
+          fail($sformatf("%0d standby misses, at most %0d expected", servo_ctl.standby_miss_count,
+                         max_standby_miss));
         end
         if (load_pulses < 1 + expect_switches) begin
           fail($sformatf("%0d active-pilot loads for %0d switches", load_pulses, expect_switches));

@@ -1,11 +1,10 @@
 // Standby detector. While it runs, the first event of the other pilot seeds
-// its offset D from the newest epoch not after it, and from the second
-// decision after the seed each decision measures the other pilot against
-// the loop's epochs as the active pilot is measured, m = t + A - E - D, and
-// moves D by m >>> s. The first decision goes ahead without the standby, so
-// a seed never delays an epoch. The gain s grows with
-// the log of the measurement count up to AVG_LOG2, QUALIFY_N measurements
-// qualify the standby and SWITCH_MISSES misses in a row return it to ABSENT.
+// its offset D = t + A - E from the newest epoch E not after it. From the second decision
+// after the seed, each decision measures the other pilot as the loop
+// measures the active one, m = t + A - E - D, and moves D by m >>> s, with s
+// growing with the log of the measurement count up to AVG_LOG2. QUALIFY_N
+// measurements qualify the standby and SWITCH_MISSES misses in a row return
+// it to ABSENT.
 module abq_servo_standby #(
     parameter int unsigned ERR_W = 38
 ) (
@@ -14,24 +13,25 @@ module abq_servo_standby #(
 
     abq_lane_if.monitor lanes,
 
-    input logic [abq_pkg::LANES-1:0] pilot_other,
-    input logic                      run,
-    input logic                      clear,
-    input logic                      release_standby,
-    input logic                      decide,
-    input logic                      lose_lock,
-    input logic                      found,
-    input logic signed [ERR_W-1:0]   error,
-    input logic        [      1:0]   drops,
+    input logic        [abq_pkg::LANES-1:0] pilot_other,
+    input logic                             run,
+    input logic                             clear,
+    input logic                             release_standby,
+    input logic                             decide,
+    input logic                             lose_lock,
+    input logic                             found,
+    input logic signed [         ERR_W-1:0] error,
+    input logic        [               1:0] drops,
 
-    input logic signed [abq_pkg::PILOT_OFFSET_W+1:0] offset,
-    input logic        [abq_pkg::PILOT_OFFSET_W+1:0] pilot_period,
-    input logic                                      publish,
-    input abq_pkg::time_t                            epoch,
-    input logic        [                        15:0] epoch_frac,
+    input logic signed    [abq_pkg::PILOT_OFFSET_W+1:0] offset,
+    input logic signed    [                       31:0] photon_offset,
+    input logic           [abq_pkg::PILOT_OFFSET_W+1:0] pilot_period,
+    input logic                                         publish,
+    input abq_pkg::time_t                               epoch,
+    input logic           [                       15:0] epoch_frac,
 
     input logic [abq_pkg::QUALIFY_N_W-1:0] qualify_n,
-    input logic [ abq_pkg::AVG_LOG2_W-1:0] avg_log2,
+    input logic [abq_pkg::AVG_LOG2_W-1:0] avg_log2,
     input logic [abq_pkg::SWITCH_MISSES_W-1:0] switch_misses,
 
     output abq_pkg::standby_state_e                               state,
@@ -42,8 +42,8 @@ module abq_servo_standby #(
     output logic                                                  qualified,
     output logic                                                  seed_write,
     output logic                                                  mean_write,
-    output logic signed            [abq_pkg::PILOT_OFFSET_W+1:0] write_value,
-    output logic                   [                        31:0] miss_count
+    output logic signed             [abq_pkg::PILOT_OFFSET_W+1:0] write_value,
+    output logic                    [                       31:0] miss_count
 );
   import abq_pkg::*;
 
@@ -106,18 +106,20 @@ module abq_servo_standby #(
     if (seed) begin
       seed_time <= seen[0] ? lanes.lane[0].time_stamp : lanes.lane[1].time_stamp;
     end
-    from_newest <= AVG_W'({seed_time, D_FRAC_W'(0)} - newest);
-    from_older <= AVG_W'({seed_time, D_FRAC_W'(0)} - older);
-    seed_value <= from_newest[AVG_W-1] ? from_older : from_newest;
+    from_newest <= AVG_W'({seed_time, D_FRAC_W'(0)} - newest) + AVG_W'(photon_offset);
+    from_older  <= AVG_W'({seed_time, D_FRAC_W'(0)} - older) + AVG_W'(photon_offset);
+    seed_value  <= from_newest[AVG_W-1] ? from_older : from_newest;
   end
 
+  // The first decision after a seed goes ahead without the standby, so a
+  // seed never delays an epoch while its offset reaches the detector
   always_ff @(posedge clk) begin
     if (!rst_n || clear || !run) begin
       seed_pipe <= '0;
       seed_write <= 1'b0;
       hold <= 1'b0;
     end else begin
-      seed_pipe <= {seed_pipe[1:0], seed};
+      seed_pipe  <= {seed_pipe[1:0], seed};
       seed_write <= seed_pipe[2];
       if (seed) begin
         hold <= 1'b1;
