@@ -232,7 +232,9 @@ module abq_pilot_loop_formal (
   end
 
   // Lemmas: the update runs one stage at a time between a decision and the
-  // epoch it publishes, and the decision is remembered until that epoch
+  // epoch it publishes, after a catch-up when it rebases, and the decision
+  // is remembered until that epoch
+  localparam logic [1:0] PHASE_CATCH = 2'd1;
   localparam logic [1:0] PHASE_SEARCH = 2'd2;
   localparam logic [1:0] PHASE_UPDATE = 2'd3;
   localparam int unsigned SETTLE_CYCLES = 5;
@@ -246,8 +248,9 @@ module abq_pilot_loop_formal (
         assert (u_loop.stage == '0);
       end
       if (decided) begin
-        assert (u_loop.loop_phase == PHASE_UPDATE || u_loop.loop_phase == PHASE_SEARCH
-                && epoch.publish && u_loop.settle == 3'(SETTLE_CYCLES));
+        assert (u_loop.loop_phase == PHASE_UPDATE || u_loop.loop_phase == PHASE_CATCH
+                || u_loop.loop_phase == PHASE_SEARCH && epoch.publish
+                && u_loop.settle == 3'(SETTLE_CYCLES));
       end
     end
   end
