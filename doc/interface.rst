@@ -1,8 +1,8 @@
 Abaco-QKD interface specification
 ==================================
 
-Abaco-QKD time-stamps photon detections from eight SNSPD inputs and one
-pilot input, maps every detection onto the transmitter's slot grid and
+Abaco-QKD time-stamps photon detections from eight SNSPD inputs and two
+pilot inputs, maps every detection onto the transmitter's slot grid and
 writes one 64-bit record per detection into a ring in host memory. This
 document states everything that can be seen at the ports and in the
 registers, with enough detail to predict every record bit for bit. Where
@@ -51,11 +51,12 @@ Ports
      - synchronous reset, active low
    * - ``lat_therm[i]``
      - in
-     - 9 x 192
-     - thermometer snapshot of input i (i = 8 is the pilot), tap k in bit k
+     - 10 x 192
+     - thermometer snapshot of input i (i = 8 is pilot A, i = 9 pilot B),
+       tap k in bit k
    * - ``lat_hit[i]``
      - in
-     - 9
+     - 10
      - hit strobe of input i
    * - ``psel``, ``penable``, ``pwrite``
      - in
@@ -222,14 +223,16 @@ input, bank and address, and each TBL_DATA access reads or writes that
 entry, then steps the address. A write to the active bank is refused
 with PSLVERR, so a table is always loaded into the shadow bank and
 swapped in. A window access during the fill after reset waits until the
-fill is done, with PREADY low, and a read with INPUT above 8 or ADDR
+fill is done, with PREADY low, and a read with INPUT above 9 or ADDR
 above 191 is refused like a write.
 
 Calibration run
 ~~~~~~~~~~~~~~~
 
 CAL_CTRL.START runs a code-density calibration on the inputs selected by
-CH_MASK. Each selected input has a 192-bin histogram of 24 bits. The run
+CH_MASK. Bit i of CH_MASK selects input i, and bit 8 selects both pilot
+inputs, 8 and 9, but input 9 only while its CH_EN bit is set when the
+run starts. Each selected input has a 192-bin histogram of 24 bits. The run
 first clears the histograms in a sweep of 192 cycles, then counts every
 hit the front end takes on each selected input at its table address,
 before the dead-time mask, until H = 2^HITS_LOG2 hits were counted on
@@ -275,7 +278,7 @@ normally, and background passes resume after it while BG_EN is set.
 Merge order and the watermark
 -----------------------------
 
-The nine streams of accepted events are merged into two lanes in global
+The ten streams of accepted events are merged into two lanes in global
 time order. Lane 0 carries the older of the two events of a cycle, and
 lane 1 is used only together with lane 0.
 
@@ -295,6 +298,11 @@ every input is disabled, restarts W from the new count.
 
 Each input has a FIFO in the merge. When an event arrives at a full FIFO
 it is dropped, counted in OVF_COUNT and the MERGE_OVERFLOW cause is set.
+
+Both pilots go through the merge like the data inputs, so the lanes
+carry two pilot events per pilot period of 256 slots, one of each input.
+That is about 19.5 M events/s beside the detections, against the 768 M
+events/s that the two lanes take.
 
 Changing a skew
 ~~~~~~~~~~~~~~~
@@ -519,7 +527,8 @@ publishing, until it has caught up with W.
 
 Pilot events wait in an 8-entry queue (a full queue drops the event and
 counts an outlier). The decision for pilot k is made once W is half a
-pilot period past E_k. The phase error is e_k = t + A - E_k for the
+pilot period past E_k, or later with a second pilot (see `Second
+pilot`_). The phase error is e_k = t + A - E_k for the
 event nearest E_k, where A is the photon offset below. In PULL_IN and
 COAST every event within half a period is a candidate. In LOCKED and
 HOLDOVER only events within LOCK_WIN are.
@@ -560,8 +569,8 @@ cycles at each change.
    * - HOLDOVER
      - a lone event, an outlier or no event counts as a miss. Two
        consecutive pilots within LOCK_WIN that agree within LOCK_WIN
-       resume LOCKED. HOLDOVER_PILOTS consecutive misses lose lock and
-       enter COAST.
+       resume LOCKED. HOLDOVER_PILOTS consecutive misses lose lock
+       (LOCK_LOSS, LOCK_LOST cause) and enter COAST.
    * - COAST
      - epochs run on at F. Two agreeing pilots restart PULL_IN.
 
@@ -616,6 +625,257 @@ can therefore land in the slot next to its true edge's slot. Pilot
 jitter reaches the grid only through the loop. At BW_HZ = 1000 the loop's
 noise bandwidth is about 3.3 kHz, so 30 ps RMS of pilot jitter leaves
 30 ps x sqrt(2 x 3.3 kHz x 102.4 ns), about 0.8 ps RMS.
+
+Second pilot
+~~~~~~~~~~~~
+
+Links that carry the pilot on two paths give the block a second pilot
+input, so the slot grid survives the fade of one path. Input 8 is pilot
+A and input 9 is pilot B. Both come from the transmitter's one clock, so
+they have the same period and differ only by a path delay that can take
+any value and drifts slowly. The loop follows one of them, the active
+pilot, and a standby detector measures the other against the loop's own
+epochs. When the active pilot fails, or firmware asks, the loop switches
+to the standby and applies its offset, so the slot grid, slot numbers and
+frame numbers go on without a step beyond the tracking figures.
+
+Pilot B has its own front end, calibration tables, skew, dead-time mask
+and counts, and goes through the merge like pilot A. Neither pilot makes
+a record. Input 9 is disabled after reset (CH_EN bit 9 is 0), so a
+block whose second pilot port is not connected works exactly as it did
+with one pilot, and a calibration run never waits for hits that cannot
+come. Firmware that uses pilot B sets CH_EN bit 9 before it calibrates.
+CAL_CTRL.CH_MASK bit 8 then selects both pilot inputs, so the driver
+sequence's mask of 0x1FF calibrates and swaps all ten inputs.
+
+With PILOT_SEL at its reset value (SELECT = A, PROTECT = 0) input 9 is
+ignored by the acquisition and the servo, and the block behaves as it
+did with one pilot. Once enabled, input 9's events still reach the
+merge, the calibration and STATS_PILOT1.
+
+Offsets and the active pilot
+............................
+
+Each pilot p has an offset D_p in fine units, signed, in [-T_p/2,
+T_p/2), where T_p = 256 x F is the pilot period of the loop. Pilot p's
+event of period k is expected at E_k + D_p. The active pilot's offset
+is frozen, and the loop measures
+
+   e_k = t + A - E_k - D_active
+
+for the event nearest E_k + D_active, so the epochs stay where they were
+across a switch. PILOT_OFFSET_A and PILOT_OFFSET_B read D_A and D_B in
+1/256 fine unit (signed 24.8).
+
+ACQ_CTRL.START, SERVO_CTRL.RESTART and the first pilot of open loop or
+of a closed loop started without a hand-off use the pilot named by
+PILOT_SEL.SELECT. The acquisition samples SELECT at START, runs only on
+that input's events and hands the pilot over with its result. A hand-off
+or a start from the first pilot makes that pilot active with offset 0,
+sets the other pilot's offset to 0 and puts the standby in ABSENT. Open
+loop steps the epochs from the first pilot of the pilot named by SELECT
+when it starts, and takes no further notice of either pilot.
+
+In LOCKED and HOLDOVER the active pilot's candidates lie within LOCK_WIN
+of E_k + D_active. The decision for period k is made once W has passed
+the latest of E_k + T_p/2, E_k + D_active + LOCK_WIN and, while the
+standby measures, E_k + D_standby + LOCK_WIN, so that
+every event the decision needs has arrived. With both offsets 0, or with
+D_active = 0 and no standby, that is the decision time of one pilot.
+
+Each pilot has its own queue, and its events are sorted into periods by
+its own offset D_p. An event before E_k + D_p - T_p/2 belongs to no period
+still open and is dropped (for the active pilot it counts an outlier).
+Period k ends at E_k + D_p + T_p/2 for an offset of 0 or less, and at the
+later of E_k + T_p/2 and E_k + D_p + W_p for a positive one, where W_p is
+that pilot's window (LOCK_WIN, or T_p/2 in PULL_IN and COAST). Events at
+or past the end wait in the queue for a later period, because with a
+negative offset the window of period k opens before the decision of
+period k - 1. An event therefore lies in at most one period's window. In
+LOCKED an event of period k outside LOCK_WIN is an outlier and a bad
+pilot, as with one pilot.
+
+The next bundle must be published before W reaches E_{k+1}, so a late
+decision bounds LOCK_WIN. While PROTECT is set or D_active is not 0, a
+LOCK_WIN above LOCK_WIN_MAX acts as LOCK_WIN_MAX (see the table below).
+The bundle leaves the servo 14 cycles after W passes the decision point
+(three to register and compare the watermark, ten for the update, one to
+publish), and later when pilot events are still queued ahead of the
+decision. The latest decision is E_k + T_p/2 + LOCK_WIN, and T_p/2 is at
+least 80,522 u with F within 100 ppm of 256 x 629.1456 u, so LOCK_WIN
+must stay below 80,522 - 14 x 4,096 = 23,178 u. LOCK_WIN_MAX = 16,384 u
+(4 cycles, 10.4 ns) leaves 1.6 cycles for queued events. A detection
+past E_{k+1} that still finds only E_k is mapped correctly while its dt
+fits in the slot map's 18 bits, which at the latest bundle
+(E_k + 153,250 u) leaves 26 cycles of merge backlog.
+
+PULL_IN and COAST use windows of half a period around E_k and always run
+with D_active = 0. When the loop enters PULL_IN on a loss of lock, or
+COAST at the end of holdover, with D_active not 0, it rebases: the
+epochs move by D_active, D_active becomes 0, and the other pilot's offset
+is reduced by the same amount and wrapped into [-T_p/2, T_p/2). The
+epochs then catch up with W as after a hand-off: the new series starts,
+with pilot index 0, at the first of E_{k+1} + D_active, E_{k+2} +
+D_active, ... that lies more than half a pilot period ahead of W, so no
+detection already mapped lies after it. A rebase is an epoch restart at
+the slot map, exactly as a hand-off is, and records between the restart
+and the first epoch of the new series are uncovered. No record
+is mapped across it, slot numbers never decrease, the frame number
+continues and the next frame starts at the first m = d after the new
+epoch 0 (see Frames). The grid therefore moves at a rebase, and frame
+sync must find the frame offset again. Records are flagged unlocked in
+PULL_IN and COAST in any case.
+
+The standby
+...........
+
+While PROTECT is set and the loop is LOCKED or HOLDOVER, a second phase
+detector watches the other pilot against the same epochs, with a queue
+of its own as large as the active's (a full queue drops the event and
+counts a standby miss). PILOT_STAT.STANDBY reads its state.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 16 84
+
+   * - State
+     - Behaviour
+   * - ABSENT
+     - the first standby event seeds D = (t + A - E_j) wrapped into
+       [-T_p/2, T_p/2), where E_j is the newest epoch not after t with
+       its fraction cut to 16 bits and A is the loop's photon offset, and the detector enters SEEDING with
+       no measurement counted. The first decision after the seed neither
+       measures the standby nor waits for it, so a seed never delays an
+       epoch, and measurements start at the decision after that.
+   * - SEEDING
+     - at each decision of the active pilot for period k, the standby
+       event nearest E_k + D within LOCK_WIN gives the measurement
+       m = t + A - E_k - D, and D moves towards it. No event in the window is
+       a standby miss. QUALIFY_N measurements since the seed make the
+       standby QUALIFIED. Misses in between are allowed.
+   * - QUALIFIED
+     - measured as in SEEDING. The standby can now take over.
+
+In SEEDING and QUALIFIED, SWITCH_MISSES consecutive standby misses
+return the detector to ABSENT. A decision that loses lock measures no
+standby. The n-th measurement after the seed
+(n = 1, 2, ...) adds m >>> s to D with s = min(1 + floor(log2 n),
+AVG_LOG2), so the gain starts at 1/2, halves each time the count of
+measurements doubles, and stays at 2^-AVG_LOG2 once it gets there. D
+starts as the running mean of its measurements and then becomes an
+exponential average. D is kept in fine units with 16 fraction bits. An
+offset that drifts past +/-T_p/2 wraps by T_p, which only moves the
+standby's association by one period. A wrap past +T_p/2 leaves the next
+decision without a standby event, which counts one standby miss, and a
+wrap past -T_p/2 drops one event as before its period. A QUALIFY_N below
+2^AVG_LOG2 acts as 2^AVG_LOG2.
+
+The standby detector stops, and its state returns to ABSENT, when
+PROTECT is written 0, when the loop leaves LOCKED and HOLDOVER, and at a
+switch. Its offset stays readable until the next seed.
+
+At 30 ps RMS pilot jitter and AVG_LOG2 = 8 the standby's offset has an
+error of about 1.3 ps RMS from the jitter of its own events, and the
+loop's epochs add their own noise (about 0.8 ps RMS at BW_HZ = 1000), so
+a switch leaves a step of about 2 ps RMS in the grid. The steps of
+successive switches are independent, so n switches add up to about
+2 x sqrt(n) ps RMS. A drifting offset adds a lag, because the average
+follows a drift of r per period about 2^AVG_LOG2 periods late, so a
+switch also steps the grid by about r x 2^AVG_LOG2. For a drift of 1 ns
+in 30 ms at AVG_LOG2 = 8 that is 0.9 ps, and for 1 ns in 3 ms it is
+8.7 ps. The floor of 4 on SWITCH_MISSES keeps switches rare
+under random missing pilots: at 1% missing on both pilots a run of four
+misses comes about once in 10^8 periods.
+
+Switching
+.........
+
+A switch is made only at a decision of the active pilot, and only to a
+QUALIFIED standby. It is made in one of two ways.
+
+- Automatic, while PILOT_SEL.AUTO and PROTECT are set and the loop is
+  LOCKED or HOLDOVER: the active pilot has had no candidate within
+  LOCK_WIN at SWITCH_MISSES consecutive decisions, this one included,
+  and the standby is QUALIFIED after this decision's measurement (one
+  that qualifies at it counts, one that returns to ABSENT at it does
+  not). SWITCH_MISSES below 4
+  acts as 4.
+- Manual: writing PILOT_SEL.SWITCH = 1 requests a switch. The request is
+  judged at the next decision of the loop. It is taken if the loop is
+  LOCKED or HOLDOVER, the decision keeps lock and the standby is
+  QUALIFIED after this decision's measurement. Otherwise it is
+  refused: PILOT_STAT.SWITCH_REFUSED is set and nothing changes. A
+  request written while the loop is in any other state is refused when
+  it reaches the servo, without waiting for a decision.
+
+The decision at which a switch is made still applies the old active's
+outcome to the loop, so exactly one pilot outcome reaches the loop per
+period. If that decision loses lock (the lock rules of Closed loop act
+first), no switch is made. From period k + 1 on the loop measures the
+new active pilot with its offset frozen, and the old active becomes the
+standby in ABSENT. A switch in HOLDOVER returns the loop to LOCKED at
+once, because the new pilot is already qualified. The lock state, the
+miss and bad-pilot runs, the gains and the gear are otherwise kept, and
+the first measured pilot of the new active clears the runs as any
+measured pilot does. The new pilot's events stay in its own queue, so
+its event of period k + 1 counts even when it came before the switch.
+The old active's events still waiting are dropped and not counted. The
+new active's offset is the standby's offset after the measurement of
+the switching decision.
+
+At every switch SELECT is set to the new active pilot, SWITCH_COUNT
+counts one (saturating), and the PILOT_SWITCH cause is set. The active
+pilot reads in PILOT_STAT.ACTIVE, and the first word of every frame-start
+record carries it in bit 57 (0 for A, 1 for B).
+
+SWITCH_MISSES must be below LOCK_N and below HOLDOVER_PILOTS. If it is
+not, the lock rules act first, as with one pilot: LOCK_N bad pilots lose
+lock into PULL_IN, HOLDOVER_PILOTS misses into COAST.
+
+In COAST, two agreeing pilots of either input (of input 9, or of input 8
+when B is active, only while PROTECT is set) restart PULL_IN. When both
+inputs agree at the same decision, the pilot named by SELECT wins. The
+winner becomes the active pilot with offset 0 and is written into
+SELECT, and the other pilot's offset is kept. In COAST the other pilot's
+events are searched within half a period of E_k, as the active's are,
+and a full queue of them counts a standby miss. A recovery is not a
+switch: it counts nothing in SWITCH_COUNT and sets no PILOT_SWITCH
+cause, even when it moves the loop to the other pilot.
+
+Configuration and reset
+.......................
+
+PILOT_SEL and PILOT_SWITCH_CFG are not shadowed, because the servo is
+not framed. A write is seen by the servo from the second cycle after
+its transfer completes, and a SWITCH request reaches the servo in that
+same cycle, together with the fields written with it. A write of SELECT
+never switches, so a read-modify-write of PILOT_SEL is harmless. If the
+hardware sets SELECT at a switch in the cycle in which a write of
+PILOT_SEL is taken, SELECT takes the hardware's value and the other
+fields take the written ones.
+A write of PROTECT = 0 stops the standby detector and never changes the
+active pilot, so the loop goes on with the pilot it follows.
+
+Reset returns PILOT_SEL and PILOT_SWITCH_CFG to their reset values, the
+active pilot to A, the standby to ABSENT, both offsets to 0 and
+SWITCH_COUNT and STANDBY_MISS to 0. RESTART and an acquisition
+hand-off clear both offsets and the standby too, but keep the counts.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 70
+
+   * - Quantity
+     - Value
+   * - LOCK_WIN_MAX
+     - 16,384 u (about 10.4 ns)
+   * - latest decision
+     - E_k + T_p/2, E_k + D_active + LOCK_WIN or, while the standby
+       measures, E_k + D_standby + LOCK_WIN, the latest. At most
+       E_k + T_p/2 + LOCK_WIN_MAX.
+   * - gate generator
+     - LATE begins at a merge backlog stated in `Which epoch a gate uses`_
+       for the latest decision
 
 Slot mapping
 ------------
@@ -694,7 +954,8 @@ offset in effect. The flags of a detection record are:
      - the event is not covered, or the epoch's servo state is neither
        OPEN_LOOP nor LOCKED
 
-Pilot events make no record. Every out-of-gate detection also goes to
+Pilot events of either input make no record, background sample or
+residual. Every out-of-gate detection also goes to
 the calibration as a background sample, and every covered in-gate
 detection gives the servo a residual, the phase minus the gate centre
 GATE_START + ((GATE_END - GATE_START) mod 4096) / 2, as a signed 12-bit
@@ -861,6 +1122,9 @@ record is.
    * - realign
      - 58 (first)
      - the frame started at a new offset
+   * - pilot
+     - 57 (first)
+     - the active pilot of the newest epoch: 0 for A, 1 for B
    * - unlocked
      - 56 (first)
      - no epoch yet, or the servo state is neither OPEN_LOOP nor LOCKED
@@ -1084,15 +1348,15 @@ error state, and a write to its RESP bits is ignored.
      -
    * - 0x010
      - IRQ_CAUSE
-     - W1C, [18:0] causes (see `Interrupts`_)
+     - W1C, [19:0] causes (see `Interrupts`_)
      - 0
    * - 0x014
      - IRQ_MASK
-     - [18:0] enables
+     - [19:0] enables
      - 0
    * - 0x018
      - CH_EN
-     - [8:0] input enables, bit 8 the pilot
+     - [9:0] input enables, bit 8 pilot A, bit 9 pilot B
      - 0x1FF
    * - 0x01C
      - DEAD_TIME
@@ -1124,44 +1388,45 @@ error state, and a write to its RESP bits is ignored.
      -
    * - 0x038
      - CH_STAT
-     - RO, [8:0] IDLE, set while no event of input i is left in the front
+     - RO, [9:0] IDLE, set while no event of input i is left in the front
        end, the lookup or the merge FIFO
-     - 0x1FF
+     - 0x3FF
    * - 0x040 + 4i
-     - SKEW0..8
+     - SKEW0..9
      - [13:0] signed skew of input i, read sign-extended. A write while
        IDLE[i] is clear gets PSLVERR and changes nothing.
      - 0
    * - 0x080 + 4i
-     - OVF_COUNT0..8
+     - OVF_COUNT0..9
      - RO, merge overflow drops of input i, saturating
      - 0
    * - 0x0C0 + 4i
-     - DT_DROP0..8
+     - DT_DROP0..9
      - RO, dead-time drops of input i, saturating
      - 0
    * - 0x100
      - CAL_CTRL
      - [0] START (SC), [1] SWAP (SC), [2] AUTO_SWAP, [3] BG_EN,
-       [12:4] CH_MASK, [20:16] HITS_LOG2. Fields written together with
-       START are used by that run.
+       [12:4] CH_MASK (bit i selects input i, bit 8 both pilot inputs),
+       [20:16] HITS_LOG2. Fields written together with START are used by
+       that run.
      - CH_MASK 0x1FF, HITS_LOG2 20
    * - 0x104
      - CAL_STAT
-     - RO. [0] DONE, [1] BUSY, [2] TABLES_READY, [24:16] ACTIVE_BANK
+     - RO. [0] DONE, [1] BUSY, [2] TABLES_READY, [25:16] ACTIVE_BANK
      -
    * - 0x108 + 4i
-     - SPAN_TAPS0..8
+     - SPAN_TAPS0..9
      - RO, [7:0] taps per coarse period of input i
      -
    * - 0x130
      - TBL_ADDR
-     - [7:0] ADDR (0 to 191), [8] BANK, [15:12] INPUT (0 to 8)
+     - [7:0] ADDR (0 to 191), [8] BANK, [15:12] INPUT (0 to 9)
      - 0
    * - 0x134
      - TBL_DATA
      - [12:0] table entry at TBL_ADDR. A read or write steps ADDR
-       (191 wraps to 0). A write to the active bank, INPUT above 8 or
+       (191 wraps to 0). A write to the active bank, INPUT above 9 or
        ADDR above 191 gets PSLVERR and changes nothing.
      -
    * - 0x200
@@ -1249,6 +1514,41 @@ error state, and a write to its RESP bits is ignored.
      - EPOCH_COUNT
      - RO, epochs published
      -
+   * - 0x334
+     - PILOT_SEL
+     - [0] SELECT (0 pilot A, 1 pilot B; set by the hardware to the new
+       active pilot at every switch and COAST recovery), [1] PROTECT,
+       [2] AUTO, [3] SWITCH (SC). See `Second pilot`_.
+     - 0, 0, 1
+   * - 0x338
+     - PILOT_SWITCH_CFG
+     - [7:0] SWITCH_MISSES (values below 4 act as 4), [23:8] QUALIFY_N
+       (values below 2^AVG_LOG2 act as 2^AVG_LOG2), [27:24] AVG_LOG2
+       (0 acts as 1, values above 12 act as 12)
+     - 4, 256, 8
+   * - 0x33C
+     - PILOT_STAT
+     - [0] ACTIVE (RO, 0 pilot A, 1 pilot B), [2:1] STANDBY (RO, 0
+       ABSENT, 1 SEEDING, 2 QUALIFIED), [4] SWITCH_REFUSED (W1C, set
+       when a SWITCH request is refused)
+     - 0
+   * - 0x340
+     - SWITCH_COUNT
+     - RO, switches of the active pilot, saturating
+     - 0
+   * - 0x344
+     - STANDBY_MISS
+     - RO, standby misses (no event in the window, or a full standby
+       queue), saturating
+     - 0
+   * - 0x348
+     - PILOT_OFFSET_A
+     - RO, D_A in 1/256 fine unit, signed
+     - 0
+   * - 0x34C
+     - PILOT_OFFSET_B
+     - RO, D_B in 1/256 fine unit, signed
+     - 0
    * - 0x400
      - FRAME_CFG
      - shadowed [7:0] LEN_PILOTS_M1 (LEN = 256 x (value + 1)),
@@ -1346,6 +1646,11 @@ error state, and a write to its RESP bits is ignored.
      - STATS_HIST_DROP
      - RO, records of that interval missing from the residual histograms,
        saturating
+     - 0
+   * - 0x6D4 + 4p
+     - STATS_PILOT0..1
+     - RO, pilot events of input 8 (p = 0) and input 9 (p = 1) that left
+       the merge in that interval, saturating
      - 0
    * - 0x700
      - RING_BASE_LO
@@ -1646,6 +1951,9 @@ is registered, so it follows the registers by one cycle.
    * - 18
      - DECOY_OVERRUN
      - a decoy window was lost because a result was held
+   * - 19
+     - PILOT_SWITCH
+     - the servo switched its active pilot
 
 Frame sync
 ----------
@@ -1863,7 +2171,9 @@ those among them with the in-gate flag, so the host gets the gate
 efficiency as a ratio. It also keeps a 256-bin histogram per data input
 of the in-slot phase (bin = phase bits 11:4), and counts slips and
 losses of servo lock. Every detection counts whatever its other flags,
-and frame starts and drop markers never count.
+and frame starts and drop markers never count. Pilot events make no
+record, so STATS_PILOT0 and STATS_PILOT1 count those of inputs 8 and 9
+as they leave the merge on either lane.
 
 All counts cover the interval between two snapshots. STATS_CTRL.SNAPSHOT
 is taken in the cycle after the APB write ends. Records of that cycle
@@ -1873,7 +2183,12 @@ empty. Updates still queued for the old bank drain into it, and the
 SNAPSHOT cause is set when they have (3 to 36 cycles after the take). A SNAPSHOT
 during a drain or during a RESID_DATA read is held until that ends and
 is taken in the first cycle in which neither runs, and several held
-commands merge into one. Counts saturate at 2^32 - 1. A slip counts in
+commands merge into one. Counts saturate at 2^32 - 1. A pilot event
+counts by the cycle in which it leaves the merge, and one that leaves in
+the take cycle or later belongs to the next interval. A record leaves
+the slot map at least twelve cycles after its event left the merge, so
+one snapshot splits the pilot counts and the record counts at slightly
+different places in the stream. A slip counts in
 the cycle in which frame sync decides it and raises SLIP, not at the
 realignment, and a loss of lock in the cycle of its LOCK_LOST cause.
 Like records, one in the take cycle or later belongs to the next
@@ -2027,6 +2342,9 @@ no other period is touched. With OFFSET 0 and GATE_DELAY = -131,072 u
 that first gate has its emission cycle 38.6 cycles after E_k, so LATE
 begins when p passes E_k by more than 18.6 cycles, that is at B = 14
 with B counted as above. Other settings reach further and begin later.
+With a second pilot the decision can come up to LOCK_WIN_MAX (4 cycles)
+later (see `Second pilot`_), and so does p. For the latest decision
+LATE begins at B = 10.
 
 Epoch times are also kept relative to the count, in 46 bits, so an
 epoch must lie near the count to be used. An epoch with time E is
@@ -2850,6 +3168,13 @@ Where requests meet
      - Outcome
    * - APB clear of a cause in the cycle the hardware sets it
      - the cause stays set
+   * - APB clear of PILOT_STAT.SWITCH_REFUSED in the cycle the servo
+       refuses a request
+     - SWITCH_REFUSED stays set
+   * - a switch or COAST recovery that sets PILOT_SEL.SELECT in the
+       cycle a write of PILOT_SEL is taken
+     - SELECT takes the servo's value and PROTECT and AUTO the written
+       ones. A SWITCH written 1 is still a request.
    * - CNT_CTRL.CLEAR in the cycle of an increment
      - the counter reads 0 afterwards
    * - a write that sets FS_CTRL.ENABLE from 0 in the cycle of a

@@ -1,6 +1,5 @@
 Test plan
-=========
-
+==
 The block is checked in three ways. Proofs cover what simulation misses
 most easily: order, ownership, loss and progress. Unit testbenches
 exercise the hardest units on their own (front end and calibration,
@@ -64,6 +63,82 @@ Features and tests
    * - Slot map, frame numbering, offsets and realignment
      - ``slot_*``
      - ``top_offsets_*``, ``top_offset_realign``, ``top_fs_straddle``
+   * - Pilot B as input 9: its front end, tables and window, CH_MASK bit 8
+       selecting both pilots, merge, no record, sample or residual, and
+       STATS_PILOT0..1 with the snapshot
+     - ``tdc_cal_*``, ``tdc_accuracy`` (all ten inputs), ``merge_*``,
+       ``slot_pilot_b_random``, ``slot_pilot_b_stress``, ``stats_*``,
+       ``csr_pulses``, ``csr_table``, ``csr_stats``
+     - ``top_p2_*`` (pilot B's pulses through the front end and the
+       merge in every case), ``top_p2_throughput_short``
+   * - Acquisition on the pilot that PILOT_SEL.SELECT names at START, with
+       the other pilot half a period away, SELECT flipped during the run,
+       and the hand-off's pilot
+     - ``acq_pilot_b``, ``acq_pilot_b_alone``, ``acq_pilot_a_other``
+     - none
+   * - PILOT_SEL, PILOT_SWITCH_CFG and PILOT_STAT: reset values, the write's
+       arrival at the servo in cycle s + 3 with the SWITCH request, SWITCH
+       as a command, SELECT loaded by the servo against a write in the same
+       cycle, SWITCH_REFUSED set, cleared and set against its clear, the
+       counts and offsets, and the PILOT_SWITCH cause
+     - ``csr_pilot``, ``csr_irq``, ``csr_reset_values``
+     - none
+   * - Second pilot: automatic switch when pilot A fails for good, at
+       offsets 0, random and within 1 ns of +T_p/2 and -T_p/2, at the
+       tracking conditions. No slip, LOCK_LOSS 0, the tracking figures
+       over the 1 ms around the switch and for the whole run, records
+       equal to the model, the pilot bit of every frame start and
+       SWITCH_COUNT, PILOT_STAT, PILOT_SEL and the PILOT_SWITCH cause
+     - ``servo_pilot_*``
+     - ``top_p2_switch_auto_0``, ``top_p2_switch_auto_random``,
+       ``top_p2_switch_auto_wrap_plus``, ``top_p2_switch_auto_wrap_minus``
+   * - Second pilot: refusals while the standby is ABSENT and SEEDING
+       (SWITCH_REFUSED set, nothing changes), and a manual switch back
+       to pilot A once it qualifies, equally hitless
+     - ``servo_pilot_*``
+     - ``top_p2_switch_back``
+   * - Second pilot: a read-modify-write of PILOT_SEL after an automatic
+       switch, and a RESTART with pilot A dead that starts on pilot B
+     -
+     - ``top_p2_restart_on_b``
+   * - Second pilot: a switch with the photon-aided correction settled
+       about 60 u off (light 40 ps from the gate centre)
+     -
+     - ``top_p2_photon_switch``
+   * - Second pilot: rebases at D = +40 ns by COAST and D = -40 ns by a
+       lock loss, with the data inputs at the throughput load around them.
+       Slot numbers never decrease and records equal to the model, on
+       pilot B's grid after the rebase
+     - ``servo_pilot_*``
+     - ``top_p2_rebase_coast``, ``top_p2_rebase_lock_loss``
+   * - Second pilot: both pilots lost, then pilot B alone recovers from
+       COAST; acquisition from cold on pilot B with pilot A absent; an
+       offset drifting by 1 ns across +T_p/2 against its truth;
+       qualification and STANDBY_MISS at 1 % and 5 % missing pulses
+     - ``servo_pilot_*``
+     - ``top_p2_both_lost``, ``top_p2_cold_b``, ``top_p2_drift``,
+       ``top_p2_qualify_1pct``, ``top_p2_qualify_5pct``
+   * - Second pilot: a switch at the throughput load, reset in mid-switch
+       with an access in the first cycle after it and records in open loop
+       after it (pilot B disabled by the reset, then enabled, and making no
+       record), and the registers from a random initial state
+     -
+     - ``top_p2_switch_throughput``, ``top_p2_reset_mid``,
+       ``top_p2_random_init``
+   * - Second pilot: writes of PILOT_SEL at any cycle of a decision. SWITCH
+       requests with the standby ABSENT stepped through a pilot period a
+       cycle at a time are each refused once with nothing changed, and
+       PILOT_SEL written back to back across two automatic switches leaves
+       both switches hitless with PROTECT and AUTO as written
+     -
+     - ``top_p2_select_writes``
+   * - Second pilot outside CI: the driver sequence with PROTECT and two
+       switches over 10 ms of tracking, 10 ms at SWITCH_MISSES 4 with
+       both pilots at 1 % missing (the switch count is reported), and the
+       throughput figure with both pilots
+     -
+     - ``top_p2_driver_sequence_full``, ``top_p2_switch_misses_10ms``,
+       ``top_p2_throughput`` (``make driver-sequence``)
    * - Frame sync acquisition, both modes
      - ``fsync_acquire_*``, ``fsync_stress*``, ``fsync_dense_*``,
        ``fsync_surface_*``, ``fsync_figure*``, ``fsync_noise_*``,
@@ -728,7 +803,10 @@ rules to the records the host read, with sifting off and the settings
 fixed for the run. The records are held to the tracked grid only while
 the servo is locked or in holdover, so in a case that loses lock the
 records from the first COAST frame start to the next LOCKED one must
-carry the unlocked flag and are left out of the tracking figures.
+carry the unlocked flag and are left out of the tracking figures. A
+RESTART starts such a span at the first record that may reach the slot
+map after it, and the records after it up to the next frame start must
+carry the flag too.
 Frame sync's verdicts do not show in the records, but tracking judges
 its windows from the records it takes, which are the records the host
 reads. With frame sync on, the check therefore follows tracking over the
@@ -739,6 +817,13 @@ realigned. The grid check aligns the records again at each realignment,
 by whole pilot periods for a lock and by one or two slots for a slip.
 ``top_decoy_loop_qualify`` keeps frame sync off and expects no accepted
 frame, and ``top_decoy_loop_fsync`` runs frame sync from cold.
+The second pilot's tests run frame sync off, so they hold the switches
+to "no slip" through the records' grid positions, where a slip shows as
+a whole slot, and not through frame sync. After a rebase or a recovery
+from COAST the records are held to the grid of the pilot named by the
+frame start that ends the lost span, with a new whole number of periods.
+A request refused while the loop is in neither LOCKED nor HOLDOVER is
+not run at the top.
 The record model takes a LEN commit at RUN = 1 in open loop without
 offsets armed, and ``top_decoy_len_commit`` runs one in mid-window with
 the counters on. The model starts a whole frame of the new LEN at the
@@ -781,7 +866,7 @@ as hit when any test of the set hits it.
      - ``dma_pack``, ``dma_bus_error_*``, ``dma_random_1``,
        ``dma_random_3``
    * - ``merge_cg`` (abq_merge)
-     - one, several and all nine inputs arriving in a cycle, two or nine
+     - one, several and all ten inputs arriving in a cycle, two or ten
        equal times, both lanes used, equal times on both lanes, a FIFO
        overflow
      - ``merge_ties``, ``merge_overflow``, ``merge_random_*``,
@@ -874,6 +959,23 @@ as hit when any test of the set hits it.
      - a table read and write, lookups on one lane and on both
      - ``decoy_table``
 
+   * - ``switch_cg`` (abq_servo)
+     - a switch by each cause (automatic, manual), to each pilot, and
+       with the new active pilot's offset near 0, in the middle, and within
+       1 ns of +T_p/2 and of -T_p/2
+     - ``top_p2_switch_*``, ``top_p2_rebase_*``, ``servo_*``
+   * - ``standby_cg`` (abq_servo)
+     - the standby in ABSENT, SEEDING and QUALIFIED, seeded, qualified,
+       and lost back to ABSENT from SEEDING and from QUALIFIED
+     - ``top_p2_qualify_*``, ``top_p2_switch_back``, ``servo_*``
+   * - ``refusal_cg`` (abq_servo)
+     - a refused request with the loop locked and the standby ABSENT or
+       SEEDING, and one with the loop in another state
+     - ``top_p2_switch_back``, ``servo_*``
+   * - ``recovery_cg`` (abq_servo)
+     - a recovery from COAST that makes pilot A or pilot B active
+     - ``top_p2_both_lost``, ``top_p2_rebase_coast``, ``servo_*``
+
 Frame starts always leave as a pair, first word on lane 0 and second
 word on lane 1, so the other two lane and kind pairs have no bin.
 
@@ -934,6 +1036,17 @@ The proofs run with ``make formal``. Each file gives its size and depth.
        and 210 s side by side. Both also run as
        concurrent assertions in abq_decoy_chk (``records_counted_once``,
        ``result_in_streak``, ``window_contiguous``)
+   * - formal/pilot_switch.sby
+     - a switch only at a decision that keeps lock in LOCKED or HOLDOVER
+       and only to a standby that the decision leaves QUALIFIED, the
+       active pilot moved only for a cause and once per switch, and in the
+       loop one decision per period whose applied outcome is the active
+       pilot's
+     - switch takes the switch control and the standby detector at full
+       width with the loop's side free, k-induction of depth 14. outcome
+       takes the loop with its watermark compares, phase detectors and
+       pilot errors cut, k-induction of depth 20. Both also run as
+       concurrent assertions in abq_pilot_switch_chk
 
 Coverage
 --------

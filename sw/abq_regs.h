@@ -8,8 +8,9 @@
  * for example ABQ_SKEW(8) or ABQ_MARKER(31).
  */
 
-#define ABQ_NUM_INPUTS 9u
+#define ABQ_NUM_INPUTS 10u
 #define ABQ_PILOT_INPUT 8u
+#define ABQ_PILOT_B_INPUT 9u
 #define ABQ_TABLE_DEPTH 192u
 
 /* Identity, run and status */
@@ -45,7 +46,7 @@
 /* Interrupt causes, in IRQ_CAUSE (write 1 to clear) and IRQ_MASK */
 #define ABQ_IRQ_CAUSE 0x010u
 #define ABQ_IRQ_MASK 0x014u
-#define ABQ_IRQ_CAUSE_ALL_MASK 0x0007FFFFu
+#define ABQ_IRQ_CAUSE_ALL_MASK 0x000FFFFFu
 #define ABQ_IRQ_CAUSE_RING_SHIFT 0u
 #define ABQ_IRQ_CAUSE_RING_MASK 0x00000001u
 #define ABQ_IRQ_CAUSE_DMA_ERROR_SHIFT 1u
@@ -84,11 +85,13 @@
 #define ABQ_IRQ_CAUSE_DECOY_DONE_MASK 0x00020000u
 #define ABQ_IRQ_CAUSE_DECOY_OVERRUN_SHIFT 18u
 #define ABQ_IRQ_CAUSE_DECOY_OVERRUN_MASK 0x00040000u
+#define ABQ_IRQ_CAUSE_PILOT_SWITCH_SHIFT 19u
+#define ABQ_IRQ_CAUSE_PILOT_SWITCH_MASK 0x00080000u
 
 /* Inputs and time base */
 #define ABQ_CH_EN 0x018u
 #define ABQ_CH_EN_SHIFT 0u
-#define ABQ_CH_EN_MASK 0x000001FFu
+#define ABQ_CH_EN_MASK 0x000003FFu
 
 #define ABQ_DEAD_TIME 0x01Cu
 #define ABQ_DEAD_TIME_CYCLES_SHIFT 0u
@@ -118,7 +121,7 @@
 /* An input is idle when none of its events is left in the block; SKEW is written only then */
 #define ABQ_CH_STAT 0x038u
 #define ABQ_CH_STAT_IDLE_SHIFT 0u
-#define ABQ_CH_STAT_IDLE_MASK 0x000001FFu
+#define ABQ_CH_STAT_IDLE_MASK 0x000003FFu
 
 /* Per input i = 0..8 */
 #define ABQ_SKEW(i) (0x040u + 4u * (unsigned)(i))
@@ -137,6 +140,7 @@
 #define ABQ_CAL_CTRL_AUTO_SWAP_MASK 0x00000004u
 #define ABQ_CAL_CTRL_BG_EN_SHIFT 3u
 #define ABQ_CAL_CTRL_BG_EN_MASK 0x00000008u
+/* CH_MASK bit 8 selects both pilot inputs, 8 and 9 */
 #define ABQ_CAL_CTRL_CH_MASK_SHIFT 4u
 #define ABQ_CAL_CTRL_CH_MASK_MASK 0x00001FF0u
 #define ABQ_CAL_CTRL_HITS_LOG2_SHIFT 16u
@@ -150,7 +154,7 @@
 #define ABQ_CAL_STAT_TABLES_READY_SHIFT 2u
 #define ABQ_CAL_STAT_TABLES_READY_MASK 0x00000004u
 #define ABQ_CAL_STAT_ACTIVE_BANK_SHIFT 16u
-#define ABQ_CAL_STAT_ACTIVE_BANK_MASK 0x01FF0000u
+#define ABQ_CAL_STAT_ACTIVE_BANK_MASK 0x03FF0000u
 
 #define ABQ_SPAN_TAPS(i) (0x108u + 4u * (unsigned)(i))
 #define ABQ_SPAN_TAPS_SHIFT 0u
@@ -254,6 +258,43 @@
 
 #define ABQ_EPOCH_COUNT 0x330u
 
+/* Second pilot (SELECT 0 is pilot A on input 8, 1 is pilot B on input 9) */
+#define ABQ_PILOT_SEL 0x334u
+#define ABQ_PILOT_SEL_SELECT_SHIFT 0u
+#define ABQ_PILOT_SEL_SELECT_MASK 0x00000001u
+#define ABQ_PILOT_SEL_PROTECT_SHIFT 1u
+#define ABQ_PILOT_SEL_PROTECT_MASK 0x00000002u
+#define ABQ_PILOT_SEL_AUTO_SHIFT 2u
+#define ABQ_PILOT_SEL_AUTO_MASK 0x00000004u
+#define ABQ_PILOT_SEL_SWITCH_SHIFT 3u
+#define ABQ_PILOT_SEL_SWITCH_MASK 0x00000008u
+
+#define ABQ_PILOT_SWITCH_CFG 0x338u
+#define ABQ_PILOT_SWITCH_CFG_SWITCH_MISSES_SHIFT 0u
+#define ABQ_PILOT_SWITCH_CFG_SWITCH_MISSES_MASK 0x000000FFu
+#define ABQ_PILOT_SWITCH_CFG_QUALIFY_N_SHIFT 8u
+#define ABQ_PILOT_SWITCH_CFG_QUALIFY_N_MASK 0x00FFFF00u
+#define ABQ_PILOT_SWITCH_CFG_AVG_LOG2_SHIFT 24u
+#define ABQ_PILOT_SWITCH_CFG_AVG_LOG2_MASK 0x0F000000u
+
+#define ABQ_PILOT_STAT 0x33Cu
+#define ABQ_PILOT_STAT_ACTIVE_SHIFT 0u
+#define ABQ_PILOT_STAT_ACTIVE_MASK 0x00000001u
+#define ABQ_PILOT_STAT_STANDBY_SHIFT 1u
+#define ABQ_PILOT_STAT_STANDBY_MASK 0x00000006u
+#define ABQ_PILOT_STAT_STANDBY_ABSENT 0u
+#define ABQ_PILOT_STAT_STANDBY_SEEDING 1u
+#define ABQ_PILOT_STAT_STANDBY_QUALIFIED 2u
+#define ABQ_PILOT_STAT_SWITCH_REFUSED_SHIFT 4u
+#define ABQ_PILOT_STAT_SWITCH_REFUSED_MASK 0x00000010u
+
+#define ABQ_SWITCH_COUNT 0x340u
+#define ABQ_STANDBY_MISS 0x344u
+
+/* Pilot offsets in 1/256 fine unit, signed 24.8 */
+#define ABQ_PILOT_OFFSET_A 0x348u
+#define ABQ_PILOT_OFFSET_B 0x34Cu
+
 /* Frames (LEN, MARKER_LEN, GATE_CFG and AP_WINDOW take effect at a frame start) */
 #define ABQ_FRAME_CFG 0x400u
 #define ABQ_FRAME_CFG_LEN_PILOTS_M1_SHIFT 0u
@@ -346,6 +387,8 @@
 #define ABQ_RESID_ADDR_INPUT_MASK 0x00000700u
 #define ABQ_RESID_DATA 0x6CCu
 #define ABQ_STATS_HIST_DROP 0x6D0u
+/* Pilot events that left the merge: p = 0 for input 8, p = 1 for input 9 */
+#define ABQ_STATS_PILOT(p) (0x6D4u + 4u * (unsigned)(p))
 
 /* DMA and host ring (base, size, writeback address and DMA_CTRL need RUN = 0 and an idle DMA) */
 #define ABQ_RING_BASE_LO 0x700u

@@ -3,6 +3,7 @@
 import numpy as np
 
 from datapath import (FINE, LATENCY_MAX, LATENCY_MIN, CaseError, Expected, sign_extend)
+from pilots import Pilots, offset_truth_u
 from registers import field
 from stimulus import (NUM_INPUTS, PILOT_INPUT, TAPS, TICKS_PER_CYCLE, TICKS_PER_PS, TICKS_PER_U,
                       code_of, pilot_grid)
@@ -26,8 +27,11 @@ def calibration_run(hits, delays, event, segment, ready_cycle):
     """Tables, SPAN_TAPS and DONE of one code-density run. The START lands somewhere in the
     write's window, so every first counted hit it allows is tried; an entry that differs
     between them is given with its spread."""
-    if segment.register("CH_EN"):
-        raise CaseError("CH_EN changes in a case with a calibration run")
+    # CH_EN may be written before the START, which then sees it, and not after it
+    later = segment.writes[segment.writes.index(event) + 1:]
+    if any(other.name == "CH_EN" for other in later):
+        raise CaseError("CH_EN changes after a calibration run's START")
+    enabled = segment.value_before(event, "CH_EN")
     mask = field("CAL_CTRL", event.value, "CH_MASK")
     hits_log2 = min(24, max(8, field("CAL_CTRL", event.value, "HITS_LOG2")))
     total = 1 << hits_log2
@@ -35,7 +39,14 @@ def calibration_run(hits, delays, event, segment, ready_cycle):
     meta = {}
     built = []
     for index in range(NUM_INPUTS):
-        if not (mask >> index) & 1:
+        # The mask's top bit selects both pilots, but pilot B only while it is enabled
+        if not (mask >> min(index, PILOT_INPUT)) & 1:
+            continue
+        if index > PILOT_INPUT and not (enabled >> index) & 1:
+            continue
+        if not (enabled >> index) & 1:
+            inputs[index] = None
+            meta["cal_incomplete_%d" % index] = 1
             continue
         mine = (hits.input_id == index) & (hits.cycle >= max(segment.start, ready_cycle))
         port = hits.cycle[mine]
@@ -68,7 +79,7 @@ def calibration_run(hits, delays, event, segment, ready_cycle):
         if len(spans) == 1:
             meta["span_taps_%d" % index] = spans.pop()
         meta["cal_spread_%d" % index] = int(spread.max())
-    if built:
+    if built and not any(result is None for result in inputs.values()):
         meta["cal_done"] = "%d %d" % (max(b[0] for b in built) + DONE_AFTER,
                                       max(b[1] for b in built) + DONE_AFTER)
     return {"inputs": inputs, "meta": meta}
@@ -141,12 +152,18 @@ def build_loop(case, delays, hits, segment, counts, events, dead_time_drops, exp
     true_ticks = hits.cycle[hit_index] * TICKS_PER_CYCLE - hits.elapsed[hit_index]
     ideal = (times[chosen] - grid_u) / slot_u
     true_position = (true_ticks - origin) / period * 256.0
+    second = "pilot_b" in case
+    if second:
+        # Pilot B's timestamp grid, which the epochs follow after a rebase onto it
+        offsets = offset_truth_u(case, delays, segment, times[chosen], grid_u)
+        ideal_b = ideal - offsets / slot_u
     for position, event_index in enumerate(chosen.tolist()):
-        rows.append("det %d %d %d %.4f %.4f %d %d %d\n" % (
+        rows.append("det %d %d %d %.4f %.4f %d %d %d%s\n" % (
             inputs[event_index], times[event_index], events["spread"][event_index],
             ideal[position], true_position[position],
             int(events["gap"][event_index] < ap_window), ports[event_index],
-            events["code"][event_index]))
+            events["code"][event_index],
+            " %.4f" % ideal_b[position] if second else ""))
 
     meta = expected.meta
     meta["closed_loop"] = 1
@@ -157,11 +174,45 @@ def build_loop(case, delays, hits, segment, counts, events, dead_time_drops, exp
     meta["marker_len"] = int(marker_line.values[-1])
     gate = int(gate_line.values[-1])
     meta["gate"] = "%d %d" % (gate & 0xFFF, (gate >> 16) & 0xFFF)
+    if "photon_settle_cycle" in loop:
+        meta["photon_settle"] = "%d %.6f" % (loop["photon_settle_cycle"],
+                                             loop["light_phase_slots"])
     meta["track_peak_ps"] = loop.get("peak_ps", TRACK_PEAK_PS)
     meta["track_rms_ps"] = loop.get("rms_ps", TRACK_RMS_PS)
     lock_window = field("LOCK_CFG", segment.timeline("LOCK_CFG").values[-1], "LOCK_WIN")
     meta["lock_window"] = lock_window
-    for first, last in missing_pilots(hits, origin, period):
+    if "pilot_b" in case or segment.register("PILOT_SEL"):
+        pilots = Pilots(case, hits, segment)
+        gaps = pilots.gaps()
+        meta["grid_pilot"] = pilots.initial
+        for low, high, active in pilots.intervals:
+            meta.setdefault("pilot_active", []).append("%d %d %d" % (low, high, active))
+        for switch in pilots.switches:
+            meta.setdefault("pilot_switch", []).append("%d %d %d %s" % (
+                switch["lo"], switch["hi"], switch["to"], switch["kind"]))
+        for low, high in pilots.refusals:
+            meta.setdefault("pilot_refusal", []).append("%d %d" % (low, high))
+        meta["switch_count_expect"] = len(pilots.switches)
+        for label, cycle, tolerance_ps in case.get("pilot_switch", {}).get("offset_reads", []):
+            wanted = offset_truth_u(case, delays, segment,
+                                    [grid_u + (cycle - origin / TICKS_PER_CYCLE) * FINE],
+                                    grid_u)[0]
+            meta.setdefault("reg_near", []).append("%s %.1f %.1f" % (
+                label, wanted * 256, tolerance_ps / U_PS * 256))
+        for label, cycle in case.get("pilot_switch", {}).get("standby_reads", []):
+            state = pilots.standby_at(cycle)
+            if state is None:
+                raise CaseError("the standby changes state near the read at cycle %d" % cycle)
+            meta.setdefault("reg_expect", []).append("%s %08x 00000006" % (label, state << 1))
+        for label, cycle in case.get("pilot_switch", {}).get("miss_reads", []):
+            meta.setdefault("reg_near", []).append("%s %d 2" % (label,
+                                                               pilots.misses_before(cycle)))
+        window = case.get("pilot_switch", {}).get("window_us")
+        if window:
+            meta["switch_window_us"] = window
+    else:
+        gaps = missing_pilots(hits, origin, period)
+    for first, last in gaps:
         meta.setdefault("pilot_gaps", []).append("%d %d" % (first, last))
 
     # Steering word and frequency that the pilot offset implies
@@ -173,9 +224,9 @@ def build_loop(case, delays, hits, segment, counts, events, dead_time_drops, exp
                                         loop.get("dco_tolerance", 3.0))
     meta["freq_ppb_expect"] = "%.1f %.1f" % ((seed / true_period - 1.0) * 1e9,
                                              loop.get("freq_tolerance_ppb", 250.0))
-    pilots = np.nonzero(inputs == PILOT_INPUT)[0]
-    if pilots.size:
-        meta["first_uncovered_before"] = int(times[pilots[0]])
+    first_pilots = np.nonzero(inputs == int(meta.get("grid_pilot", PILOT_INPUT)))[0]
+    if first_pilots.size:
+        meta["first_uncovered_before"] = int(times[first_pilots[0]])
     # ACQ_FREQ is the winning hypothesis f_h, so positive for a pilot period above SLOT_PERIOD
     meta["acq_freq_expect"] = "%.1f %.1f" % ((true_period / seed - 1.0) * 1e9,
                                              loop.get("freq_tolerance_ppb", 250.0))
@@ -186,6 +237,8 @@ def build_loop(case, delays, hits, segment, counts, events, dead_time_drops, exp
             meta[key] = loop[key]
     if loop.get("lose_lock"):
         meta["lose_lock"] = 1
+        for low, high in segment.commands("SERVO_CTRL", 1):
+            meta.setdefault("restart_window", []).append("%d %d" % (low, high))
 
     expected.items = []
     expected.loop_rows = rows
