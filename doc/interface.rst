@@ -827,7 +827,13 @@ In COAST, two agreeing pilots of either input (of input 9, or of input 8
 when B is active, only while PROTECT is set) restart PULL_IN. When both
 inputs agree at the same decision, the pilot named by SELECT wins. The
 winner becomes the active pilot with offset 0 and is written into
-SELECT, and the other pilot's offset is kept. In COAST the other pilot's
+SELECT, and the other pilot's offset is kept. A recovery onto the other
+pilot does not apply that pilot's error e through the gains. It moves the
+epochs by e instead, as an epoch restart at the slot map that catches up
+with W like a rebase, so the pull-in starts on the new pilot without a
+phase step of up to T_p/2, which would ring for longer than the lock
+rules wait. A recovery onto the active pilot applies its error as with
+one pilot. In COAST the other pilot's
 events are searched within half a period of E_k, as the active's are,
 and a full queue of them counts a standby miss.
 

@@ -297,7 +297,7 @@ module abq_servo_loop #(
   // Decide once the watermark has passed the decision point and every
   // queued pilot before it has been looked at
   assign decide = search && crossed && active_ready && (!other_on || !standby_hold && other_ready);
-  assign error_now = recover_other ? other_error : active_error;
+  assign error_now = active_error;
   assign lock_good = best_valid && best_abs < OFFSET_W'(lock_win);
   assign offset_step = (OFFSET_W + 1)'(best_offset) - (OFFSET_W + 1)'(prev_offset);
   assign lock_reached = hold_done && lock_good && {1'b0, good_run} + 1'b1 >= {1'b0, lock_n};
@@ -337,7 +337,7 @@ module abq_servo_loop #(
           count_loss = !agree && {1'b0, miss_run} + 1'b1 >= {1'b0, holdover_pilots};
         end
         default: begin
-          apply = agree || recover_other;
+          apply = agree && !recover_other;
           count_miss = !best_valid;
         end
       endcase
@@ -484,17 +484,19 @@ module abq_servo_loop #(
     end
   end
 
-  // Rebase: the epochs move by the active offset, which then becomes 0
+  // Rebase: the epochs move by the active offset, which then becomes 0. A
+  // recovery from COAST onto the other pilot moves them by that pilot's
+  // measured error instead, so the pull-in starts on it without a step.
   always_ff @(posedge clk) begin
     if (!rst_n || stop || take_handoff || take_first) begin
       rebase_pending <= 1'b0;
     end else if (decide) begin
-      rebase_pending <= rebase;
+      rebase_pending <= rebase || recover_other;
     end else if (stage[PIPE_STAGES-1]) begin
       rebase_pending <= 1'b0;
     end
     if (decide) begin
-      rebase_offset <= offset_active;
+      rebase_offset <= recover_other ? D_W'(other_error) : offset_active;
     end
   end
 
