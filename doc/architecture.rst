@@ -222,8 +222,10 @@ active pilot and averages its offset over a few pipeline stages between
 decisions. The switch (abq_servo_switch) holds the active pilot and
 both offsets and makes its choice combinationally in the decision cycle,
 so the loop's lock rules and the switch see the same outcome. A rebase
-adds the active offset to N in the update stage before N += F and
-restarts the epochs at the slot map, as a hand-off does.
+adds the active offset to N in the update stage before N += F, restarts
+the epochs at the slot map and lets them catch up with W, as a hand-off
+does. A recovery from COAST onto the other pilot takes the same path with
+that pilot's measured error in place of the offset.
 
 Frame sync
 ----------
