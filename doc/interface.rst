@@ -806,7 +806,10 @@ QUALIFIED standby. It is made in one of two ways.
   QUALIFIED after this decision's measurement. Otherwise it is
   refused: PILOT_STAT.SWITCH_REFUSED is set and nothing changes. A
   request written while the loop is in any other state is refused when
-  it reaches the servo, without waiting for a decision.
+  it reaches the servo, without waiting for a decision. A request that
+  reaches the servo in the cycle of a decision waits for the next one,
+  and no switch is made in a cycle in which a RESTART, a start or a
+  hand-off restarts the loop.
 
 The decision at which a switch is made still applies the old active's
 outcome to the loop, so exactly one pilot outcome reaches the loop per

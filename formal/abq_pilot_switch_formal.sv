@@ -393,6 +393,34 @@ module abq_pilot_switch_formal (
     end
   end
 
+  // Every request taken in LOCKED or HOLDOVER is answered at the first
+  // decision after it, and no switch meets a restart, start or hand-off
+  logic request_owed;
+  logic past_owed_decision;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n || clear || start || handoff) begin
+      request_owed <= 1'b0;
+    end else if (switch_request && running) begin
+      request_owed <= 1'b1;
+    end else if (decide) begin
+      request_owed <= 1'b0;
+    end
+    past_owed_decision <= rst_n && request_owed && decide && !(clear || start || handoff);
+  end
+
+  always_comb begin
+    if (rst_n && past_valid) begin
+      if (past_owed_decision) begin
+        assert (switch_pulse || refused_pulse);
+      end
+      assert (u_switch.request_pending == request_owed);
+      if (clear || start || handoff) begin
+        assert (!switch_now);
+      end
+    end
+  end
+
   // Reachability: a switch on a standby already QUALIFIED and on the
   // decision that qualifies it, and a refusal at a decision
   always_comb begin

@@ -158,6 +158,27 @@ module abq_pilot_switch_chk #(
   assert property (@(posedge clk) disable iff (!rst_n)
       switch_now && !(switch_request && !running) && !dropped |=> !refused_pulse);
 
+  // Every request taken in LOCKED or HOLDOVER is answered at the first
+  // decision after it, by a switch or a refusal
+  logic request_owed;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n || dropped) begin
+      request_owed <= 1'b0;
+    end else if (switch_request && running) begin
+      request_owed <= 1'b1;
+    end else if (decide) begin
+      request_owed <= 1'b0;
+    end
+  end
+
+  request_answered :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      request_owed && decide && !dropped |=> switch_pulse || refused_pulse);
+
+  switch_not_at_restart :
+  assert property (@(posedge clk) disable iff (!rst_n) dropped |-> !switch_now);
+
 endmodule
 
 bind abq_servo abq_pilot_switch_chk u_pilot_switch_chk (

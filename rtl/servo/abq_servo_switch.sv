@@ -73,7 +73,8 @@ module abq_servo_switch (
   // Switch at a decision
   assign auto_due = auto_switch && protect && !active_found
       && {1'b0, active_misses} + 1'b1 >= {1'b0, misses_in_effect};
-  assign switch_now = decide && running && !lose_lock && qualified && (request_pending || auto_due);
+  assign switch_now = decide && running && !lose_lock && qualified && (request_pending || auto_due)
+      && !(clear || start || handoff);
   assign refuse_now = switch_request && !running || decide && request_pending && !switch_now;
 
   always_ff @(posedge clk) begin
@@ -91,10 +92,14 @@ module abq_servo_switch (
       refused_pulse   <= 1'b0;
     end else begin
       refused_pulse <= refuse_now || request_pending && (clear || start || handoff);
-      if (clear || start || handoff || decide) begin
+      // A request that meets a decision waits for the next one, since
+      // this decision judges only what was pending before it
+      if (clear || start || handoff) begin
         request_pending <= 1'b0;
       end else if (switch_request && running) begin
         request_pending <= 1'b1;
+      end else if (decide) begin
+        request_pending <= 1'b0;
       end
     end
   end
