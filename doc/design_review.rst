@@ -712,11 +712,98 @@ reference model, are listed by row in the test plan.
        ``decoy_table_service``, ``decoy_table_not_counting`` and
        ``access_alone``
 
+Second pilot with hitless switchover
+------------------------------------
+
+The second-pilot plan was reviewed before its RTL was written, by a
+reviewer who had no part in it and read the product requirements, the
+architecture, the plan and the specification's sections on epochs, the
+closed loop, tracking accuracy, slot mapping and frames. Each finding
+was checked against the plan and the plan was changed as stated. The
+servo bench tests named here run the servo with the slot map. The
+top-level tests run against the reference model written from the
+specification.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 5 33 8 30 24
+
+   * - Id
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - PS1
+     - Pilot B active with D_B = +40 ns at 320 M records/s, then B lost
+       into COAST, or lock lost into PULL_IN. Moving the epochs 40 ns
+       later while bundle k+1 was already out mapped the detections
+       between the old and the new E_{k+1} with epoch k to slots 256 to
+       355, carried them into slots 0 to 99 of period k+1, and mapped
+       the next record to slot 0. The slot number fell by up to 99, a
+       spurious frame start was made and the frame number stayed one
+       high from then on.
+     - high
+     - A rebase is an epoch restart at the slot map, as a hand-off is.
+       No record is mapped across it, slot numbers never decrease and
+       the next frame start carries the restart mark.
+     - ``top_p2_rebase_coast``, ``top_p2_rebase_lock_loss``, servo
+       bench rebase tests
+   * - PS2
+     - The loop settles at E = t_A + A - D_A with the photon offset A,
+       but the standby was measured without A, so D_B = t_B - t_A - A +
+       D_A and after a switch the loop settled A further on. Light 40 ps
+       off the gate centre (A about 63 u) left a 40 ps step, past the
+       25 ps peak.
+     - high
+     - The standby measures m = t + A - E_k - D with the loop's own A.
+     - ``top_p2_photon_switch``
+   * - PS3
+     - The driver sequence writes CH_MASK = 0x1FF, so input 9 kept a
+       linear table on a line spanning 1.1 to 1.4 periods. Pilot B's
+       times scattered by about 150 ps RMS, past the 150 ps LOCK_WIN,
+       seeding restarted at every outlier and B never qualified.
+     - high
+     - CH_MASK bit 8 selects both pilot inputs, so 0x1FF calibrates and
+       swaps all ten. Input 9 is disabled at reset and is selected only
+       while enabled, so a block without a second pilot still finishes
+       its run (found while the tests were written: a selected input
+       with no hits keeps the run busy).
+     - ``top_p2_driver_sequence_full`` (`make driver-sequence`),
+       register bench ``csr_pulses``
+   * - PS4
+     - SELECT did not follow the active pilot. After an automatic switch
+       to B, a read-modify-write of PILOT_SEL to clear AUTO wrote
+       SELECT = A and switched back unasked. With A dead, RESTART or
+       ACQ START ran on A and waited for ever for a first pilot. Writing
+       PILOT_SEL's reset value left B active.
+     - medium
+     - The hardware sets SELECT to the active pilot at every switch, and
+       the specification states the outcome when that meets a write. A
+       write of SELECT never switches, and a manual switch is a separate
+       command bit.
+     - ``top_p2_restart_on_b``, ``top_p2_select_writes``, register
+       bench ``csr_pilot``
+   * - PS5
+     - SWITCH_MISSES = 1 with 1% missing pilots on both: a switch about
+       every 134 us, each freezing an independent offset error of about
+       1.9 ps RMS, walked the grid by about 16 ps RMS in 10 ms, past the
+       5 ps target. Requiring 256 consecutive measurements to qualify
+       made qualification slow (0.99^256 = 7.6% per try) and impossible
+       at a few percent missing.
+     - medium
+     - SWITCH_MISSES has a floor of 4. Qualification counts QUALIFY_N
+       measurements and allows isolated misses, and only SWITCH_MISSES
+       consecutive misses return the standby to ABSENT. The
+       specification states the error per switch and how switches add
+       up.
+     - ``top_p2_switch_misses_10ms`` (`make driver-sequence`),
+       ``top_p2_qualify_1pct``, ``top_p2_qualify_5pct``
+
 Found in testing
 ----------------
 
-This case was found by a top-level test after the RTL was written, not
-by a review. It is listed here in the same form.
+These cases were found by top-level tests after the RTL was written, not
+by a review. They are listed here in the same form.
 
 .. list-table::
    :header-rows: 1
@@ -741,3 +828,16 @@ by a review. It is listed here in the same form.
        rule, the exceptions and the cycle bound.
      - DMA unit ``dma_run_restart``, ``dma_run_restart_wb``; top-level
        ``top_run_restart_sweep``; the checker abq_dma_chk
+   * - PS6
+     - A PILOT_SEL.SWITCH request that reached the servo in the cycle of
+       a decision, with the loop LOCKED and the standby QUALIFIED. The
+       decision cleared the pending request before it could be set, so
+       the request was neither taken nor refused and SWITCH_REFUSED
+       stayed clear.
+     - medium
+     - A request that meets a decision waits for the next one. The
+       switch checker and the switch proof assert that every request
+       taken in LOCKED or HOLDOVER is answered at the first decision
+       after it.
+     - ``top_p2_select_writes``; checker ``request_answered``;
+       ``formal/pilot_switch.sby``
