@@ -36,8 +36,13 @@ export CORNERS = WC BC
 export WC_LIB_FILES = $(WC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 
-# Floorplan and placement
+# Floorplan and placement. The register file's ports outnumber the pin
+# positions of a core at 40%, so its core is made larger.
+ifeq ($(DESIGN_NAME),abq_csr)
+export CORE_UTILIZATION = 35
+else
 export CORE_UTILIZATION = 40
+endif
 export CORE_ASPECT_RATIO = 1
 export PLACE_DENSITY = 0.55
 
