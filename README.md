@@ -2,23 +2,25 @@
 
 Abaco-QKD is a photon-timing and synchronization receiver for
 discrete-variable QKD, written in SystemVerilog for one 384 MHz clock on
-ASAP7. It time-stamps eight SNSPD inputs and a classical pilot through
-external delay lines, recovers the transmitter's slot grid from the
-pilot, numbers slots and frames, and writes one 64-bit record per
-detection into a host ring over AXI4. For gated InGaAs APDs it also
+ASAP7. It time-stamps eight SNSPD inputs and a classical pilot, or two
+pilots on separate paths, through external delay lines, recovers the
+transmitter's slot grid from the pilot, numbers slots and frames, and
+writes one 64-bit record per detection into a host ring over AXI4. For gated InGaAs APDs it also
 emits gate start codes for every data input on the recovered slot grid,
 and it can sift the records in hardware into packed words of basis and
 bit per detected slot and count detections, sifted events and
-multi-clicks per decoy intensity class. This is release 1.0 with three
-features added, the gate generator, sifting and the decoy-state
-counters. All three are disabled after reset, and the block then writes
-the same records as release 1.0, three cycles later, since sifting and
-the decoy counters add registered stages to the record path.
+multi-clicks per decoy intensity class. With a second pilot it switches
+to the other path without a step in the slot grid when one fades. This
+is release 1.0 with four features added, the gate generator, sifting,
+the decoy-state counters and the second pilot. All four are disabled
+after reset, and the block then writes the same records as release 1.0,
+three cycles later, since sifting and the decoy counters add registered
+stages to the record path.
 
 ```
- lat_therm[9] x 192, lat_hit[9]
+ lat_therm[10] x 192, lat_hit[10]
         |
-  abq_tdc_fe x9 --> abq_tdc_cal --> abq_merge ==2 lanes + watermark==> abq_slot_map ==records==> abq_decoy ==> abq_sift ==words==> abq_dma --> AXI4 write
+  abq_tdc_fe x10 --> abq_tdc_cal --> abq_merge ==2 lanes + watermark==> abq_slot_map ==records==> abq_decoy ==> abq_sift ==words==> abq_dma --> AXI4 write
   (ones count)      (tables,        (time order)    |         ^           |   ^   |              ^  (classes)  |                   |
         ^            code density)                  |         | epochs    |   |   +--> abq_stats +---- tap ---+                   +--> irq
         | count           ^                         v         |           |   | offsets
@@ -37,7 +39,7 @@ with the tests that cover them. Firmware uses
 
 ## Features
 
-- Nine front ends with two-flop capture, a bubble-tolerant ones count
+- Ten front ends (eight data inputs, pilot A and pilot B) with two-flop capture, a bubble-tolerant ones count
   over 192 taps and the 48-bit coarse count with preload.
 - Two calibration table banks per input with hitless swap, per-input
   skew and the dead-time mask on full-resolution times. A skew is taken
@@ -45,7 +47,7 @@ with the tests that cover them. Firmware uses
   of order.
 - Code-density calibration runs with 192-bin histograms, a one-pass
   table build, span detection and background recalibration.
-- A merge of nine streams onto two lanes in global time order, with a
+- A merge of ten streams onto two lanes in global time order, with a
   watermark and counted overflow.
 - Pilot acquisition over +/-25 ppm in seven coarse passes and a final
   pass that measures the frequency from phase drift, with a 16-tap
@@ -99,6 +101,19 @@ with the tests that cover them. Firmware uses
   whole frames, accepted alone or by frame sync's verdicts on its
   tracking windows, and a held result with release, overrun count and
   two interrupt causes. Records pass with their class two cycles later.
+- A second pilot (input 9) with hitless switchover, off after reset:
+  the servo follows the active pilot with its offset frozen, and a
+  standby detector measures the other pilot against the same epochs with
+  the loop's photon offset, qualifies it after QUALIFY_N measurements
+  and averages its offset. The loop switches at a decision, only to a
+  qualified standby, after SWITCH_MISSES bad periods of the active (at
+  least 4) or on a SWITCH command, and sets SELECT to the new pilot. A
+  lock loss or the end of holdover with a non-zero active offset rebases
+  the epochs as an epoch restart at the slot map, and COAST recovers on
+  either pilot. Acquisition and open loop run on the pilot that SELECT
+  names. The frame-start record carries the active pilot, and switches,
+  refusals, standby misses and both offsets are readable, with a
+  PILOT_SWITCH cause.
 - The record DMA: admission against ring space, 16-beat bursts with up
   to 16 outstanding, moderated reporting with optional pointer
   writeback, one report for every end of a run after its last burst
@@ -124,7 +139,7 @@ writes are in dv/tests/cases/, the reference model is dv/model/, and the
 deliberate test bugs of `make mutants` are listed in
 dv/mutants/mutants.tsv.
 
-The whole block is about 738,000 cells (`make synth`), far past the
+The whole block is about 760,000 cells (`make synth`), far past the
 40,000 at which the layout flow takes a block in one piece, so
 `make pnr` lays it out unit by unit: each unit of abq_top is synthesized and laid out as its own top
 with syn/config.mk and syn/abq_unit.sdc (384 MHz; data inputs arrive at
@@ -149,8 +164,8 @@ at a time, and gave the same figures as before.
 | Figure | Target | Measured | Where |
 |---|---|---|---|
 | records at 320 M detections/s for 2 ms, AXI accepting 60%, B up to 1 us, 2 us stalls | none lost, duplicated or reordered | 640,069 of 640,069, in order, 320.0 M records/s | `top_throughput` |
-| \|INL\| after 2^20 hits per input | 4 ps | 2.05 ps | `tdc_accuracy` |
-| RMS timestamp error against the quantization bound | within 1 ps | 5.36 ps against 5.00 ps | `tdc_accuracy` |
+| \|INL\| on each of the ten inputs (70,000 hits per input after the swap) | 4 ps | 2.40 ps at most (input 9, pilot B; 1.36 to 2.24 ps on inputs 0 to 8) | `tdc_accuracy` |
+| RMS timestamp error against the quantization bound, each of the ten inputs | within 1 ps | within 0.16 ps on every input (worst 5.28 ps against 5.13 ps, input 6; pilot B 5.50 ps against 5.39 ps) | `tdc_accuracy` |
 | pilot lock from cold at the top (ACQ_CTRL START to PILOT_LOCK), -20 / 0 / +20 ppm | 1.5 ms | 1006.0 / 1004.1 / 1002.4 us | `top_lock_m20`, `top_lock_0`, `top_lock_p20` |
 | slot-phase error after lock at the top, against the true slot grid | 5 ps RMS, 25 ps peak | 0.48 to 1.35 ps RMS, 1.29 to 3.17 ps peak | `top_lock_*` |
 | slot-phase error over 10 ms at the top, 30 ps RMS jitter, 1% missing pilots, BW 1 kHz | 5 ps RMS, 25 ps peak | 0.87 ps RMS, 3.19 ps peak | `make driver-sequence` (`top_tracking_10ms`) |
@@ -189,6 +204,16 @@ at a time, and gave the same figures as before.
 | decoy counters and sifting at the throughput load (8 x 40 Mcps Poisson, 20 ns dead time, AXI accepting 60%, B up to 1 us, 2 us stalls, 2 ms) | counts exact, stream unchanged | 10 results equal to the model, 601,131 events, none lost or duplicated, 0.2503 ring words per event | `top_decoy_throughput` |
 | decoy counters in closed loop after acquisition, QUALIFY set, frame sync off | no frame accepted without a good verdict | acquired -3,004 ppb against the pilot's -3,000, 104 whole frames in the records read and no result, as the specification requires | `top_decoy_loop_qualify` |
 | decoy counters left disabled (reset state) | the stream word for word as without the unit, only later by its two cycles, and every release, gate and sifting test unchanged | every other top-level test runs with the counters disabled and passes unchanged | `make test` |
+| automatic switch when pilot A drops out for good, both pilots at 30 ps RMS jitter and 1% missing, BW 1 kHz, pilot B at offsets 0, random (23.4 ns), +50.8 ns and -50.9 ns (within 1 ns of +/-T_p/2) | no slot slip, LOCK_LOSS 0, 5 ps RMS and 25 ps peak over the 1 ms either side of the switch, records equal to the model | one switch each (SWITCH_COUNT 1, the frame-start pilot bit changes once), LOCK_LOSS 0, no slip in the records; 2.36 / 2.43 / 2.10 / 0.99 ps RMS and 4.18 / 4.42 / 4.21 / 3.29 ps peak over the 2 ms around it | `top_p2_switch_auto_0`, `_random`, `_wrap_plus`, `_wrap_minus` |
+| pilot A back and qualified, then a manual switch back | as above | 2.66 and 2.73 ps RMS, 5.20 ps peak around the automatic and the manual switch, SWITCH_COUNT 2 | `top_p2_switch_back` |
+| photon-aided correction settled (light 40 ps off the gate centre), then a switch | as above | 2.53 ps RMS, 6.39 ps peak, against the light's grid | `top_p2_photon_switch` |
+| a switch at the throughput load (8 x 40 Mcps, AXI accepting 60%) | as above, records equal to the model | records equal to the model, 1.63 ps RMS and 3.46 ps peak over the 31,377 records of the 0.1 ms around the switch (the CI run is that short) | `top_p2_switch_throughput` |
+| a rebase at the detection load with pilot B active at D = +40 ns, by COAST | slot numbers never decrease, frame starts only where the specification puts them, records equal to the model | passes, records after the recovery on pilot B's grid at 1.00 ps RMS, 3.48 ps peak | `top_p2_rebase_coast` |
+| a rebase with D = -40 ns by a lock loss (pilot B's path steps by 5 ns) | as above, and the tracking figures once PILOT_LOCK is set again | slot numbers and frame starts as specified, but the records come back 45 to 53 ps off the grid when PILOT_LOCK is set again (fails, see known issues) | `top_p2_rebase_lock_loss` |
+| both pilots lost, then pilot B alone recovers; acquisition from cold on pilot B; RESTART with pilot A dead | the tracking figures after lock, the loop on B | 1.25 / 1.41 / 1.65 ps RMS, 5.12 / 4.53 / 4.45 ps peak | `top_p2_both_lost`, `top_p2_cold_b`, `top_p2_restart_on_b` |
+| standby qualification at 1% and 5% missing pilots; pilot B's offset drifting by 1 ns over the run | qualified; the offset read against its truth | both qualify; the drift run tracks at 1.07 ps RMS, 4.44 ps peak with PILOT_OFFSET_B following the truth | `top_p2_qualify_1pct`, `_5pct`, `top_p2_drift` |
+| SWITCH requests stepped a cycle at a time through a pilot period, PILOT_SEL writes across switches | every request taken or refused at the next decision, no switch back | 44 requests refused once each, two hitless automatic switches under back-to-back writes | `top_p2_select_writes`, `csr_pilot` |
+| with PILOT_SEL at reset (and pilot B off) | every earlier test unchanged | every earlier test passes unchanged | `make test` |
 | synthesis at 384 MHz, slow corner, 15% (390.6 ps) held back on every path | every register path keeps 390 ps, every port meets its budget | 737,527 cells; by the synthesis estimate one register path runs past the margin, in frame sync's correlator from a tag sum to an accumulator (65.5 ps), and one port path, `rst_n` to `m_axi_wvalid`, by 29.3 ps (misses, see known issues); the gate walker and calibration lookup paths of earlier runs are gone; by the router's timing of the same netlist every register and port endpoint keeps the margin (worst +261.9 ps) | `make synth` (6 minutes) |
 | gate-level test of the synthesized block, from X | passes, control outputs known after reset | `top_smoke` passes, no X on the control outputs | `make gls` (on the netlist of `make synth`) |
 | layout at 384 MHz, unit by unit, slow and fast corners | every net routed, no DRC, no negative setup or hold slack | all fourteen units meet: every net routed, no DRC, worst setup +48.2 ps (abq_dma), worst hold +13.5 ps (abq_stats) | `make pnr` (table below) |
@@ -324,24 +349,23 @@ an inverted output, and setup slack fell in most units (abq_dma from
   the solver beyond that.
 - Gaps in the top-level decoy tests: a LEN commit in mid-window runs
   only in open loop with frame sync off and no offset armed in the run,
-  and a LEN taken while RUN = 0 after epoch 0 is not modelled at the top
-  level
-  (`top_decoy_fsync_commit` rewrites FRAME_CFG with its own value);
-  QUALIFY set in closed loop runs only with frame sync off, where no
-  frame is accepted; the closed-loop expectations are worked out from
-  the records the host read; and the closing cycle of a window is
-  pinned exactly only by the release sweep (`top_decoy_release_close`),
-  while the interrupt checks allow about 300 cycles around a close at a
-  frame start and 87 at a run end. The counters-on RUN = 0 sweep
-  (`top_decoy_run_idle_sweep`) keeps every frame start out of its runs,
-  so it counts nothing and shows only the stream and IDLE.
-- The register file refuses a DECOY_TBL_DATA access while ENABLE is
-  written or COUNTING is set, but COUNTING follows the commit at the
-  slot map's output. ENABLE written 1 and then 0 again within a few
-  cycles of a frame start, with a TBL_DATA access right behind, lets the
-  access through while the commit of 1 is still on its way, and the
-  table write then lands a few cycles into a counted frame (the checker's
-  ``access_alone`` fires). No test writes that sequence.
+  always between 4,096 and 8,192, and a LEN taken while RUN = 0 after
+  epoch 0 is not modelled at the top level (`top_decoy_fsync_commit`
+  rewrites FRAME_CFG with its own value). In closed loop with QUALIFY
+  set and frame sync locked (`top_decoy_loop_fsync`), the marker step is
+  caught as a slip in its first window, so frame sync never loses lock
+  and reacquires there; the check replays tracking by the specification's
+  rules over the records the host read, since frame sync's verdicts do
+  not show in the records, and it does not model the acquisition scan
+  or FS_STAT and FS_PEAK. The closing cycle of a window is pinned
+  exactly only by the release sweep (`top_decoy_release_close`), while
+  the interrupt checks allow about 300 cycles around a close at a frame
+  start and 87 at a run end.
+- A DECOY_TBL_DATA access is refused while ENABLE as written is set or
+  was set in the cycle before, or COUNTING is set, which covers a commit
+  of ENABLE = 1 still on its way to the counters. The rule is a little
+  wider than needed: an access set up right after a write of ENABLE = 0
+  is refused even when no commit of 1 took place.
 - The decoy judge takes each frame 8 cycles after its closing frame
   start, which assumes that the sifting unit's tap marks a frame start
   3 cycles after the decoy counters send it and that frame sync's verdict
@@ -355,9 +379,7 @@ an inverted output, and setup slack fell in most units (abq_dma from
   snapshot and the fall of RUN are pinned only by the sweep tests, which
   measure each against one offset (`top_sift_commit_cycle`,
   `top_sift_snapshot_open`, `top_run_idle_sweep`), and the decoy model
-  allows 32 cycles for the fall. Nor does it give the cycle of the
-  PSLVERR answer to a refused DECOY_TBL_DATA access (a served one
-  raises PREADY in the fourth cycle).
+  allows 32 cycles for the fall.
 - The sifting unit's own testbench checks against a model its designer
   wrote, so it is no independent check. The top-level sifting tests use
   the reference model. The closed-loop sifting test knows a record's
@@ -476,6 +498,47 @@ an inverted output, and setup slack fell in most units (abq_dma from
   access within 400 cycles of a frame boundary, because the
   specification gives no cycles for the slot map's holds there.
 - The accuracy figures use 70,000 hits per input after the swap, with
-  bubbles off. The RMS figure uses 0.36 of the 1 ps allowed.
+  bubbles off. The RMS figure uses 0.16 of the 1 ps allowed.
 - Verilator counts no line inside a function that leaves by `return`, so
   a few such lines stay counted as misses (doc/test_plan.rst lists them).
+- `top_p2_rebase_lock_loss` fails (listed in dv/known_failures.txt). A
+  5 ns step of pilot B's path loses lock and rebases into PULL_IN as
+  specified, but PILOT_LOCK returns while the loop still rings from the
+  step, with records 45 to 53 ps off the grid for about 40,000 cycles.
+  The pull-in rule (a hold of 5/(zeta wn), then LOCK_N pilots within
+  LOCK_WIN) lets lock return there, while the tracking figures apply
+  from PILOT_LOCK on, so the specification is not consistent for a
+  relock after a step of nanoseconds. The loop behaves the same with one
+  pilot. No fix was tried; one would need a settling rule in the lock
+  detector, which also moves the first lock.
+- Gaps in the second pilot's top-level tests: they run frame sync off,
+  so "no slip" is judged from the records' grid positions (a slip shows
+  as a whole slot) and not by frame sync; the rebases run with D = +40
+  ns by COAST and -40 ns by a lock loss, not the other two pairings; a
+  SWITCH refused while the loop is neither LOCKED nor HOLDOVER runs only
+  on the servo and register benches; `top_p2_drift` checks the offset
+  reads and tracking and makes no switch under drift; the model allows
+  a window of 440 cycles in which an automatic switch may land.
+- The standby's average lags a drifting offset by about
+  r x 2^AVG_LOG2 for a drift of r per period (stated in the
+  specification), so a switch under fast drift steps the grid by that
+  lag (8.7 ps for 1 ns in 3 ms at AVG_LOG2 = 8).
+- LOCK_WIN_MAX (16,384 u) leaves 1.6 cycles for queued events between
+  the latest decision and the bundle's deadline, which a noisy pilot
+  input with a full queue can use up. The standby's events now move the
+  decision cycle (never the epochs' values). A jump of the photon
+  offset larger than LOCK_WIN can cause an automatic switch, because a
+  standby seeded with the new offset still fits while the active pilot
+  does not.
+- The switch proof (`formal/pilot_switch.sby`) covers control only: the
+  loop's arithmetic and the detectors' queues are cut to free values,
+  the settings are held constant, and the register file's extra stage
+  for PILOT_SEL is outside it. It closes by k-induction (the switch and
+  standby at depth 6, one outcome per period at depth 20).
+- The servo's unit bench checks the second pilot against its designer's
+  reading of the specification; the independent check is the top-level
+  tests against the reference model.
+- A block whose second pilot port is unused leaves CH_EN bit 9 at its
+  reset value 0. Firmware that uses pilot B must set it before the
+  calibration, or CH_MASK bit 8 calibrates pilot A alone and pilot B
+  keeps the table it had.
