@@ -60,6 +60,20 @@ Features and tests
    * - Servo lock, tracking, holdover, coasting, photon correction
      - ``servo_*``
      - ``top_lock_*``, ``top_pilot_dropout``, ``top_tracking_poisson``
+   * - Pilot queue overflow in LOCKED: 16 bursts of 32 pilot events on
+       both lanes, 400 ps behind the pilot and outside LOCK_WIN, so that
+       every burst event counts one PILOT_OUTLIER whether it is queued or
+       dropped at the full queue. PILOT_OUTLIER must rise by exactly 512,
+       at least one event must be dropped, and lock and tracking hold
+     - ``servo_queue_burst``
+     - none
+   * - Kp and Ki in use against (BW x 256114764) >> 16 and
+       (BW^2 x 29829) >> 16 at every change of the pair, through the
+       pull-in bandwidth and each halving stage for BW_HZ 1000 and 3000,
+       then for 26 BW_HZ values written in the final gear (1 to 65535,
+       six of them drawn from the seed), each given 300 cycles
+     - ``servo_gains_1000``, ``servo_gains_3000``
+     - none
    * - Slot map, frame numbering, offsets and realignment
      - ``slot_*``
      - ``top_offsets_*``, ``top_offset_realign``, ``top_fs_straddle``

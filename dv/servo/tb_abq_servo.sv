@@ -114,6 +114,19 @@ module tb_abq_servo;
   int unsigned coast_seen;
   standby_state_e standby_last;
 
+  // Pilot bursts and the gain sweep
+  int unsigned burst_events;
+  int unsigned burst_at_us;
+  int unsigned burst_every;
+  int unsigned bursts;
+  int unsigned bursts_sent;
+  real burst_ps;
+  int unsigned dropped;
+  longint unsigned gear_bw[$];
+  int unsigned gain_changes;
+  logic [31:0] kp_last;
+  logic [31:0] ki_last;
+
   // Model of the transmitter
   real slot_true;
   real pilot_true;
@@ -201,6 +214,16 @@ module tb_abq_servo;
       item.t = longint'(base + b_shift + jitter_ps / FINE_PS * gaussian());
       item.input_id = PILOT_B_INPUT;
       items.push_back(item);
+    end
+    if (burst_events != 0 && at_us >= real'(burst_at_us) && bursts_sent < bursts
+        && k % longint'(burst_every) == 0) begin
+      // Burst of the active pilot's input behind the pilot, outside LOCK_WIN
+      for (int index = 0; index < burst_events; index++) begin
+        item.t = longint'(base + burst_ps / FINE_PS + real'(index));
+        item.input_id = PILOT_INPUT;
+        items.push_back(item);
+      end
+      bursts_sent++;
     end
     if (in_dropout && $urandom_range(9) == 0) begin
       // Noise pulse 3 to 20 ns off the old epoch, inside the pull-in window
@@ -383,6 +406,43 @@ module tb_abq_servo;
     end
   end
 
+  // Events dropped at a full queue of the active pilot
+  always @(posedge clk) begin
+    if (rst_n) dropped += u_servo.u_loop.drop_count;
+  end
+
+  // Gains in use against the formulas, at every change of the pair. The
+  // gain unit computes the gains of BW_HZ after reset, before the loop
+  // starts, and then follows the gear.
+  function automatic logic [31:0] kp_of(input longint unsigned bw);
+    return 32'((bw * 64'd256114764) >> 16);
+  endfunction
+
+  function automatic logic [31:0] ki_of(input longint unsigned bw);
+    return 32'((bw * bw * 64'd29829) >> 16);
+  endfunction
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      kp_last = '0;
+      ki_last = '0;
+    end else if (test_name == "gains"
+        && (u_servo.u_loop.kp != kp_last || u_servo.u_loop.ki != ki_last)) begin
+      kp_last = u_servo.u_loop.kp;
+      ki_last = u_servo.u_loop.ki;
+      gain_changes++;
+      if (gear_bw.size() == 0) begin
+        fail($sformatf("gains changed to Kp %0d Ki %0d with no bandwidth change", kp_last, ki_last));
+      end else begin
+        if (kp_last != kp_of(gear_bw[0]) || ki_last != ki_of(gear_bw[0])) begin
+          fail($sformatf("gains Kp %0d Ki %0d for %0d Hz, expected %0d and %0d", kp_last, ki_last,
+                         gear_bw[0], kp_of(gear_bw[0]), ki_of(gear_bw[0])));
+        end
+        void'(gear_bw.pop_front());
+      end
+    end
+  end
+
   // Watchdog
   initial begin
     if (!$value$plusargs("watchdog=%d", watchdog_cycles)) watchdog_cycles = 5_000_000;
@@ -449,6 +509,9 @@ module tb_abq_servo;
     logic [63:0] freq_now;
     logic [63:0] freq_limit;
     logic signed [63:0] phi_now;
+    longint unsigned sweep[27];
+    int unsigned sweep_checked;
+    int unsigned outlier_base;
     if (!$value$plusargs("test=%s", test_name)) test_name = "track";
     if (!$value$plusargs("bw=%d", bw_hz)) bw_hz = 1000;
     if (!$value$plusargs("ppm=%f", ppm)) ppm = 20.0;
@@ -482,6 +545,11 @@ module tb_abq_servo;
     if (!$value$plusargs("switches=%d", expect_switches)) expect_switches = 0;
     if (!$value$plusargs("refused=%d", expect_refused)) expect_refused = 0;
     if (!$value$plusargs("active=%d", expect_active)) expect_active = 0;
+    if (!$value$plusargs("burst_events=%d", burst_events)) burst_events = 0;
+    if (!$value$plusargs("burst_at_us=%d", burst_at_us)) burst_at_us = 400;
+    if (!$value$plusargs("burst_every=%d", burst_every)) burst_every = 8;
+    if (!$value$plusargs("bursts=%d", bursts)) bursts = 16;
+    if (!$value$plusargs("burst_ps=%f", burst_ps)) burst_ps = 400.0;
     begin
       int unsigned value;
       servo_ctl.protect = $test$plusargs("protect");
@@ -504,6 +572,21 @@ module tb_abq_servo;
     generated = 0;
 
     servo_ctl.bw_hz = 16'(bw_hz);
+
+    // Gear schedule: BW_HZ after reset, the pull-in bandwidth, then the
+    // halving stages down to BW_HZ
+    if (test_name == "gains") begin
+      longint unsigned gear = bw_hz > 8000 ? bw_hz : 8000;
+      gear_bw.push_back(bw_hz);
+      if (gear != bw_hz) gear_bw.push_back(gear);
+      while (gear != bw_hz) begin
+        gear = gear >> 1 > bw_hz ? gear >> 1 : bw_hz;
+        gear_bw.push_back(gear);
+      end
+      sweep = '{1, 65535, 2, 3, 32768, 5, 99, 32767, 100, 255, 256, 1001, 3001, 4095, 4096, 7999,
+                8000, 8001, 10000, 12345, 0, 0, 0, 0, 0, 0, 1000};
+      for (int index = 20; index < 26; index++) sweep[index] = $urandom_range(65535, 1);
+    end
     servo_ctl.holdover_pilots = 16'(holdover);
     servo_ctl.closed_loop = test_name != "mode";
     servo_ctl.lock_n = 8'd64;
@@ -597,6 +680,26 @@ module tb_abq_servo;
         servo_ctl.switch_request <= 1'b1;
         @(posedge clk);
         servo_ctl.switch_request <= 1'b0;
+      end
+    end
+
+    if (test_name == "burst") begin
+      while (cycle_us(cycle) < real'(burst_at_us) - 5.0 + cycle_us(START_CYCLES)) @(posedge clk);
+      if (!servo_ctl.locked) fail("not locked before the bursts");
+      outlier_base = servo_ctl.outlier_count;
+    end
+
+    if (test_name == "gains") begin
+      // Wait for the gear to reach BW_HZ, then step BW_HZ through the sweep
+      while (gear_bw.size() != 0) @(posedge clk);
+      foreach (sweep[index]) begin
+        if (sweep[index] == longint'(servo_ctl.bw_hz)) continue;
+        gear_bw.push_back(sweep[index]);
+        servo_ctl.bw_hz <= 16'(sweep[index]);
+        repeat (300) @(posedge clk);
+        if (gear_bw.size() != 0) fail($sformatf("no gains for %0d Hz", sweep[index]));
+        gear_bw.delete();
+        sweep_checked++;
       end
     end
 
@@ -776,6 +879,28 @@ module tb_abq_servo;
         if (load_pulses < 1 + expect_switches) begin
           fail($sformatf("%0d active-pilot loads for %0d switches", load_pulses, expect_switches));
         end
+      end
+      "burst": begin
+        // Every burst event counts one outlier, queued (outside LOCK_WIN)
+        // or dropped at the full queue
+        $display("servo: %0d bursts of %0d events, %0d dropped, outliers %0d from %0d",
+                 bursts_sent, burst_events, dropped, servo_ctl.outlier_count, outlier_base);
+        if (bursts_sent != bursts) fail($sformatf("%0d bursts sent of %0d", bursts_sent, bursts));
+        if (dropped == 0) fail("no event dropped at a full queue");
+        if (servo_ctl.outlier_count != outlier_base + bursts * burst_events) begin
+          fail($sformatf("PILOT_OUTLIER rose by %0d, expected %0d",
+                         servo_ctl.outlier_count - outlier_base, bursts * burst_events));
+        end
+        if (lost_pulses != 0 || servo_ctl.lock_loss_count != 0) fail("lock lost in the bursts");
+        if (!servo_ctl.locked) fail("not locked after the bursts");
+        if (rms > 5.0) fail($sformatf("tracking %.2f ps RMS", rms));
+        if (error_peak > 25.0) fail($sformatf("tracking %.2f ps peak", error_peak));
+      end
+      "gains": begin
+        $display("servo: %0d gain changes, %0d bandwidths swept", gain_changes, sweep_checked);
+        if (sweep_checked < 20) fail($sformatf("only %0d bandwidths swept", sweep_checked));
+        if (lost_pulses != 0) fail("lock lost in the sweep");
+        if (!servo_ctl.locked) fail("not locked after the sweep");
       end
       default: fail($sformatf("unknown test %s", test_name));
     endcase
