@@ -542,3 +542,9 @@ an inverted output, and setup slack fell in most units (abq_dma from
   reset value 0. Firmware that uses pilot B must set it before the
   calibration, or CH_MASK bit 8 calibrates pilot A alone and pilot B
   keeps the table it had.
+- Found by reading the servo's gain unit, not tested: a gear change
+  while a gain calculation runs replaces the bandwidth of that
+  calculation, so its Ki can come from the new bandwidth while its Kp
+  came from the old one. The loop uses that mixed pair for about 70
+  cycles until the pending calculation replaces it. The specification
+  does not say whether the pair must match.
