@@ -139,7 +139,7 @@ writes are in dv/tests/cases/, the reference model is dv/model/, and the
 deliberate test bugs of `make mutants` are listed in
 dv/mutants/mutants.tsv.
 
-The whole block is about 760,000 cells (`make synth`), far past the
+The whole block is about 782,000 cells (`make synth`), far past the
 40,000 at which the layout flow takes a block in one piece, so
 `make pnr` lays it out unit by unit: each unit of abq_top is synthesized and laid out as its own top
 with syn/config.mk and syn/abq_unit.sdc (384 MHz; data inputs arrive at
@@ -214,7 +214,7 @@ at a time, and gave the same figures as before.
 | standby qualification at 1% and 5% missing pilots; pilot B's offset drifting by 1 ns over the run | qualified; the offset read against its truth | both qualify; the drift run tracks at 1.07 ps RMS, 4.44 ps peak with PILOT_OFFSET_B following the truth | `top_p2_qualify_1pct`, `_5pct`, `top_p2_drift` |
 | SWITCH requests stepped a cycle at a time through a pilot period, PILOT_SEL writes across switches | every request taken or refused at the next decision, no switch back | 44 requests refused once each, two hitless automatic switches under back-to-back writes | `top_p2_select_writes`, `csr_pilot` |
 | with PILOT_SEL at reset (and pilot B off) | every earlier test unchanged | every earlier test passes unchanged | `make test` |
-| synthesis at 384 MHz, slow corner, 15% (390.6 ps) held back on every path | every register path keeps 390 ps, every port meets its budget | 737,527 cells; by the synthesis estimate one register path runs past the margin, in frame sync's correlator from a tag sum to an accumulator (65.5 ps), and one port path, `rst_n` to `m_axi_wvalid`, by 29.3 ps (misses, see known issues); the gate walker and calibration lookup paths of earlier runs are gone; by the router's timing of the same netlist every register and port endpoint keeps the margin (worst +261.9 ps) | `make synth` (6 minutes) |
+| synthesis at 384 MHz, slow corner, 15% (390.6 ps) held back on every path | every register path keeps 390 ps, every port meets its budget | 782,432 cells; by the synthesis estimate one port path, `rst_n` to `pslverr`, misses by 46.1 ps, and one register path in the gate generator's start, by 27.4 ps (misses, see known issues); frame sync's correlator no longer misses; by the router's timing of the same netlist every register and port endpoint keeps the margin (worst +244.2 ps) | `make synth` (233 s) |
 | gate-level test of the synthesized block, from X | passes, control outputs known after reset | `top_smoke` passes, no X on the control outputs | `make gls` (on the netlist of `make synth`) |
 | layout at 384 MHz, unit by unit, slow and fast corners | every net routed, no DRC, no negative setup or hold slack | all fourteen units meet: every net routed, no DRC, worst setup +48.2 ps (abq_dma), worst hold +13.5 ps (abq_stats) | `make pnr` (table below) |
 | each routed unit equal to its RTL | every unit proved | all fourteen proved, abq_gate_gen whole in 864 s | `make equiv` (table below) |
@@ -311,29 +311,30 @@ an inverted output, and setup slack fell in most units (abq_dma from
 ## Known issues
 
 - `make synth` misses the 15% margin by its synthesis estimate (listed
-  as a miss) on two paths: 65.5 ps in frame sync's correlator, from a
-  tag sum through the ripple carry of an accumulator, and 29.3 ps on the
-  port path from `rst_n` to `m_axi_wvalid`. The router's timing of the
-  same netlist keeps the margin on every endpoint (worst +261.9 ps), and
-  every unit's own layout meets. The gate walker path (139.9 ps in the
-  run before the walker's rewrite) and the calibration lookup's cycle
-  count (181.9 ps before the lookup was split) were fixed in the RTL and
-  no longer miss. The estimate moves by 100 ps or more between runs of
-  nearly the same RTL: a run on the same RTL but for the DMA's run-end
-  change gave 741,068 cells, 150.8 ps from `rst_n` to `m_axi_bready`
-  (133.2 ps to `m_axi_wvalid`, 47.0 ps to `pready` and `pslverr`) and
-  33.8 ps in the correlator, where the router's timing of that netlist
-  gave +463.9 ps or more on those port paths, and the correlator path
-  gave 19.8 ps and 140.3 ps in two earlier runs. These figures come
-  from before the correlator's lane accumulators were split into two
-  14-bit halves, with the high half summed for both carries of the low
-  one, and `make synth` has not been run since. By the router's timing
-  of the unit's own layout, the worst path into the accumulators went
-  from +545.0 ps (from the sweep tag's first flag) to +1,115.3 ps, above
-  the 390.6 ps that the margin takes. The port paths from `rst_n` come
+  as a miss after two runs) on two paths: the port path from `rst_n` to
+  `pslverr` by 46.1 ps, and a register path in the gate generator's
+  start (`left_e` to `start_time`) by 27.4 ps. The router's timing of
+  the same netlist keeps the margin on every endpoint (worst +244.2 ps),
+  and every unit's own layout meets. The run before, on the same RTL but
+  for the second pilot, gave 740,049 cells, `rst_n` to `m_axi_bready`
+  by 102.1 ps and the gate path by 0.4 ps. Frame sync's correlator,
+  which missed by 19.8 to 140.3 ps in earlier runs, misses in neither:
+  its lane accumulators now add two 14-bit halves side by side, the high
+  half summed for both carries of the low one. The estimate moves by
+  tens of picoseconds between runs of nearly the same RTL, and the gate
+  path lies in a unit this work did not change. The `rst_n` paths come
   from the outputs that the reset gates in the same cycle
-  (`m_axi_awvalid`, `m_axi_wvalid`, `m_axi_bready`, `pslverr`, `pready`),
-  behind the reset's fan-out tree.
+  (`m_axi_awvalid`, `m_axi_wvalid`, `m_axi_bready`, `pslverr`,
+  `pready`). They cannot be shortened in the RTL. A synchronous reset
+  changes no flop until the edge that ends its first cycle, so in that
+  cycle only the `rst_n` port knows of the reset, and the AND must stay
+  at the port. A registered copy of the reset would show the old state
+  in the first cycle after a one-cycle reset, which the specification
+  excludes. Keeping the flops' complements made the unit's estimate
+  worse (+144.6 ps to +72.8 ps), because synthesis then built a 146-sink
+  branch of the reset for the gate (doc/architecture.rst). The delay
+  comes from how synthesis buffers `rst_n`, which is a synthesis
+  setting, not RTL.
 - abq_frame_sync's layout keeps +70.1 ps of setup slack, on the path
   from the slot map's OFFSET_ACTIVE input to the offset that a slip
   arms. About 600 ps of that path are hold buffers, which the router
