@@ -213,6 +213,8 @@ at a time, and gave the same figures as before.
 | both pilots lost, then pilot B alone recovers; acquisition from cold on pilot B; RESTART with pilot A dead | the tracking figures after lock, the loop on B | 1.25 / 1.41 / 1.65 ps RMS, 5.12 / 4.53 / 4.45 ps peak | `top_p2_both_lost`, `top_p2_cold_b`, `top_p2_restart_on_b` |
 | standby qualification at 1% and 5% missing pilots; pilot B's offset drifting by 1 ns over the run | qualified; the offset read against its truth | both qualify; the drift run tracks at 1.07 ps RMS, 4.44 ps peak with PILOT_OFFSET_B following the truth | `top_p2_qualify_1pct`, `_5pct`, `top_p2_drift` |
 | SWITCH requests stepped a cycle at a time through a pilot period, PILOT_SEL writes across switches | every request taken or refused at the next decision, no switch back | 44 requests refused once each, two hitless automatic switches under back-to-back writes | `top_p2_select_writes`, `csr_pilot` |
+| 10 ms of tracking at SWITCH_MISSES 4, both pilots at 30 ps RMS jitter and 1% missing, BW 1 kHz, PROTECT and AUTO set | 5 ps RMS, 25 ps peak; the switch count reported | 0 switches (SWITCH_COUNT 0), LOCK_LOSS 0, 0.85 ps RMS and 2.86 ps peak over 165,434 records | `make driver-sequence` (`top_p2_switch_misses_10ms`, 393 s) |
+| records at 320 M detections/s for 2 ms with both pilots present, AXI accepting 60%, B up to 1 us, 2 us stalls | none lost, duplicated or reordered | 639,949 detections and 77 frame starts equal to the model, no drop marker | `make driver-sequence` (`top_p2_throughput`, 82 s) |
 | with PILOT_SEL at reset (and pilot B off) | every earlier test unchanged | every earlier test passes unchanged | `make test` |
 | synthesis at 384 MHz, slow corner, 15% (390.6 ps) held back on every path | every register path keeps 390 ps, every port meets its budget | 782,432 cells; by the synthesis estimate one port path, `rst_n` to `pslverr`, misses by 46.1 ps, and one register path in the gate generator's start, by 27.4 ps (misses, see known issues); frame sync's correlator no longer misses; by the router's timing of the same netlist every register and port endpoint keeps the margin (worst +244.2 ps) | `make synth` (233 s) |
 | gate-level test of the synthesized block, from X | passes, control outputs known after reset | `top_smoke` passes, no X on the control outputs | `make gls` (on the netlist of `make synth`) |
