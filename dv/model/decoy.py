@@ -730,6 +730,25 @@ def apply_outside_frames(expected, items, script):
     print("decoy model: no frame start inside a run, so no result")
 
 
+def table_outside_runs(events, script, expected):
+    """The table as written while RUN = 0, which a run with a fixed table needs, and LEN."""
+    current = {"DECOY_CTRL": RESET_CTRL, "RUN": 0}
+    written_at = {}
+    for event in events:
+        if event.kind == "write" and event.name in current and not event.error:
+            current[event.name] = event.value
+        if event.kind == "decoy_read" or event.kind == "write" and event.name == "DECOY_TBL_DATA":
+            if current["RUN"] & 1:
+                raise ValueError("table access during a run")
+            written_at[id(event)] = (current["DECOY_CTRL"] & 1, 0)
+    history, touched = table_history(events, lambda lo, hi, written: written,
+                                     lambda event: written_at[id(event)], reset_address(script))
+    length = int(expected.meta["frame_length"])
+    if not all(touched[:-(-length // ENTRIES_PER_WORD)]):
+        raise ValueError("the table is not written below LEN")
+    return history, length
+
+
 def apply_runs(expected, variants, script):
     """Runs of the RUN = 0 sweep that hold whole frames. The sweep's model gives the records,
     frame starts and groups of each run under every distance K of RUN's fall from a port
@@ -759,20 +778,7 @@ def apply_runs(expected, variants, script):
     config = settings_of(values["DECOY_CTRL"], values["DECOY_CFG"])
     if not config.enable or config.qualify:
         raise ValueError("the sweep's runs count with ENABLE set and QUALIFY clear")
-    written_at = {}
-    current = {"DECOY_CTRL": RESET_CTRL, "RUN": 0}
-    for event in events:
-        if event.kind == "write" and event.name in current and not event.error:
-            current[event.name] = event.value
-        if event.kind == "decoy_read" or event.kind == "write" and event.name == "DECOY_TBL_DATA":
-            if current["RUN"] & 1:
-                raise ValueError("table access during a run")
-            written_at[id(event)] = (current["DECOY_CTRL"] & 1, 0)
-    history, touched = table_history(events, lambda lo, hi, written: written,
-                                     lambda event: written_at[id(event)], reset_address(script))
-    length = int(expected.meta["frame_length"])
-    if not all(touched[:-(-length // ENTRIES_PER_WORD)]):
-        raise ValueError("the table is not written below LEN")
+    history, length = table_outside_runs(events, script, expected)
     table = history[-1][2]
 
     def run_of(item):
@@ -860,20 +866,7 @@ def _apply_loop(case, expected, script):
     enables = [e for e in writes if e.name == "FS_CTRL" and e.value & 1]
     if enables:
         tracking = tracking_settings(writes, enables)
-    current = {"DECOY_CTRL": RESET_CTRL, "RUN": 0}
-    written_at = {}
-    for event in events:
-        if event.kind == "write" and event.name in current and not event.error:
-            current[event.name] = event.value
-        if event.kind == "decoy_read" or event.kind == "write" and event.name == "DECOY_TBL_DATA":
-            if current["RUN"] & 1:
-                raise ValueError("table access during the run")
-            written_at[id(event)] = (current["DECOY_CTRL"] & 1, 0)
-    history, touched = table_history(events, lambda lo, hi, written: written,
-                                     lambda event: written_at[id(event)], reset_address(script))
-    length = int(expected.meta["frame_length"])
-    if not all(touched[:-(-length // ENTRIES_PER_WORD)]):
-        raise ValueError("the table is not written below LEN")
+    history, length = table_outside_runs(events, script, expected)
     if not any(e.kind == "decoy" and e.key == "enable" and e.value for e in script.events):
         raise ValueError("the closed-loop decoy check needs the reader on")
     expected.decoy = {"derive": True, "frames_cfg": config.frames, "qualify": config.qualify,
