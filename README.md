@@ -218,7 +218,7 @@ at a time, and gave the same figures as before.
 | with PILOT_SEL at reset (and pilot B off) | every earlier test unchanged | every earlier test passes unchanged | `make test` |
 | synthesis at 384 MHz, slow corner, 15% (390.6 ps) held back on every path | every register path keeps 390 ps, every port meets its budget | 782,432 cells; by the synthesis estimate one port path, `rst_n` to `pslverr`, misses by 46.1 ps, and one register path in the gate generator's start, by 27.4 ps (misses, see known issues); frame sync's correlator no longer misses; by the router's timing of the same netlist every register and port endpoint keeps the margin (worst +244.2 ps) | `make synth` (233 s) |
 | gate-level test of the synthesized block, from X | passes, control outputs known after reset | `top_smoke` passes, no X on the control outputs | `make gls` (on the netlist of `make synth`) |
-| layout at 384 MHz, unit by unit, slow and fast corners | every net routed, no DRC, no negative setup or hold slack | all fourteen units meet: every net routed, no DRC, worst setup +48.2 ps (abq_dma), worst hold +13.5 ps (abq_stats) | `make pnr` (table below) |
+| layout at 384 MHz, unit by unit, slow and fast corners | every net routed, no DRC, no negative setup or hold slack | all fourteen units meet: every net routed, no DRC, worst setup +45.1 ps (abq_servo), worst hold +10.4 ps (abq_stats) | `make pnr` (table below) |
 | each routed unit equal to its RTL | every unit proved | all fourteen proved, abq_gate_gen whole in 864 s | `make equiv` (table below) |
 | proofs (merge order, no loss or duplicate; the ring never writes past the host read pointer; one whole table per event; frame-sync progress; saturation; no gate emitted twice or three in a cycle; sifting loses, duplicates and reorders no event and its queue never overflows; the decoy counters count every record and group once in its frame and a window takes whole frames only) | decided | all eight pass: the ring by k-induction of depth 1 over the admission, AXI and report units (unbounded), merge by k-induction (36-bit times), tables unbounded, progress by k-induction of depth 4 at full size, saturation by k-induction of depth 4, the gate walker and output stage by k-induction of depth 6, the sifting group stage, packer and queue at full size by k-induction of depth 8 (the first 65,533 kept records) and PDR (the queue, unbounded), the decoy counters at small size by bounded checks of 16 cycles (counting) and 13 cycles (the judge) | `make formal` |
 | line and branch coverage of the RTL, and the cover points | 90% each, every cover point hit | 98.0% of lines (1532/1564), 97.9% of branches (1896/1936), 195 of 195 cover bins; no line or branch of rtl/decoy missed, and the gate generator's missed lines leave functions by `return` | `make coverage` |
@@ -228,38 +228,42 @@ Layout figures, from `make pnr` (one `make pnr-unit UNIT=<unit>` each,
 ASAP7 at 384 MHz, setup at the slow corner WC and hold at the fast
 corner BC) and `make equiv` (one `make equiv-unit UNIT=<unit>` each,
 with no reset named; the checker's own time). Cells are counted after
-synthesis, and a layout run includes its synthesis. abq_decoy, abq_csr,
-abq_slot_map, abq_dma, abq_frame_sync and abq_tdc_cal were laid out from
-their final RTL, abq_sift from its final RTL too, and abq_gate_gen from
-its final RTL on its own line of work, whose constraints still held a line,
-since removed, that gave a path from a unit's input straight to its
-output a tenth of the period beyond the two port budgets. abq_stats was
-laid out with the gate generator wired in, and the other five units from
-earlier copies of rtl/. In each of these copies every file of the unit
-is the same as now but the shared package and interfaces, which have
-since gained definitions that these units do not read
-(build/units/<unit>.rtl.commit records the commit and the uncommitted
-files). The layouts of this round ran one to three at a time on 3
-threads each, beside simulations on a shared machine, so the run times
-are rough. The last layout of abq_frame_sync ran on 2 threads, on a
-machine loaded well past its 8 cores.
+synthesis, and a layout run includes its synthesis. abq_csr,
+abq_slot_map, abq_servo, abq_stats, abq_merge, abq_pilot_acq and
+abq_tdc_cal were laid out from their final RTL with ten inputs
+(abq_stats, abq_merge, abq_pilot_acq and abq_tdc_cal on the second
+pilot's own lines of work, whose unit files equal the final ones).
+abq_frame_sync, abq_dma, abq_decoy and abq_sift were laid out from their
+final RTL before the package grew to ten inputs, and abq_gate_gen from its final
+RTL on its own line of work, whose constraints still held a line, since
+removed, that gave a path from a unit's input straight to its output a
+tenth of the period beyond the two port budgets. abq_timebase and
+abq_tdc_fe were laid out from earlier copies of rtl/. In each of these
+copies every file of the unit is the same as now but the shared package
+and interfaces, which have since gained definitions such as the tenth
+input (build/units/<unit>.rtl.commit records the commit and the
+uncommitted files). abq_csr's core is laid out at 35% utilization, the
+others at 40%, because the register file's ports with the second
+pilot's registers outnumber the pin positions of a core at 40%. The
+layouts ran one to three at a time beside simulations on a shared
+machine, so the run times are rough.
 
 | Unit | Cells | Setup slack WC | Hold slack BC | DRC, unrouted nets | Layout run | Equivalence |
 |---|---|---|---|---|---|---|
 | abq_timebase | 287 | +707.8 ps | +28.8 ps | 0, 0 | 146 s | proved (1 s) |
 | abq_tdc_fe | 1,394 | +1056.8 ps | +24.1 ps | 0, 0 | 120 s | proved (8 s) |
 | abq_sift | 8,294 | +728.1 ps | +21.4 ps | 0, 0 | 339 s | proved (11 s) |
-| abq_csr | 15,262 | +390.4 ps | +28.2 ps | 0, 0 | 195 s | proved (20 s) |
+| abq_csr | 16,177 | +439.7 ps | +31.5 ps | 0, 0 | 196 s | proved (51 s) |
 | abq_decoy | 18,655 | +286.5 ps | +16.4 ps | 0, 0 | 202 s | proved (8 s) |
-| abq_slot_map | 21,148 | +446.3 ps | +18.3 ps | 0, 0 | about 150 s | proved (18 s) |
+| abq_slot_map | 21,185 | +433.1 ps | +16.9 ps | 0, 0 | 283 s | proved (32 s) |
 | abq_dma | 22,511 | +48.2 ps | +20.4 ps | 0, 0 | 603 s | proved (89 s) |
-| abq_servo | 31,088 | +73.0 ps | +13.6 ps | 0, 0 | 1052 s | proved (117 s) |
-| abq_stats | 64,086 | +797.6 ps | +13.5 ps | 0, 0 | 480 s | proved (68 s) |
-| abq_merge | 78,114 | +83.7 ps | +26.8 ps | 0, 0 | 799 s | proved (112 s) |
+| abq_servo | 39,051 | +45.1 ps | +21.6 ps | 0, 0 | 575 s | proved (172 s) |
+| abq_stats | 66,085 | +739.7 ps | +10.4 ps | 0, 0 | 483 s | proved (77 s) |
+| abq_merge | 94,183 | +97.1 ps | +37.5 ps | 0, 0 | 718 s | proved (146 s) |
 | abq_frame_sync | 84,870 | +70.1 ps | +18.0 ps | 0, 0 | 2435 s | proved (306 s) |
 | abq_gate_gen | 89,684 | +73.5 ps | +16.3 ps | 0, 0 | about 2,400 s | proved (864 s) |
-| abq_pilot_acq | 108,921 | +56.9 ps | +19.5 ps | 0, 0 | 799 s | proved (204 s) |
-| abq_tdc_cal | 196,386 | +185.1 ps | +19.9 ps | 0, 0 | 2077 s | proved (573 s) |
+| abq_pilot_acq | 109,813 | +117.3 ps | +19.1 ps | 0, 0 | not recorded | proved (524 s) |
+| abq_tdc_cal | 216,776 | +174.8 ps | +19.9 ps | 0, 0 | 1469 s | proved (128 s) |
 
 The worst setup path of abq_frame_sync used to run from FS_TRACK's
 WINDOW through the MIN_PEAK x WINDOW multiply to the tracking threshold
