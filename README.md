@@ -220,9 +220,9 @@ at a time, and gave the same figures as before.
 | gate-level test of the synthesized block, from X | passes, control outputs known after reset | `top_smoke` passes, no X on the control outputs | `make gls` (on the netlist of `make synth`) |
 | layout at 384 MHz, unit by unit, slow and fast corners | every net routed, no DRC, no negative setup or hold slack | all fourteen units meet: every net routed, no DRC, worst setup +45.1 ps (abq_servo), worst hold +10.4 ps (abq_stats) | `make pnr` (table below) |
 | each routed unit equal to its RTL | every unit proved | all fourteen proved, abq_gate_gen whole in 864 s | `make equiv` (table below) |
-| proofs (merge order, no loss or duplicate; the ring never writes past the host read pointer; one whole table per event; frame-sync progress; saturation; no gate emitted twice or three in a cycle; sifting loses, duplicates and reorders no event and its queue never overflows; the decoy counters count every record and group once in its frame and a window takes whole frames only) | decided | all eight pass: the ring by k-induction of depth 1 over the admission, AXI and report units (unbounded), merge by k-induction (36-bit times), tables unbounded, progress by k-induction of depth 4 at full size, saturation by k-induction of depth 4, the gate walker and output stage by k-induction of depth 6, the sifting group stage, packer and queue at full size by k-induction of depth 8 (the first 65,533 kept records) and PDR (the queue, unbounded), the decoy counters at small size by bounded checks of 16 cycles (counting) and 13 cycles (the judge) | `make formal` |
+| proofs (merge order, no loss or duplicate; the ring never writes past the host read pointer; one whole table per event; frame-sync progress; saturation; no gate emitted twice or three in a cycle; sifting loses, duplicates and reorders no event and its queue never overflows; the decoy counters count every record and group once in its frame and a window takes whole frames only; the loop takes one pilot outcome per period, from the active pilot only, and switches only at a decision and only to a qualified standby) | decided | all nine pass: the ring by k-induction of depth 1 over the admission, AXI and report units (unbounded), merge by k-induction (36-bit times), tables unbounded, progress by k-induction of depth 4 at full size, saturation by k-induction of depth 4, the gate walker and output stage by k-induction of depth 6, the sifting group stage, packer and queue at full size by k-induction of depth 8 (the first 65,533 kept records) and PDR (the queue, unbounded), the decoy counters at small size by bounded checks of 16 cycles (counting) and 13 cycles (the judge), the second pilot's switch and standby at full width by k-induction of depth 6 and the loop's one outcome per period by k-induction of depth 20, with the loop's arithmetic and queues cut to free values | `make formal` |
 | line and branch coverage of the RTL, and the cover points | 90% each, every cover point hit | 98.0% of lines (1532/1564), 97.9% of branches (1896/1936), 195 of 195 cover bins; no line or branch of rtl/decoy missed, and the gate generator's missed lines leave functions by `return` | `make coverage` |
-| mutants (deliberate test bugs) | 30, every one killed or at most two proved equivalent; each later feature's own drawn in addition | 50 rows: the 30 of release 1.0 (28 killed, 2 proved equivalent by Yosys and waived), 8 in the gate generator, all killed, 6 in the sifting unit, 5 killed and 1 proved equivalent and waived, and 6 in the decoy counters, 5 killed and 1 proved equivalent and waived (see known issues) | `make mutants` |
+| mutants (deliberate test bugs) | 30, every one killed or at most two proved equivalent; each later feature's own drawn in addition | 56 rows: the 30 of release 1.0 (28 killed, 2 proved equivalent by Yosys and waived), 8 in the gate generator, all killed, 6 in the sifting unit, 5 killed and 1 proved equivalent and waived, 6 in the decoy counters, 5 killed and 1 proved equivalent and waived (see known issues), and 6 for the second pilot (two each in the acquisition, the calibration's histograms and the servo), all killed | `make mutants` |
 
 Layout figures, from `make pnr` (one `make pnr-unit UNIT=<unit>` each,
 ASAP7 at 384 MHz, setup at the slow corner WC and hold at the fast
