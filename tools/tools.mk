@@ -87,7 +87,7 @@ endef
 # merged points of the RTL, summarised by verilator_coverage
 define coverage_command
 	rm -rf $(BUILD)/coverage
-	ABQ_COVERAGE=1 python3 tools/run_tests.py --sim verilator --out $(BUILD)/coverage/test --jobs $(COVERAGE_JOBS) $(if $(TESTS),--filter '$(TESTS)')
+	ABQ_COVERAGE=1 python3 tools/run_tests.py --sim verilator --out $(BUILD)/coverage/test --jobs $(COVERAGE_JOBS) --timeout $(COVERAGE_TIMEOUT) $(if $(TESTS),--filter '$(TESTS)')
 	verilator_coverage --write $(BUILD)/coverage/merged.dat $(BUILD)/coverage/test/*/coverage.dat
 	python3 tools/check_coverage.py $(BUILD)/coverage/merged.dat > $(BUILD)/coverage/summary.txt; \
 	  status=$$?; cat $(BUILD)/coverage/summary.txt; exit $$status
