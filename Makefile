@@ -13,6 +13,9 @@ COVERAGE_JOBS ?= $(JOBS)
 MUTANT_JOBS ?= $(JOBS)
 TESTS ?=
 TEST_TIMEOUT ?= 600
+# Verilator runs the longest top-level tests at a few thousand cycles a
+# second beside the other CI targets, so coverage gets more time per test
+COVERAGE_TIMEOUT ?= 1800
 
 OPEN_TOOLS := verilator verilator_coverage slang python3 shuf sby yosys
 
