@@ -164,8 +164,9 @@ coverage:
 	$(coverage_command)
 
 # The calibration alone needs 2^20 pilot edges, about 107 ms of simulated time.
-# The four runs of dv/top/long.list took 788 s, 179 s, 330 s and 272 s here,
-# four at a time.
+# The four earlier runs of dv/top/long.list took 788 s, 179 s, 330 s and
+# 272 s here, four at a time; the three second-pilot runs took 4,053 s,
+# 393 s and 82 s, three at a time beside other work.
 driver-sequence:
 	$(TEST_RUNNER) --out $(BUILD)/driver-sequence --jobs 1 --timeout 14400 --sim $(SIM) \
 	  dv/top/long.list

@@ -158,8 +158,10 @@ unrouted net, or a report it cannot find or parse.
 
 Figures from `make test` are printed in each test's log under
 build/test/ (FIGURE lines, or check.log for top-level tests). The four
-runs of `make driver-sequence` were run again on the final tree, four
-at a time, and gave the same figures as before.
+earlier runs of `make driver-sequence` were last run on the tree before
+the second pilot and the review fixes, where they gave the figures
+below; its three second-pilot runs were run on the final RTL, three at
+a time beside other work.
 
 | Figure | Target | Measured | Where |
 |---|---|---|---|
@@ -213,6 +215,7 @@ at a time, and gave the same figures as before.
 | both pilots lost, then pilot B alone recovers; acquisition from cold on pilot B; RESTART with pilot A dead | the tracking figures after lock, the loop on B | 1.25 / 1.41 / 1.65 ps RMS, 5.12 / 4.53 / 4.45 ps peak | `top_p2_both_lost`, `top_p2_cold_b`, `top_p2_restart_on_b` |
 | standby qualification at 1% and 5% missing pilots; pilot B's offset drifting by 1 ns over the run | qualified; the offset read against its truth | both qualify; the drift run tracks at 1.07 ps RMS, 4.44 ps peak with PILOT_OFFSET_B following the truth | `top_p2_qualify_1pct`, `_5pct`, `top_p2_drift` |
 | SWITCH requests stepped a cycle at a time through a pilot period, PILOT_SEL writes across switches | every request taken or refused at the next decision, no switch back | 44 requests refused once each, two hitless automatic switches under back-to-back writes | `top_p2_select_writes`, `csr_pilot` |
+| the driver sequence exactly as the requirements give it (CH_MASK = 0x1FF with pilot B enabled, 2^20 hits), then PROTECT set, pilot A lost and back, and two switches over 10 ms of tracking at the tracking conditions | passes, 5 ps RMS and 25 ps peak | passes: CAL DONE at cycle 41,648,925 (model 41,648,923), lock at 1003.8 us, an automatic and a manual switch (SWITCH_COUNT 2), LOCK_LOSS 0, 2.53 ps RMS and 6.16 ps peak over 166,623 records; 1.03 and 2.53 ps RMS, 2.95 and 5.27 ps peak over the 2 ms around each switch | `make driver-sequence` (`top_p2_driver_sequence_full`, 4,053 s) |
 | 10 ms of tracking at SWITCH_MISSES 4, both pilots at 30 ps RMS jitter and 1% missing, BW 1 kHz, PROTECT and AUTO set | 5 ps RMS, 25 ps peak; the switch count reported | 0 switches (SWITCH_COUNT 0), LOCK_LOSS 0, 0.85 ps RMS and 2.86 ps peak over 165,434 records | `make driver-sequence` (`top_p2_switch_misses_10ms`, 393 s) |
 | records at 320 M detections/s for 2 ms with both pilots present, AXI accepting 60%, B up to 1 us, 2 us stalls | none lost, duplicated or reordered | 639,949 detections and 77 frame starts equal to the model, no drop marker | `make driver-sequence` (`top_p2_throughput`, 82 s) |
 | with PILOT_SEL at reset (and pilot B off) | every earlier test unchanged | every earlier test passes unchanged | `make test` |
