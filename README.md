@@ -202,9 +202,13 @@ a time beside other work.
 | RUN written 1 again 2 to 10 cycles after RUN = 0, with an IDLE poll | one report per RUN = 0, after the run's last B, also when the next run has started | 186 runs fit one offset, each first run reported by one pointer writeback before the second RUN = 0, IDLE first read 1 32 to 90 cycles after RUN = 0 and never before a B of the run | `top_run_restart_sweep`, `dma_run_restart`, `dma_run_restart_wb` |
 | RUN = 0 in mid-word with an IDLE poll and a RING_BASE write at the earliest cycles | the last word in the old ring before IDLE, nothing in the new ring | the last word's B 242 cycles after RUN = 0, IDLE first read 1 four cycles later in 730 back-to-back reads, the RING_BASE write refused 136 times and taken after the last B, nothing in the new ring | `top_sift_run_stop` |
 | sifting left disabled | the release stream word for word | the release stream word for word with a drop-all map written, SIFT counts 0; every release test passes unchanged | `top_sift_disabled`, `make test` |
-| decoy results against the reference model: a random table with all four classes, windows of one frame and of many, LEN below 65,536, ENABLE at RUN = 1, RUN = 0 in mid-frame and short pulses, slips, epoch restarts, holdover and lock loss, frame sync's steps and relock with QUALIFY set and clear, commits in mid-window, overrun, releases around the closing cycle, table access, sifting off, bus error, ring full, reset with an access in the first cycle after it, random initial state | every result bit for bit, with the frames each window names | every result (17 counts, FRAMES, FIRST, OVERRUN) equal to the model in the 31 top-level decoy tests, in both simulators (Verilator by `make coverage`); releases 7 before, 2 in and 5 after the closing cycle in the sweep; the stream word for word as without the counters | `top_decoy_*` |
+| decoy results against the reference model: a random table with all four classes, windows of one frame and of many, LEN below 65,536, ENABLE at RUN = 1, RUN = 0 in mid-frame and short pulses, slips, epoch restarts, holdover and lock loss, frame sync's steps and relock with QUALIFY set and clear, commits in mid-window, overrun, releases around the closing cycle, table access, sifting off, bus error, ring full, reset with an access in the first cycle after it, random initial state | every result bit for bit, with the frames each window names | every result (17 counts, FRAMES, FIRST, OVERRUN) equal to the model in the 38 top-level decoy tests, in both simulators (Verilator by `make coverage`); releases 7 before, 2 in and 5 after the closing cycle in the sweep; the stream word for word as without the counters | `top_decoy_*` |
 | decoy counters and sifting at the throughput load (8 x 40 Mcps Poisson, 20 ns dead time, AXI accepting 60%, B up to 1 us, 2 us stalls, 2 ms) | counts exact, stream unchanged | 10 results equal to the model, 601,131 events, none lost or duplicated, 0.2503 ring words per event | `top_decoy_throughput` |
 | decoy counters in closed loop after acquisition, QUALIFY set, frame sync off | no frame accepted without a good verdict | acquired -3,004 ppb against the pilot's -3,000, 104 whole frames in the records read and no result, as the specification requires | `top_decoy_loop_qualify` |
+| ENABLE written 1 and then 0 with two DECOY_TBL_DATA writes and a read right behind, at every setup cycle from 16 before to 48 after the record that places a frame start, 8 x 40 Mcps | every access served or refused as the specification says, every result equal to the model, the checker's access rule never fires | 65 points explained by one commit cycle (24 cycles after that record), refused accesses answered in the transfer's second cycle and served ones in the fourth, table and DECOY_TBL_ADDR as the model says, every result equal | `top_decoy_enable_pulse`, `csr_decoy_commit` |
+| decoy counters in closed loop from cold with QUALIFY set and frame sync locked, a one-slot marker step in the middle | windows accepted by good verdicts only, the bad window discarded, every result bit for bit | lock at 127.7 us; 10 good tracking windows and one slip realigned (replayed by the specification's rules over the records read); every result equal to the model | `top_decoy_loop_fsync` |
+| FRAME_CFG.LEN committed at RUN = 1 in mid-window, also halfway through a frame of the new length and with frame offsets 1,000 and 5,000 | the window closed at that frame start, the next under the new LEN, records and results equal to the model | all four pass | `top_decoy_len_commit`, `_half`, `_offset`, `_drop` |
+| RUN = 0 at every cycle around the end of runs that hold two whole frames | one result per run, the same at every distance of RUN's fall | 142 runs, every result equal to the model | `top_decoy_run_frames_sweep` |
 | decoy counters left disabled (reset state) | the stream word for word as without the unit, only later by its two cycles, and every release, gate and sifting test unchanged | every other top-level test runs with the counters disabled and passes unchanged | `make test` |
 | automatic switch when pilot A drops out for good, both pilots at 30 ps RMS jitter and 1% missing, BW 1 kHz, pilot B at offsets 0, random (23.4 ns), +50.8 ns and -50.9 ns (within 1 ns of +/-T_p/2) | no slot slip, LOCK_LOSS 0, 5 ps RMS and 25 ps peak over the 1 ms either side of the switch, records equal to the model | one switch each (SWITCH_COUNT 1, the frame-start pilot bit changes once), LOCK_LOSS 0, no slip in the records; 2.36 / 2.43 / 2.10 / 0.99 ps RMS and 4.18 / 4.42 / 4.21 / 3.29 ps peak over the 2 ms around it | `top_p2_switch_auto_0`, `_random`, `_wrap_plus`, `_wrap_minus` |
 | pilot A back and qualified, then a manual switch back | as above | 2.66 and 2.73 ps RMS, 5.20 ps peak around the automatic and the manual switch, SWITCH_COUNT 2 | `top_p2_switch_back` |
