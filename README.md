@@ -355,10 +355,10 @@ an inverted output, and setup slack fell in most units (abq_dma from
 - UNCOVERED reads 0 in every decoy result, because an uncovered record
   carries the unlocked flag and so makes its frame not whole. The count
   is kept as the plan asks.
-- The decoy counters' unit bench checks against the designer's reading
-  of the specification and is no independent check; the top-level decoy
-  tests use the reference model written from the specification by
-  verifiers who read no RTL. Their proof is bounded: 16 cycles for the
+- The decoy counters' unit bench checks against a reading of the
+  specification made with the RTL and is no independent check. The
+  top-level decoy tests use the reference model, written from the
+  specification without reading the RTL. Their proof is bounded: 16 cycles for the
   counting and 13 for the judge, because the judge's part grows hard for
   the solver beyond that.
 - Gaps in the top-level decoy tests: a LEN commit in mid-window runs
@@ -394,8 +394,8 @@ an inverted output, and setup slack fell in most units (abq_dma from
   measure each against one offset (`top_sift_commit_cycle`,
   `top_sift_snapshot_open`, `top_run_idle_sweep`), and the decoy model
   allows 32 cycles for the fall.
-- The sifting unit's own testbench checks against a model its designer
-  wrote, so it is no independent check. The top-level sifting tests use
+- The sifting unit's own testbench checks against a model written with
+  the RTL, so it is no independent check. The top-level sifting tests use
   the reference model. The closed-loop sifting test knows a record's
   unlocked flag only from the servo states of the frame starts around
   it, so groups at a change of state may be kept or dropped.
@@ -549,9 +549,9 @@ an inverted output, and setup slack fell in most units (abq_dma from
   the settings are held constant, and the register file's extra stage
   for PILOT_SEL is outside it. It closes by k-induction (the switch and
   standby at depth 6, one outcome per period at depth 20).
-- The servo's unit bench checks the second pilot against its designer's
-  reading of the specification; the independent check is the top-level
-  tests against the reference model.
+- The servo's unit bench checks the second pilot against a reading of
+  the specification made with the RTL. The independent check is the
+  top-level tests against the reference model.
 - A block whose second pilot port is unused leaves CH_EN bit 9 at its
   reset value 0. Firmware that uses pilot B must set it before the
   calibration, or CH_MASK bit 8 calibrates pilot A alone and pilot B
