@@ -981,14 +981,21 @@ as hit when any test of the set hits it.
    * - ``standby_cg`` (abq_servo)
      - the standby in ABSENT, SEEDING and QUALIFIED, seeded, qualified,
        and lost back to ABSENT from SEEDING and from QUALIFIED
-     - ``top_p2_qualify_*``, ``top_p2_switch_back``, ``servo_*``
+     - ``top_p2_qualify_*``, ``top_p2_switch_back``,
+       ``servo_pilot_seed_lost`` (pilot B lost while its standby seeds)
    * - ``refusal_cg`` (abq_servo)
      - a refused request with the loop locked and the standby ABSENT or
        SEEDING, and one with the loop in another state
-     - ``top_p2_switch_back``, ``servo_*``
+     - ``top_p2_switch_back``, ``servo_pilot_refused`` (the loop in
+       another state)
    * - ``recovery_cg`` (abq_servo)
      - a recovery from COAST that makes pilot A or pilot B active
-     - ``top_p2_both_lost``, ``top_p2_rebase_coast``, ``servo_*``
+     - ``top_p2_both_lost``, ``top_p2_rebase_coast``,
+       ``servo_pilot_rebase_coast`` (the recovery onto pilot A)
+
+The servo bench samples these four groups too, since they are bound
+into abq_servo. The top-level tests reach no recovery onto pilot A, no
+refusal outside LOCKED and HOLDOVER and no standby lost while it seeds.
 
 Frame starts always leave as a pair, first word on lane 0 and second
 word on lane 1, so the other two lane and kind pairs have no bin.

@@ -36,3 +36,4 @@
 servo_expect_pkg.sv
 tb_abq_servo.sv
 ../cover/abq_servo_cover.sv
+../cover/abq_pilot_switch_cover.sv

@@ -228,7 +228,7 @@ a time beside other work.
 | layout at 384 MHz, unit by unit, slow and fast corners | every net routed, no DRC, no negative setup or hold slack | all fourteen units meet: every net routed, no DRC, worst setup +45.1 ps (abq_servo), worst hold +10.4 ps (abq_stats) | `make pnr` (table below) |
 | each routed unit equal to its RTL | every unit proved | all fourteen proved, abq_gate_gen whole in 864 s | `make equiv` (table below) |
 | proofs (merge order, no loss or duplicate; the ring never writes past the host read pointer; one whole table per event; frame-sync progress; saturation; no gate emitted twice or three in a cycle; sifting loses, duplicates and reorders no event and its queue never overflows; the decoy counters count every record and group once in its frame and a window takes whole frames only; the loop takes one pilot outcome per period, from the active pilot only, and switches only at a decision and only to a qualified standby) | decided | all nine pass: the ring by k-induction of depth 1 over the admission, AXI and report units (unbounded), merge by k-induction (36-bit times), tables unbounded, progress by k-induction of depth 4 at full size, saturation by k-induction of depth 4, the gate walker and output stage by k-induction of depth 6, the sifting group stage, packer and queue at full size by k-induction of depth 8 (the first 65,533 kept records) and PDR (the queue, unbounded), the decoy counters at small size by bounded checks of 16 cycles (counting) and 13 cycles (the judge), the second pilot's switch and standby at full width by k-induction of depth 6 and the loop's one outcome per period by k-induction of depth 20, with the loop's arithmetic and queues cut to free values | `make formal` |
-| line and branch coverage of the RTL, and the cover points | 90% each, every cover point hit | 98.0% of lines (1532/1564), 97.9% of branches (1896/1936), 195 of 195 cover bins; no line or branch of rtl/decoy missed, and the gate generator's missed lines leave functions by `return` | `make coverage` |
+| line and branch coverage of the RTL, and the cover points | 90% each, every cover point hit | 98.1% of lines (1617/1649), 97.8% of branches (2033/2078) and 213 of 216 cover bins over the last dry run's tests; the three missing bins are hit by servo bench tests added since (see known issues) | `make coverage` |
 | mutants (deliberate test bugs) | 30, every one killed or at most two proved equivalent; each later feature's own drawn in addition | 56 rows: the 30 of release 1.0 (28 killed, 2 proved equivalent by Yosys and waived), 8 in the gate generator, all killed, 6 in the sifting unit, 5 killed and 1 proved equivalent and waived, 6 in the decoy counters, 5 killed and 1 proved equivalent and waived (see known issues), and 6 for the second pilot (two each in the acquisition, the calibration's histograms and the servo), all killed | `make mutants` |
 
 Layout figures, from `make pnr` (one `make pnr-unit UNIT=<unit>` each,
@@ -464,22 +464,28 @@ an inverted output, and setup slack fell in most units (abq_dma from
   apart, time-base loads, ready low two cycles running, mid-run resets).
   It takes about 9 minutes of CI's run.
 - CI aims at half an hour, and takes longer (a miss after two attempts).
-  A dry run of .ci/run from a fresh clone of the final tree, with an
-  empty HOME and CI=true, passed in 33 minutes (2,004 s) on 8 cores with
-  nothing else running: lint, elab and the eight proofs clean, `make
-  test` 420 passed (`acq_short_p18p8` passes in the simulator), `make
-  coverage` 419 passed and 1 known failure in Verilator, and `make
-  mutants` 46 killed and 4 waived. The runner now builds each Verilator
-  bench once, keeps one queue of builds and tests in bench order, runs
-  the six targets side by side (7 workers for coverage, 2 for test and
-  1 for the mutants) and the proof tasks side by side, and prints the
-  CPU seconds of each step: about 13,000 CPU seconds in all, of which
-  coverage takes two thirds (the top-level bench runs about 5,000 cycles
-  a second in Verilator), so 8 cores cannot finish in much under 27
-  minutes. The run before, on the same tree but for four cover bins,
-  took 36 minutes beside a 4-minute synthesis run, and failed only on
-  those bins, which are now left out as unreachable by reading (see the
-  test plan).
+  The last dry run of .ci/run from a fresh clone, with an empty HOME
+  and CI=true, ran on the final RTL and tests but for the last fixes
+  below, for 62 minutes (3,746 s) on 8 cores, of which about 40 minutes
+  beside a stray coverage run of 5 workers on the same machine: lint,
+  elab and all nine proofs clean, `make test` 471 passed and 1 known
+  failure, `make mutants` 51 killed and 3 waived with 2 stale rows, and
+  `make coverage` with every test but two passing in Verilator. The
+  two, `top_driver_sequence` and `top_tracking_poisson`, ran past the
+  runner's 600 s limit there; each coverage run now gets up to 30
+  minutes (`COVERAGE_TIMEOUT`), and they took 10 and 6 minutes in the
+  next run. The stale rows (m017 and m019, moved by one line) were
+  followed and both rows rerun (killed and proved equivalent as
+  before). Merged over that run's tests, line and branch coverage were
+  98.1% (1617/1649) and 97.8% (2033/2078), and 213 of 216 cover bins
+  were hit. The three missing bins are hit since: the servo bench now
+  samples the second pilot's cover points (a COAST recovery onto pilot
+  A and a refusal outside LOCKED and HOLDOVER) and `servo_pilot_seed_lost`
+  loses a seeding standby. A second whole dry run on the final tree was
+  stopped part-way, so .ci/run was not repeated whole after these
+  fixes. The second pilot added about 30 top-level tests of 1 to 3 ms
+  of simulated time, which Verilator runs in 2 to 8 minutes each, so a
+  machine of 2 cores would take several times as long.
 - The stats residual histograms take one bin per cycle for each input,
   so an input loses updates only where its cycles with two records on
   two bins outnumber its cycles with none by 31 (counted in
