@@ -986,7 +986,7 @@ as hit when any test of the set hits it.
    * - ``refusal_cg`` (abq_servo)
      - a refused request with the loop locked and the standby ABSENT or
        SEEDING, and one with the loop in another state
-     - ``top_p2_switch_back``, ``servo_pilot_refused`` (the loop in
+     - ``top_p2_switch_back``, ``servo_pilot_manual`` (the loop in
        another state)
    * - ``recovery_cg`` (abq_servo)
      - a recovery from COAST that makes pilot A or pilot B active
