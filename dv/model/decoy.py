@@ -684,20 +684,8 @@ def _apply(case, expected, records, groups, script):
     irq_log = any(e.kind == "decoy" and e.key == "irq_log" and e.value for e in script.events)
     if irq_log and any(o.get("read_by") != "reader" for o in outcomes):
         raise ValueError("the interrupt check needs the reader to take every result")
-    summary = {
-        "irq_log": irq_log,
-        "frames": [{"frame": t.frame, "cycle": t.cycle, "reason": r, "counts": t.counts(),
-                    "records": t.records, "groups": t.groups,
-                    "end": None if t.end is None else t.end[0]}
-                   for t, r in zip(tallies, reasons)],
-        "loose": {"records": loose.records, "groups": loose.groups},
-        "closes": closes,
-        "outcomes": outcomes,
-        "reads": reads,
-        "sweep": bool(sweeps),
-        "verdicts": {str(k): v for k, v in verdicts.items()},
-    }
-    expected.decoy = summary
+    expected.decoy = decoy_summary(tallies, reasons, loose, closes, outcomes, reads, irq_log,
+                                   bool(sweeps), verdicts)
     expected.meta["decoy"] = "%d results, %d lost" % (
         sum(1 for o in outcomes if o["loaded"]), sum(1 for o in outcomes if not o["loaded"]))
     expected.meta["decoy_expected"] = "decoy_expected.json"
@@ -728,6 +716,23 @@ def apply_outside_frames(expected, items, script):
     expected.meta["decoy"] = "0 results, 0 lost"
     expected.meta["decoy_expected"] = "decoy_expected.json"
     print("decoy model: no frame start inside a run, so no result")
+
+
+def decoy_summary(tallies, reasons, loose, closes, outcomes, reads, irq_log, sweep, verdicts):
+    """The expected decoy results and the frames behind them, as the checker reads them."""
+    return {
+        "irq_log": irq_log,
+        "frames": [{"frame": t.frame, "cycle": t.cycle, "reason": r, "counts": t.counts(),
+                    "records": t.records, "groups": t.groups,
+                    "end": None if t.end is None else t.end[0]}
+                   for t, r in zip(tallies, reasons)],
+        "loose": {"records": loose.records, "groups": loose.groups},
+        "closes": closes,
+        "outcomes": outcomes,
+        "reads": reads,
+        "sweep": sweep,
+        "verdicts": {str(k): v for k, v in verdicts.items()},
+    }
 
 
 def table_outside_runs(events, script, expected):
@@ -814,20 +819,8 @@ def apply_runs(expected, variants, script):
     if any(e.kind == "decoy" and e.key == "enable" and e.value for e in script.events):
         raise ValueError("the sweep reads each result in the script, with the reader off")
     outcomes, reads = results(closes, actions, lambda cycle: False, 0)
-    summary = {
-        "irq_log": False,
-        "frames": [{"frame": t.frame, "cycle": t.cycle, "reason": r, "counts": t.counts(),
-                    "records": t.records, "groups": t.groups,
-                    "end": None if t.end is None else t.end[0]}
-                   for t, r in zip(tallies, reasons)],
-        "loose": {"records": loose.records, "groups": loose.groups},
-        "closes": closes,
-        "outcomes": outcomes,
-        "reads": reads,
-        "sweep": False,
-        "verdicts": {},
-    }
-    expected.decoy = summary
+    expected.decoy = decoy_summary(tallies, reasons, loose, closes, outcomes, reads, False, False,
+                                   {})
     expected.meta["decoy"] = "%d results, %d lost" % (
         sum(1 for o in outcomes if o["loaded"]), sum(1 for o in outcomes if not o["loaded"]))
     expected.meta["decoy_expected"] = "decoy_expected.json"
