@@ -271,9 +271,16 @@ used one cycle after it arrives, lane 0 wins when both lanes carry the
 same input, and a sample in the cycle right after a counted one on the
 same input is skipped. When every input of the pass has built, AUTO_SWAP
 swaps the tables and starts the next pass, and without AUTO_SWAP the
-pass waits for SWAP. Clearing BG_EN stops counting at once and lets a
-build in progress finish. A START during background recalibration runs
-normally, and background passes resume after it while BG_EN is set.
+pass waits for SWAP. Every background pass, the first one too, begins
+with the same 192-cycle clear as a run. The first pass begins in the
+first cycle b in which DONE and BG_EN are both set, and each later pass
+in the cycle b in which the swap that starts it is made. A SWAP written
+with its setup phase in cycle s is made in s+2, or later when a build
+holds it. The sweep runs in cycles b+1 to b+192, and a sample is
+counted if it is used in b+193 or later. Clearing BG_EN stops counting
+at once and lets a build in progress finish. A START during background
+recalibration runs normally, and background passes resume after it
+while BG_EN is set.
 
 Merge order and the watermark
 -----------------------------
@@ -964,8 +971,8 @@ offset in effect. The flags of a detection record are:
        OPEN_LOOP nor LOCKED
 
 Pilot events of either input make no record, background sample or
-residual. Every out-of-gate detection also goes to
-the calibration as a background sample, and every covered in-gate
+residual. Every covered out-of-gate detection also goes to the
+calibration as a background sample, and every covered in-gate
 detection gives the servo a residual, the phase minus the gate centre
 GATE_START + ((GATE_END - GATE_START) mod 4096) / 2, as a signed 12-bit
 number. Background samples and residuals are not gated by RUN. A
