@@ -298,10 +298,11 @@ the oldest eligible event, and lane 1 the next oldest eligible event,
 which may be the second event of the same input.
 
 The merge also publishes a watermark W. No event emitted after W is
-published is before W, and W never decreases. The servo and the slot
-map use W for anything that must happen without an event, such as a
-missing pilot or an empty frame. A load of the time base, which is taken only while
-every input is disabled, restarts W from the new count.
+published is before W. W never decreases, except at a load of the time
+base, which is taken only while every input is disabled and restarts W
+and the time order from the new count. The servo and the slot map use W
+for anything that must happen without an event, such as a missing pilot
+or an empty frame.
 
 Each input has a FIFO in the merge. When an event arrives at a full FIFO
 it is dropped, counted in OVF_COUNT and the MERGE_OVERFLOW cause is set.
@@ -1181,7 +1182,9 @@ In a sifted frame the stream also holds sifted words (code 13, see
 
 The two words of a frame start are always written together and are never
 separated by any other word. One record is written per accepted
-detection, none is duplicated and the stream order is the time order.
+detection, none is duplicated and the stream order is the time order,
+which a load of the time base restarts (see `Merge order and the
+watermark`_).
 
 DMA and the host ring
 ---------------------
