@@ -2048,7 +2048,9 @@ counted, frame start 64 comes about 10,070 cycles into a scan of 16,414
 cycles, and the test of that scan then locks or misses. A dense
 all-offsets scan at ACCUMULATE 57 ends about 19 frames after frame start
 64. FS_STAT.BUSY is high during the clear and the scan. Clearing ENABLE
-stops at once and clears LOCKED.
+stops at once and clears LOCKED. For a write of ENABLE = 0 with its
+setup phase in cycle s, a read whose setup phase is in s + 3 or later
+reads LOCKED and BUSY as 0.
 
 The mode (ALL_OFFSETS), ACCUMULATE, LEN and MARKER_LEN are taken when
 the clear starts. While ENABLE is set, a change of any of them, by a
