@@ -1231,12 +1231,15 @@ RING_WR advances only after the B responses for every word up to it
 have returned, and only to a record boundary, never between the two
 words of a frame start. A report happens when IRQ_COUNT words are
 complete and unreported, or IRQ_TIMEOUT cycles after the oldest
-unreported word was admitted. The timeout also flushes a partial burst.
+unreported word was admitted. Only the words up to the last complete
+record count towards IRQ_COUNT, so the first word of a frame start
+counts with its second. The timeout also flushes a partial burst.
 At a report RING_WR is updated. With WB_EN set, the DMA then writes
 RING_WR as a 64-bit little-endian word to WB_ADDR (one beat, eight byte
-strobes) and sets the RING cause when that write's B returns. With
-WB_EN clear it sets the RING cause at once. The writeback's B sets the
-RING cause whatever its response and also in the error state, because
+strobes) and sets the RING cause when that write's B returns. WB_ADDR
+must lie outside the ring. With WB_EN clear it sets the RING cause at
+once. The writeback's B sets the RING cause whatever its response and
+also in the error state, because
 RING_WR and the records before it are complete even when the copy in
 host memory is not.
 
@@ -1248,7 +1251,9 @@ no new AW, sends the W beats of bursts already accepted, and collects
 every outstanding B. RING_WR never passes the start of the record that
 holds the failing burst's first word. The buffer is discarded, every
 lost record is counted in DROP_BUS, DMA_ERR and ERR_ADDR (the failing
-burst's AWADDR) are set and the DMA_ERROR cause is raised. In the error
+burst's AWADDR) are set and the DMA_ERROR cause is raised. When more
+responses fail before the release, DMA_ERR.RESP and ERR_ADDR stay those
+of the first failing burst. In the error
 state DMA_STAT.IDLE sets at most 10 cycles after the handshake of the
 last outstanding B, with RUN = 0 or 1, once the sifting unit holds
 nothing (see `RUN and idle`_). Records that arrive in the error
@@ -1705,7 +1710,7 @@ error state, and a write to its RESP bits is ignored.
      - 0
    * - 0x720
      - IRQ_COUNT
-     - [15:0] words per report
+     - [15:0] words per report (0 acts as 1)
      - 64
    * - 0x724
      - IRQ_TIMEOUT
