@@ -611,16 +611,33 @@ noiseless pilot would give it. Slot 0 of pilot period k lies at the
 undisturbed pilot edge of period k plus the pilot input's D_0 and SKEW8,
 and a slot is 1/256 of the pilot period. Take the record's position
 p = 4096 x (LEN x frame + slot) + phase in 1/4096 slot and the grid
-position g of t. For every record after lock, p - g - 4096 x 256 x K
-must stay within 25 ps plus one phase step (0.1 ps), and its RMS over the
-run within 5 ps, where K is one whole number of pilot periods for the
-whole locked run, because the epoch count starts wherever the hand-off
-left it. These are the tracking figures of the product brief. The
-photon-aided correction moves the grid until the in-gate light is
-centred on the gate centre, so the bound holds for light that arrives at
-that phase of its slots. Light spread evenly over the slot gives A no
-restoring force, and A then wanders by about 3.6 ps RMS per
-PHOTON_COUNT = 1,024 photons.
+position g of t. For every record after lock that is not flagged servo
+unlocked, p - g - 4096 x 256 x K must stay within 25 ps plus one phase
+step (0.1 ps), and its RMS over the run within 5 ps, where K is one
+whole number of pilot periods for the whole locked run, because the
+epoch count starts wherever the hand-off left it. These are the tracking figures of the product brief. While the
+photon-aided correction runs, g lies instead on the grid on which the
+mean phase of the in-gate detections is the gate centre, because the
+correction moves the epochs there, and the figures apply once it has
+settled. Light spread evenly over the slot gives A no restoring force,
+and A then wanders by about 3.6 ps RMS per PHOTON_COUNT = 1,024
+photons.
+
+Records in HOLDOVER carry the servo-unlocked flag, although PILOT_LOCK
+stays set there, so they are outside the figures. After a dropout that
+enters HOLDOVER, the loop returns to LOCKED and the records lose the
+flag at once, while the loop still corrects the phase that it drifted in
+holdover. The figures apply to them again once the loop has settled. At
+BW_HZ = 1000 the figures hold through a 200 us dropout, records in
+HOLDOVER included (`top_pilot_dropout`, `servo_dropout`). At higher
+bandwidths the period that holdover runs on carries more of the pilot
+jitter, so records in and right after such a dropout can lie outside
+the figures.
+
+Across a switch of the active pilot the figures are held against the
+same grid and the same K as before it, the grid of the pilot on which
+the locked run began, so the steps that switches leave in the grid (see
+`The standby`_) count in them.
 
 We hold a record to its own timestamp and not to the photon's true edge,
 because the TDC error of one detection is not a tracking error. Against
@@ -785,13 +802,17 @@ switch. Its offset stays readable until the next seed.
 At 30 ps RMS pilot jitter and AVG_LOG2 = 8 the standby's offset has an
 error of about 1.3 ps RMS from the jitter of its own events, and the
 loop's epochs add their own noise (about 0.8 ps RMS at BW_HZ = 1000), so
-a switch leaves a step of about 2 ps RMS in the grid. The steps of
-successive switches are independent, so n switches add up to about
-2 x sqrt(n) ps RMS. A drifting offset adds a lag, because the average
-follows a drift of r per period about 2^AVG_LOG2 periods late, so a
-switch also steps the grid by about r x 2^AVG_LOG2. For a drift of 1 ns
-in 30 ms at AVG_LOG2 = 8 that is 0.9 ps, and for 1 ns in 3 ms it is
-8.7 ps. The floor of 4 on SWITCH_MISSES keeps switches rare
+a switch leaves a step of about 2 ps RMS in the grid. The epochs' noise
+scales with the square root of BW_HZ (see `Tracking accuracy`_), from
+about 0.25 ps RMS at BW_HZ = 100 to 2.5 ps at 10,000, so a switch steps
+the grid by about 1.5 ps RMS at BW_HZ = 100 and by up to about 3 ps RMS
+at 8,000 to 10,000. The steps of successive switches are independent,
+so after n switches the grid has moved by about sqrt(n) times one step,
+2 x sqrt(n) ps RMS at BW_HZ = 1000. A drifting offset adds a lag,
+because the average follows a drift of r per period about 2^AVG_LOG2
+periods late, so a switch also steps the grid by about r x 2^AVG_LOG2.
+For a drift of 1 ns in 30 ms at AVG_LOG2 = 8 that is 0.9 ps, and for
+1 ns in 3 ms it is 8.7 ps. The floor of 4 on SWITCH_MISSES keeps switches rare
 under random missing pilots: at 1% missing on both pilots a run of four
 misses comes about once in 10^8 periods.
 
