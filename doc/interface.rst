@@ -835,10 +835,12 @@ QUALIFIED standby. It is made in one of two ways.
   QUALIFIED after this decision's measurement. Otherwise it is
   refused: PILOT_STAT.SWITCH_REFUSED is set and nothing changes. A
   request written while the loop is in any other state is refused when
-  it reaches the servo, without waiting for a decision. A request that
-  reaches the servo in the cycle of a decision waits for the next one,
-  and no switch is made in a cycle in which a RESTART, a start or a
-  hand-off restarts the loop.
+  it reaches the servo, without waiting for a decision. For such a write
+  with its setup phase in cycle s, a read whose setup phase is in s + 5
+  or later sees SWITCH_REFUSED set, and one in s + 4 does not yet. A
+  request that reaches the servo in the cycle of a decision waits for
+  the next one, and no switch is made in a cycle in which a RESTART, a
+  start or a hand-off restarts the loop.
 
 The decision at which a switch is made still applies the old active's
 outcome to the loop, so exactly one pilot outcome reaches the loop per
@@ -1357,8 +1359,10 @@ its byte strobe is set. An unmapped or misaligned address gets PSLVERR.
 PREADY is high in the first cycle in which PENABLE is high, so a
 transfer takes two cycles, except for TBL_DATA and a served
 DECOY_TBL_DATA access, which wait for their tables, and RESID_DATA, which waits until the frozen histogram bank has
-drained (see Statistics). A transfer that the requester holds through a
-reset is served
+drained (see Statistics). A read of any other register returns the
+values that its fields hold in the setup cycle of the transfer, the
+cycle before PENABLE rises. A transfer that the requester holds
+through a reset is served
 after it with one wait state, so PREADY rises in the second cycle after
 the reset ends. A transfer whose setup phase starts in the first cycle
 after reset has no wait state. COUNT_HI and FRAME_NUM_HI read 0 until their low half has been
@@ -1768,8 +1772,7 @@ error state, and a write to its RESP bits is ignored.
        clear and, with RUN = 0 outside the error state, no record of
        the run is on its way to the DMA, [1] ERROR, [8:4] BURSTS_OUTSTANDING, the writes (pointer
        writebacks included) counted from the cycle in which their
-       AWVALID rises until the cycle after their B handshake. A read
-       returns the values of its setup cycle.
+       AWVALID rises until the cycle after their B handshake.
      -
    * - 0x800
      - GATE_CTRL
@@ -3222,6 +3225,13 @@ Where requests meet
        cycle a write of PILOT_SEL is taken
      - SELECT takes the servo's value and PROTECT and AUTO the written
        ones. A SWITCH written 1 is still a request.
+   * - an ACQ_CTRL.ABORT that reaches the acquisition in the cycle in
+       which the acquisition ends, the cycle before DONE or FAIL would
+       read 1 (an ABORT written with its setup phase in cycle s reaches
+       it in s + 2)
+     - the ABORT wins. DONE and FAIL stay clear, ACQ_FREQ and ACQ_PHASE
+       are unchanged, no ACQ_DONE or ACQ_FAIL cause is set and nothing
+       is handed over.
    * - CNT_CTRL.CLEAR in the cycle of an increment
      - the counter reads 0 afterwards
    * - a write that sets FS_CTRL.ENABLE from 0 in the cycle of a
