@@ -1086,7 +1086,9 @@ A new offset, written to OFFSET_ARM or sent by frame sync, is armed and
 not applied at once. A newer offset replaces an armed one, and when both
 sources arm in the same cycle OFFSET_ARM wins. An offset not below the
 LEN in effect stays armed until a larger LEN is committed, and an offset
-in effect that is not below a newly committed LEN becomes 0. The old numbering continues, with its slot in frame
+in effect that is not below a newly committed LEN becomes 0. The frame
+start that commits the larger LEN keeps the old offset, and the armed
+offset then realigns as any armed offset does. The old numbering continues, with its slot in frame
 held at LEN - 1 instead of wrapping, until the first point after the last record where m equals the new
 offset. There the frame-start record goes out with the
 realign flag, the frame number rises by exactly one and the new offset
