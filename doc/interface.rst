@@ -615,11 +615,11 @@ position g of t. For every record after lock that is not flagged servo
 unlocked, p - g - 4096 x 256 x K must stay within 25 ps plus one phase
 step (0.1 ps), and its RMS over the run within 5 ps, where K is one
 whole number of pilot periods for the whole locked run, because the
-epoch count starts wherever the hand-off left it. These are the tracking figures of the product brief. While the
-photon-aided correction runs, g lies instead on the grid on which the
-mean phase of the in-gate detections is the gate centre, because the
-correction moves the epochs there, and the figures apply once it has
-settled. Light spread evenly over the slot gives A no restoring force,
+epoch count starts wherever the hand-off left it. These are the
+tracking figures of the product brief. While the photon-aided
+correction runs, g lies instead on the grid on which the mean phase of
+the in-gate detections is the gate centre, because the correction moves
+the epochs there, and the figures apply once it has settled. Light spread evenly over the slot gives A no restoring force,
 and A then wanders by about 3.6 ps RMS per PHOTON_COUNT = 1,024
 photons.
 
@@ -812,8 +812,8 @@ so after n switches the grid has moved by about sqrt(n) times one step,
 because the average follows a drift of r per period about 2^AVG_LOG2
 periods late, so a switch also steps the grid by about r x 2^AVG_LOG2.
 For a drift of 1 ns in 30 ms at AVG_LOG2 = 8 that is 0.9 ps, and for
-1 ns in 3 ms it is 8.7 ps. The floor of 4 on SWITCH_MISSES keeps switches rare
-under random missing pilots: at 1% missing on both pilots a run of four
+1 ns in 3 ms it is 8.7 ps. The floor of 4 on SWITCH_MISSES keeps
+switches rare under random missing pilots: at 1% missing on both pilots a run of four
 misses comes about once in 10^8 periods.
 
 Switching
@@ -1088,7 +1088,8 @@ sources arm in the same cycle OFFSET_ARM wins. An offset not below the
 LEN in effect stays armed until a larger LEN is committed, and an offset
 in effect that is not below a newly committed LEN becomes 0. The frame
 start that commits the larger LEN keeps the old offset, and the armed
-offset then realigns as any armed offset does. The old numbering continues, with its slot in frame
+offset then realigns as any armed offset does. The old numbering
+continues, with its slot in frame
 held at LEN - 1 instead of wrapping, until the first point after the last record where m equals the new
 offset. There the frame-start record goes out with the
 realign flag, the frame number rises by exactly one and the new offset
