@@ -619,9 +619,9 @@ epoch count starts wherever the hand-off left it. These are the
 tracking figures of the product brief. While the photon-aided
 correction runs, g lies instead on the grid on which the mean phase of
 the in-gate detections is the gate centre, because the correction moves
-the epochs there, and the figures apply once it has settled. Light spread evenly over the slot gives A no restoring force,
-and A then wanders by about 3.6 ps RMS per PHOTON_COUNT = 1,024
-photons.
+the epochs there, and the figures apply once it has settled. Light
+spread evenly over the slot gives A no restoring force, and A then
+wanders by about 3.6 ps RMS per PHOTON_COUNT = 1,024 photons.
 
 Records in HOLDOVER carry the servo-unlocked flag, although PILOT_LOCK
 stays set there, so they are outside the figures. After a dropout that
