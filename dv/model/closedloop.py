@@ -2,7 +2,8 @@
 
 import numpy as np
 
-from datapath import (FINE, LATENCY_MAX, LATENCY_MIN, CaseError, Expected, sign_extend)
+from datapath import (FINE, LATENCY_MAX, LATENCY_MIN, CaseError, Expected, code_density_table,
+                      sign_extend)
 from pilots import Pilots, offset_truth_u
 from registers import field
 from stimulus import (NUM_INPUTS, PILOT_INPUT, TAPS, TICKS_PER_CYCLE, TICKS_PER_PS, TICKS_PER_U,
@@ -66,8 +67,7 @@ def calibration_run(hits, delays, event, segment, ready_cycle):
         counted = []
         for first in range(first_lo, first_hi + 1):
             histogram = np.bincount(address[first:first + total], minlength=TAPS)
-            prefix = np.cumsum(histogram) - histogram
-            candidates.append(np.minimum(FINE, ((2 * prefix + histogram) * 2048) // total))
+            candidates.append(code_density_table(histogram, hits_log2))
             spans.add(int(np.nonzero(histogram)[0].max()) + 1)
             counted.append(int(port[first + total - 1]) + CAL_REACH)
         stack = np.array(candidates)

@@ -81,6 +81,13 @@ def saturate(value, bits):
     return max(-top - 1, min(top, value))
 
 
+def code_density_table(histogram, hits_log2):
+    """Table of a code-density run from its histogram of H = 2^hits_log2 hits."""
+    histogram = np.asarray(histogram, dtype=np.int64)
+    prefix = np.cumsum(histogram) - histogram
+    return np.minimum(FINE, ((2 * prefix + histogram) * 2048) >> hits_log2)
+
+
 def ideal_table(delays):
     """Bin centres of one delay line measured back from the capture edge, in fine units."""
     period = TICKS_PER_CYCLE

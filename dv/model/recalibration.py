@@ -16,7 +16,6 @@ from registers import field
 from script import linear_table
 from stimulus import TAPS
 
-FINE = datapath.FINE
 # Cycles from the BG_EN write to the first sample the pass may count: the command, a clear
 # sweep like a run's and the record latency
 START_REACH = 16 + 193 + 16
@@ -25,9 +24,7 @@ BUILD_CYCLES = 200
 
 
 def build_table(addresses, hits_log2):
-    histogram = np.bincount(addresses, minlength=TAPS)
-    prefix = np.cumsum(histogram) - histogram
-    return np.minimum(FINE, ((2 * prefix + histogram) * 2048) >> hits_log2).astype(np.int64)
+    return datapath.code_density_table(np.bincount(addresses, minlength=TAPS), hits_log2)
 
 
 def generate(case, case_path, out_dir):
