@@ -210,6 +210,7 @@ module tb_abq_tdc;
   longint done_pulses;
 
   // Accuracy figures
+  string dump_dir;
   bit accuracy_on;
   real error_sum[NUM_INPUTS][TAPS+1];
   longint error_count[NUM_INPUTS][TAPS+1];
@@ -1573,9 +1574,42 @@ module tb_abq_tdc;
     end
   endfunction
 
+  // Lines, histograms and the built tables, for the reference model's check
+  task automatic dump_tables(input logic [NUM_INPUTS-1:0] mask);
+    int fd;
+    bit error;
+    int unsigned rdata;
+    fd = $fopen({dump_dir, "/tables.txt"}, "w");
+    if (fd == 0) begin
+      $fatal(1, "cannot write %s/tables.txt", dump_dir);
+    end
+    for (int i = 0; i < NUM_INPUTS; i++) begin
+      if (!mask[i]) begin
+        continue;
+      end
+      $fwrite(fd, "input %0d hits_log2 %0d\n", i, unit_log2[i]);
+      $fwrite(fd, "taps");
+      for (int k = 0; k < TAPS; k++) begin
+        $fwrite(fd, " %0d", line[i].tap_end[k]);
+      end
+      $fwrite(fd, "\nhist");
+      for (int addr = 0; addr < TABLE_DEPTH; addr++) begin
+        $fwrite(fd, " %0d", hist_model[i][addr]);
+      end
+      $fwrite(fd, "\ntable");
+      for (int addr = 0; addr < TABLE_DEPTH; addr++) begin
+        window_access(1'b0, i, built_bank[i], addr, 0, error, rdata);
+        require(!error, $sformatf("input %0d: built table read refused", i));
+        $fwrite(fd, " %0d", rdata);
+      end
+      $fwrite(fd, "\n");
+    end
+    $fclose(fd);
+  endtask
+
   // A run on all ten inputs at the two-cycle floor, then SWAP and the
   // accuracy of the new tables on fresh hits
-  task automatic test_calibrate(input bit enforce);
+  task automatic test_calibrate(input bit enforce, input bit bubbles);
     int hits_log2;
     longint measure;
     if (!$value$plusargs("hits_log2=%d", hits_log2)) begin
@@ -1588,7 +1622,7 @@ module tb_abq_tdc;
     ctl.dead_time = 2;
     ctl.skew = '0;
     start();
-    bubbles_on = !enforce;
+    bubbles_on = bubbles;
     floor_on   = 1'b1;
     traffic_on = 1'b1;
     cal_start('1, hits_log2);
@@ -1597,6 +1631,9 @@ module tb_abq_tdc;
     require(done_pulses == 1, $sformatf("%0d done pulses", done_pulses));
     check_spans('1, bubbles_on);
     check_built_tables('1);
+    if (dump_dir != "") begin
+      dump_tables('1);
+    end
     swap();
 
     // Fresh hits below the floor rate, so few meet the dead time
@@ -1889,6 +1926,9 @@ module tb_abq_tdc;
     if (!$value$plusargs("max_cycles=%d", max_cycles)) begin
       max_cycles = 1_000_000;
     end
+    if (!$value$plusargs("dir=%s", dump_dir)) begin
+      dump_dir = "";
+    end
 
     case (test_name)
       "all_equal": test_all_equal();
@@ -1899,8 +1939,9 @@ module tb_abq_tdc;
       "preload_refused": test_preload_refused();
       "swap_load": test_swap_load();
       "window_errors": test_window_errors();
-      "calibrate": test_calibrate(1'b0);
-      "accuracy": test_calibrate(1'b1);
+      "calibrate": test_calibrate(1'b0, 1'b1);
+      "accuracy": test_calibrate(1'b1, 1'b0);
+      "table_model": test_calibrate(1'b0, 1'b0);
       "cal_swap": test_cal_swap();
       "cal_restart": test_cal_restart();
       "cal_window": test_cal_window();
