@@ -34,7 +34,7 @@ MACRO_MODELS := $(foreach model,$(sort $(wildcard rtl/models/*.sv)),\
 MACRO_NAMES := $(basename $(notdir $(MACRO_MODELS)))
 
 .PHONY: help lint test elab formal mutants clean synth pnr pnr-unit equiv equiv-unit gls coverage \
-  driver-sequence check-filelist check-tools
+  driver-sequence inl check-filelist check-tools
 
 help:
 	@echo "make lint       Verilator -Wall and slang on $(FILELIST) (top $(TOP))"
@@ -48,6 +48,7 @@ help:
 	@echo "make gls        $(GLS_TEST) on the synthesized block (after make synth)"
 	@echo "make coverage   line and branch coverage"
 	@echo "make driver-sequence  the driver sequence with 2^20 calibration hits, and 10 ms of tracking (outside CI)"
+	@echo "make inl        |INL| and RMS of 2^20-hit tables on INL_LINES lines, RTL tables on 100 (outside CI)"
 	@echo "make clean      remove the outputs of these targets"
 	@echo "Outputs go to $(BUILD)/; tools/README.rst says which tool runs each step."
 
@@ -171,6 +172,19 @@ driver-sequence:
 	$(TEST_RUNNER) --out $(BUILD)/driver-sequence --jobs 1 --timeout 14400 --sim $(SIM) \
 	  dv/top/long.list
 
+# The INL figure is a rate over delay lines. The model measures it on many
+# lines, and ten unit-bench runs of ten lines each show that the RTL builds
+# the model's tables bit for bit. It took 134 s here beside other work. It
+# fails while the figure is missed on any line.
+INL_LINES ?= 100000
+INL_SEED ?= 1
+
+inl:
+	$(TEST_RUNNER) --out $(BUILD)/inl --jobs $(TEST_JOBS) --timeout $(TEST_TIMEOUT) --sim $(SIM) \
+	  dv/tdc/inl.list
+	python3 dv/model/inl.py --lines $(INL_LINES) --seed $(INL_SEED) > $(BUILD)/inl/rate.log; \
+	  status=$$?; cat $(BUILD)/inl/rate.log; exit $$status
+
 clean:
 	rm -rf $(BUILD)/lint $(BUILD)/test $(BUILD)/elab $(BUILD)/formal $(BUILD)/mutants $(BUILD)/flow \
-	  $(BUILD)/units $(BUILD)/gls
+	  $(BUILD)/units $(BUILD)/gls $(BUILD)/inl
