@@ -42,6 +42,13 @@ Features and tests
      - ``tdc_calibrate``, ``tdc_cal_swap``, ``tdc_cal_restart``,
        ``tdc_cal_window``, ``tdc_accuracy``
      - ``top_driver_sequence_open_loop``
+   * - Tables built from 2^20 hits equal to the reference model's, entry
+       for entry, on every input (``tdc_accuracy``, and 100 lines in
+       ``tdc_table_model_*`` outside CI); INL and RMS error against the
+       true times over 100,000 lines of the model's line generator
+     - ``tdc_accuracy``, ``tdc_table_model_*`` and dv/model/inl.py
+       (``make inl``)
+     - none
    * - Background recalibration
      - ``tdc_cal_background``
      - ``top_background_recal``
@@ -734,6 +741,17 @@ Features and tests
        ``decoy_table_not_counting``)
      - ``csr_decoy_commit``, ``csr_random*``
      - none
+
+The TDC's accuracy depends on the delay line, and ``tdc_accuracy`` measures only its
+ten lines, with 70,000 hits per input after the swap. The INL figure of ``make inl`` is
+a rate over lines instead. dv/model/inl.py draws 100,000 lines of +/-40 % taps spanning
+1.1 to 1.4 P from the model's line generator, counts 2^20 uniform hits into each line's
+histogram, builds the table by the specification's formula and takes each code's error
+against the true times from the bin edges. It gives the INL with each line's mean error
+taken out, as ``tdc_accuracy`` measures it, and also against the true times with only
+D_0 taken out. The ``tdc_table_model_*`` runs show that the RTL builds the same tables,
+so the rate applies to the block. In each run dv/tdc/check_table.py compares every entry
+that the calibration wrote with the model's table of the bench's histogram.
 
 The specification places a commit, a snapshot's take and the fall of RUN in a cycle
 inside the block, and it does not say how many cycles these lie from a port cycle. The

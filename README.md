@@ -125,6 +125,7 @@ with the tests that cover them. Firmware uses
 ```
 make lint test elab coverage formal mutants   # what CI runs (.ci/run)
 make driver-sequence            # the driver sequence with 2^20 calibration hits, and 10 ms of tracking
+make inl                        # TDC INL and RMS error over 100,000 lines, and RTL tables against the model
 make synth                      # full-size synthesis and timing
 make pnr                        # layout, unit by unit
 make equiv                      # each laid-out unit against its RTL
@@ -166,8 +167,8 @@ a time beside other work.
 | Figure | Target | Measured | Where |
 |---|---|---|---|
 | records at 320 M detections/s for 2 ms, AXI accepting 60%, B up to 1 us, 2 us stalls | none lost, duplicated or reordered | 640,069 of 640,069, in order, 320.0 M records/s | `top_throughput` |
-| \|INL\| on each of the ten inputs (70,000 hits per input after the swap) | 4 ps | 2.40 ps at most (input 9, pilot B; 1.36 to 2.24 ps on inputs 0 to 8) | `tdc_accuracy` |
-| RMS timestamp error against the quantization bound, each of the ten inputs | within 1 ps | within 0.16 ps on every input (worst 5.28 ps against 5.13 ps, input 6; pilot B 5.50 ps against 5.39 ps) | `tdc_accuracy` |
+| \|INL\| against the true times after 2^20 calibration hits, lines of +/-40% taps spanning 1.1 to 1.4 P | 4 ps | missed on some lines (see known issues). Over 100,000 model lines (seed 1), with only D_0 taken out: above 4 ps on 1,672 (1.67%, 95% interval 1.59% to 1.75%), worst 6.36 ps; with each line's mean error also taken out: above on 1 (0.001%, interval up to 0.006%), worst 4.07 ps. `tdc_accuracy`'s ten lines, mean taken out, from 70,000 hits per input after the swap: 2.44 ps at most (input 9, pilot B; 1.30 to 2.28 ps on inputs 0 to 8). The RTL's tables equal the model's on those ten lines and on the 100 of `make inl`'s bench runs (2 of them above 4 ps against the true times, worst 4.48 ps, none with the mean taken out, worst 2.94 ps) | `make inl` (134 s: the ten bench runs eight at a time, then 23 s for the 100,000 lines), `tdc_accuracy` |
+| RMS timestamp error against the quantization bound | within 1 ps | within 0.16 ps on each of `tdc_accuracy`'s ten inputs (worst 5.28 ps against 5.13 ps, input 6; pilot B 5.50 ps against 5.39 ps). Over the 100,000 model lines more than 1 ps above on 11 (0.011%, interval 0.005% to 0.020%), worst 1.30 ps (see known issues); about each line's mean error within 0.36 ps on every line | `tdc_accuracy`, `make inl` |
 | pilot lock from cold at the top (ACQ_CTRL START to PILOT_LOCK), -20 / 0 / +20 ppm | 1.5 ms | 1006.0 / 1004.1 / 1002.4 us | `top_lock_m20`, `top_lock_0`, `top_lock_p20` |
 | slot-phase error after lock at the top, against the true slot grid | 5 ps RMS, 25 ps peak | 0.48 to 1.35 ps RMS, 1.29 to 3.17 ps peak | `top_lock_*` |
 | slot-phase error over 10 ms at the top, 30 ps RMS jitter, 1% missing pilots, BW 1 kHz | 5 ps RMS, 25 ps peak | 0.87 ps RMS, 3.19 ps peak | `make driver-sequence` (`top_tracking_10ms`) |
@@ -517,8 +518,29 @@ an inverted output, and setup slack fell in most units (abq_dma from
   asks firmware to wait that cycle. `top_ch_stat_idle` decides no
   access within 400 cycles of a frame boundary, because the
   specification gives no cycles for the slot map's holds there.
-- The accuracy figures use 70,000 hits per input after the swap, with
-  bubbles off. The RMS figure uses 0.16 of the 1 ps allowed.
+- `tdc_accuracy` measures its ten lines with 70,000 hits per input
+  after the swap, with bubbles off. The rates over many lines come from
+  the model (`make inl`), and ten runs of the unit bench show that the
+  RTL builds the model's tables entry for entry.
+- \|INL\| after 2^20 calibration hits misses 4 ps on some lines (a
+  missed target). The table is the specification's formula, and its
+  cumulative count has an error of 2048 / sqrt(H) u RMS at mid-line
+  (1.3 ps at H = 2^20), so against the true times with only D_0 taken
+  out some code lies more than 4 ps off on 1.67% of lines (1,672 of
+  100,000 model lines, worst 6.36 ps). About one ten-input calibration
+  in six then has such an input. With each line's mean error also
+  taken out, as `tdc_accuracy` measures, 1 line in 100,000 passes 4 ps
+  (4.07 ps). No table built from 2^20 hits can remove the counting
+  error. Rounding the build instead of the floor would take out a bias
+  of half a unit (0.32 ps) and lower the rate only to about 1.3%. With
+  HITS_LOG2 = 22 every one of the 100,000 lines stays within
+  3.35 ps (`dv/model/inl.py --hits-log2 22`), at four times the
+  calibration time.
+- The RMS timestamp error is more than 1 ps above the quantization
+  bound on 11 of the 100,000 model lines (0.011%, worst 1.30 ps), the
+  lines whose mean error is largest. That error is a constant offset,
+  and about each line's mean the RMS stays within 0.36 ps of the
+  bound.
 - Verilator counts no line inside a function that leaves by `return`, so
   a few such lines stay counted as misses (doc/test_plan.rst lists them).
 - `top_p2_rebase_lock_loss` fails (listed in dv/known_failures.txt). A
