@@ -2,11 +2,12 @@
 
 import numpy as np
 
-from datapath import (FINE, LATENCY_MAX, LATENCY_MIN, CaseError, Expected, sign_extend)
+from datapath import (FINE, LATENCY_MAX, LATENCY_MIN, CaseError, Expected, in_gate,
+                      sign_extend)
 from pilots import Pilots, offset_truth_u
 from registers import field
 from stimulus import (NUM_INPUTS, PILOT_INPUT, TAPS, TICKS_PER_CYCLE, TICKS_PER_PS, TICKS_PER_U,
-                      code_of, pilot_grid)
+                      code_of, pilot_grid, pilot_path_ticks)
 
 # A hit reaches the calibration four cycles after its port cycle, and counting starts 193
 # cycles after the START reaches the unit
@@ -151,6 +152,9 @@ def build_loop(case, delays, hits, segment, counts, events, dead_time_drops, exp
     hit_index = events["hit"][chosen]
     true_ticks = hits.cycle[hit_index] * TICKS_PER_CYCLE - hits.elapsed[hit_index]
     ideal = (times[chosen] - grid_u) / slot_u
+    # A step of the pilot's path moves the undisturbed pilot edges, and the grid with them
+    ideal -= pilot_path_ticks(pilot, (times[chosen] - grid_u) * TICKS_PER_U + origin) / \
+        TICKS_PER_U / slot_u
     true_position = (true_ticks - origin) / period * 256.0
     second = "pilot_b" in case
     if second:
@@ -177,6 +181,25 @@ def build_loop(case, delays, hits, segment, counts, events, dead_time_drops, exp
     if "photon_settle_cycle" in loop:
         meta["photon_settle"] = "%d %.6f" % (loop["photon_settle_cycle"],
                                              loop["light_phase_slots"])
+    if "light_settle_cycles" in loop:
+        # The light's grid, on which the in-gate detections' mean phase is the gate centre,
+        # taken from the timestamps themselves
+        start, end = gate & 0xFFF, (gate >> 16) & 0xFFF
+        centre = (start + ((end - start) % 4096) / 2.0) / 4096.0
+        phases = ideal - np.floor(ideal)
+        inside = np.array([in_gate(int(p * 4096), start, end) for p in phases.tolist()],
+                          dtype=bool)
+        if not inside.any():
+            raise CaseError("no in-gate detection to place the light's grid")
+        offsets = (phases[inside] - centre + 0.5) % 1.0 - 0.5
+        meta["light_settle"] = "%d %.6f" % (loop["light_settle_cycles"], offsets.mean())
+        meta["light_phase_spread_ps"] = "%.2f" % (offsets.std() * slot_u * U_PS)
+    for cycle, step_ns in pilot.get("path_steps", []):
+        meta.setdefault("pilot_steps", []).append("%d %.3f" % (cycle, step_ns))
+    if loop.get("relock_mark"):
+        meta["relock_mark"] = loop["relock_mark"]
+    if loop.get("locked_runs"):
+        meta["locked_runs"] = 1
     meta["track_peak_ps"] = loop.get("peak_ps", TRACK_PEAK_PS)
     meta["track_rms_ps"] = loop.get("rms_ps", TRACK_RMS_PS)
     lock_window = field("LOCK_CFG", segment.timeline("LOCK_CFG").values[-1], "LOCK_WIN")

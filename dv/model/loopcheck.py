@@ -185,6 +185,24 @@ def check_loop(out_dir, meta, seen, regs, events, invariant_problems):
             failures.append("pilot lock took %.1f us, the limit is %.0f us" % (lock_us, limit))
     elif "acq_start" in marks:
         failures.append("the bench never saw PILOT_LOCK")
+    # After a step of the pilot's path the records are held to the moved grid only from the
+    # relock on, since until the loop loses lock they follow the old one
+    relock_cycle = None
+    if "relock_mark" in meta:
+        relock_cycle = marks.get(meta["relock_mark"][0])
+        if relock_cycle is None:
+            failures.append("the bench never saw PILOT_LOCK again after the loss")
+        else:
+            figures.append("relock_cycle %d" % relock_cycle)
+    step_spans = []
+    for text in meta.get("pilot_steps", []):
+        cycle = int(text.split()[0])
+        end = relock_cycle + LOCK_SETTLE_CYCLES if relock_cycle is not None else float("inf")
+        step_spans.append((cycle, end))
+        if relock_cycle is not None:
+            figures.append("relock_after_step_us %.1f" % ((relock_cycle - cycle) / CLOCK_MHZ))
+    # Each locked run gets the figures of its own, over the records not flagged unlocked
+    locked_runs = "locked_runs" in meta
     if "cal_done" in meta:
         low, high = (int(v) for v in meta["cal_done"][0].split())
         seen_done = marks.get("cal_done")
@@ -222,6 +240,9 @@ def check_loop(out_dir, meta, seen, regs, events, invariant_problems):
     restarts = []
     # A lock loss into PULL_IN (a rebase) starts a lost span too in the second pilot's cases
     losing = (STATE_IDLE, STATE_COAST, STATE_PULL_IN) if "grid_pilot" in meta else (STATE_COAST,)
+    if "pilot_steps" in meta:
+        # A step of the pilot's path loses lock by LOCK_N bad pilots, straight into PULL_IN
+        losing = (STATE_COAST, STATE_PULL_IN)
     if "lose_lock" in meta and lock_cycle is not None:
         begin = None
         for position, state in zip(start_positions, start_states):
@@ -287,6 +308,19 @@ def check_loop(out_dir, meta, seen, regs, events, invariant_problems):
                 chosen = pilot
         return chosen
 
+    # Records from which the photon-aided correction has settled, and the light's grid
+    settle_cycle = None
+    light = 0.0
+    if "photon_settle" in meta:
+        settle, light = meta["photon_settle"][0].split()
+        settle_cycle, light = int(settle), float(light)
+    elif "light_settle" in meta:
+        settle, light = meta["light_settle"][0].split()
+        light = float(light)
+        settle_cycle = lock_cycle + int(settle) if lock_cycle is not None else None
+        figures.append("light_grid_slots %.5f, held from cycle %s" % (light, settle_cycle))
+    run_errors = {}
+
     pre_lock = {STATE_OPEN_LOOP: 0, STATE_PULL_IN: 0}
     trace = []
     flag_failures = []
@@ -323,7 +357,10 @@ def check_loop(out_dir, meta, seen, regs, events, invariant_problems):
                                              "state %d" % (where, seen_fields["unlocked"], before))
             continue
 
-        if in_lost(seen_index):
+        relocked = (relock_cycle is not None and locked_runs and
+                    row["port"] >= relock_cycle + LOCK_SETTLE_CYCLES and
+                    not seen_fields["unlocked"])
+        if in_lost(seen_index) and not relocked:
             alignment = None
             # After a RESTART and before the next frame start a record is uncovered or mapped
             # in PULL_IN, flagged either way
@@ -350,13 +387,14 @@ def check_loop(out_dir, meta, seen, regs, events, invariant_problems):
                 failures.append("the grid is pilot B's, but the model has no pilot B")
                 break
             ideal = row["ideal_b"]
-        if "photon_settle" in meta:
+        if "photon_settle" in meta or "light_settle" in meta:
             # The photon-aided correction centres the light on the gate centre, so the grid
             # is the light's once it has settled
-            settle, light = meta["photon_settle"][0].split()
-            if row["port"] < int(settle):
+            if settle_cycle is None or row["port"] < settle_cycle:
                 continue
-            ideal -= float(light)
+            ideal -= light
+        if any(low <= row["port"] < high for low, high in step_spans):
+            continue
         passed = bisect.bisect_left(realigns, seen_index)
         if frame_sync and alignment is not None and passed != realigns_passed:
             # A lock moves the grid by whole pilot periods and a slip by one or two slots
@@ -373,16 +411,22 @@ def check_loop(out_dir, meta, seen, regs, events, invariant_problems):
                            (alignment, "B" if grid_at(seen_index) == 9 else "A"))
         error_ps = (position - ideal - alignment) * slot_ps
         bound = peak_bound + row["spread"] * u_ps + slot_ps / 4096
-        errors.append(error_ps)
-        error_ports.append(row["port"])
+        # Records flagged unlocked lie outside the figures of a locked run
+        held = not (locked_runs and seen_fields["unlocked"])
+        if held:
+            errors.append(error_ps)
+            error_ports.append(row["port"])
+            true_errors.append((position - row["true"] - alignment) * slot_ps)
+            if locked_runs:
+                run = sum(1 for first, _ in lost if first <= seen_index)
+                run_errors.setdefault(run, []).append(error_ps)
         trace.append("%d %d %.2f %d\n" % (row["port"], math.floor(row["ideal"] / 256.0), error_ps,
                                           seen_fields["unlocked"]))
-        true_errors.append((position - row["true"] - alignment) * slot_ps)
         if math.floor(ideal + alignment) != mapped:
             other_slot += 1
         if math.floor(row["true"] + alignment) != mapped:
             true_other_slot += 1
-        if abs(error_ps) > bound:
+        if held and abs(error_ps) > bound:
             flag_failures.append("%s: slot %d phase %d frame %d is %.1f ps from the grid "
                                  "position of its timestamp (bound %.1f ps)" %
                                  (where, seen_fields["slot"], seen_fields["phase"],
@@ -427,6 +471,16 @@ def check_loop(out_dir, meta, seen, regs, events, invariant_problems):
                             (rms, rms_bound))
         failures.extend(switch_windows(meta, values, np.array(error_ports), peak_bound,
                                        rms_bound, figures))
+    for run, values in sorted(run_errors.items()):
+        values = np.array(values)
+        rms = float(np.sqrt(np.mean(values ** 2)))
+        figures.append("locked_run %d records %d rms_ps %.2f peak_ps %.2f mean_ps %.2f" % (
+            run, values.size, rms, float(np.max(np.abs(values))), float(values.mean())))
+        if rms > rms_bound:
+            failures.append("locked run %d: phase error %.2f ps RMS, the bound is %.1f ps" %
+                            (run, rms, rms_bound))
+    if locked_runs and relock_cycle is not None and len(run_errors) < 2:
+        failures.append("no record of the relocked run to check against the grid")
     if before_epoch:
         figures.append("records_before_first_pilot %d" % before_epoch)
     if pre_lock[STATE_OPEN_LOOP] or pre_lock[STATE_PULL_IN]:
@@ -467,9 +521,11 @@ def check_loop(out_dir, meta, seen, regs, events, invariant_problems):
             failures.append("seen word %d: servo state %d after lock" % (index + 1, state))
         dco = (second >> 32) & 0xFFFFFF
         dco -= (1 << 24) if dco >> 23 else 0
-        # The photon-aided correction moves the frequency with the grid until it settles
-        settling = "photon_settle" in meta and \
-            later[0]["port"] < int(meta["photon_settle"][0].split()[0])
+        # The photon-aided correction moves the frequency with the grid until it settles, and
+        # after a step of the pilot's path the frequency comes back at the loop's own pace,
+        # which only the word at the end of the run is held to
+        settling = (settle_cycle is not None and later[0]["port"] < settle_cycle) or \
+            any(later[0]["port"] >= low for low, _ in step_spans)
         if abs(dco - dco_expect) > dco_tolerance and not settling:
             failures.append("seen word %d: DCO word %d, the pilot offset gives %.1f" %
                             (index + 1, dco, dco_expect))

@@ -89,23 +89,36 @@ def detector_times(rng, source, t_start, t_stop):
 
 
 def pilot_times(rng, pilot):
-    """Pilot pulses, one per 256 slots, with offset, jitter and dropouts."""
+    """Pilot pulses, one per 256 slots, with offset, path steps, jitter and dropouts."""
     start = pilot["start_cycle"] * TICKS_PER_CYCLE + pilot.get("phase_ps", 0.0) * TICKS_PER_PS
     stop = pilot["stop_cycle"] * TICKS_PER_CYCLE
     period = SLOTS_PER_PILOT * SLOT_PS * (1 + pilot.get("offset_ppm", 0.0) * 1e-6) * TICKS_PER_PS
     count = int((stop - start) / period) + 1
     nominal = start + np.arange(count) * period
-    times = nominal
+    times = nominal + pilot_path_ticks(pilot, nominal)
     jitter = pilot.get("jitter_ps", 0.0)
     if jitter > 0:
-        times = nominal + rng.normal(0.0, jitter * TICKS_PER_PS, count)
+        times = times + rng.normal(0.0, jitter * TICKS_PER_PS, count)
     keep = nominal < stop
     for first, last in pilot.get("dropouts", []):
         keep &= ~((nominal >= first * TICKS_PER_CYCLE) & (nominal < last * TICKS_PER_CYCLE))
     missing = pilot.get("missing_fraction", 0.0)
     if missing > 0:
-        keep &= rng.random(count) >= missing
+        lost = rng.random(count) < missing
+        for first, last in pilot.get("none_missing", []):
+            lost &= (nominal < first * TICKS_PER_CYCLE) | (nominal >= last * TICKS_PER_CYCLE)
+        keep &= ~lost
     return np.round(times[keep]).astype(np.int64)
+
+
+def pilot_path_ticks(pilot, times):
+    """Delay that steps of pilot A's path add to its edges at the given times; the
+    transmitter's grid and the light stay where they were."""
+    value = np.zeros(np.shape(times), dtype=np.float64)
+    for cycle, step_ns in pilot.get("path_steps", []):
+        value = value + np.where(np.asarray(times) >= cycle * TICKS_PER_CYCLE,
+                                 step_ns * 1000 * TICKS_PER_PS, 0.0)
+    return value
 
 
 def pilot_b_offset_ticks(pilot, pilot_b, times):
