@@ -60,6 +60,19 @@ Features and tests
    * - Servo lock, tracking, holdover, coasting, photon correction
      - ``servo_*``
      - ``top_lock_*``, ``top_pilot_dropout``, ``top_tracking_poisson``
+   * - Photon-aided correction at its reset PHOTON_CFG and the rated
+       detection rate: closed loop from the first pilot at BW_HZ 1000
+       and 10,000, light 40 ps after the slot centre with 5 ps RMS spread
+       at 128 M in-gate detections/s, every record not flagged unlocked
+       held to the light's grid from 0.5 ms after lock
+     - none
+     - ``top_photon_rated``, ``top_photon_rated_bw10k``
+   * - Relock after a 5 ns step of the pilot's path at BW_HZ 8,000:
+       LOCK_N bad pilots lose lock into PULL_IN (LOCK_LOSS, LOCK_LOST
+       cause), and from PILOT_LOCK on every record not flagged unlocked
+       is held to the moved grid, with the RMS taken over each locked run
+     - none
+     - ``top_relock_step``
    * - Pilot queue overflow in LOCKED: 16 bursts of 32 pilot events on
        both lanes, 400 ps behind the pilot and outside LOCK_WIN, so that
        every burst event counts one PILOT_OUTLIER whether it is queued or
@@ -821,6 +834,15 @@ carry the unlocked flag and are left out of the tracking figures. A
 RESTART starts such a span at the first record that may reach the slot
 map after it, and the records after it up to the next frame start must
 carry the flag too.
+A step of the pilot's path moves the undisturbed pilot edges, and the
+grid with them. The loop follows the old grid until LOCK_N bad pilots
+lose lock, so no record from the step until PILOT_LOCK is seen again is
+held to a grid. From then on every record not flagged unlocked is held
+to the moved grid, aligned again to whole pilot periods, and each locked
+run gets its own RMS. With the photon-aided correction the records are
+held to the light's grid from a settling time after lock that the case
+gives, and the model places that grid from the timestamps of the in-gate
+detections.
 Frame sync's verdicts do not show in the records, but tracking judges
 its windows from the records it takes, which are the records the host
 reads. With frame sync on, the check therefore follows tracking over the

@@ -173,6 +173,8 @@ a time beside other work.
 | slot-phase error over 10 ms at the top, 30 ps RMS jitter, 1% missing pilots, BW 1 kHz | 5 ps RMS, 25 ps peak | 0.87 ps RMS, 3.19 ps peak | `make driver-sequence` (`top_tracking_10ms`) |
 | slot-phase error over 10 ms on the loop bench, BW 100 Hz / 1 kHz / 10 kHz | 5 ps RMS, 25 ps peak | 0.51 / 0.81 / 2.63 ps RMS, 2.98 / 2.85 / 9.95 ps peak | `servo_tracking_100`, `_1000`, `_10000` |
 | 200 us pilot dropout at the top with RUN = 1 | no slot slip, lock held | lock held (LOCK_LOSS 0), no slip, 2.11 ps RMS after it | `top_pilot_dropout` |
+| the photon-aided correction at the reset PHOTON_CFG, 128 M in-gate detections/s with the light 40 ps after the slot centre, closed loop from the first pilot, 30 ps RMS jitter, 1% missing pilots, BW 1 kHz / 10 kHz, from 0.5 ms after lock | 5 ps RMS, 25 ps peak against the light's grid | 17.4 / 10.1 ps RMS, 26.7 / 22.8 ps peak, a sustained swing at about 5.4 / 17 kHz (fails, see known issues) | `top_photon_rated`, `top_photon_rated_bw10k` |
+| relock after a 5 ns step of the pilot's path, BW 8 kHz, 30 ps RMS jitter | LOCK_LOSS and PULL_IN, then 5 ps RMS and 25 ps peak from PILOT_LOCK on, against the moved grid | LOCK_LOSS 1 and PULL_IN as specified, PILOT_LOCK back 147.4 us after the step with records up to 32.6 ps off the moved grid, 6.15 ps RMS over the relocked run (fails, see known issues) | `top_relock_step` |
 | the driver sequence from cold with 2^20 calibration hits per input | passes | passes: CAL DONE at cycle 41,645,689 (model 41,645,686), lock at 1003.8 us, 8,508 records checked, 1.68 ps RMS | `make driver-sequence` (`top_driver_sequence_full`, 788 s beside the other three) |
 | acquisition hand-off on the unit, -20 / 0 / +20 ppm | | 854.9 / 853.0 / 851.5 us, frequency error -7 / +5 / +25 ppb | `acq_full_m20`, `acq_full_0`, `acq_full_p20` |
 | acquired frequency against the specification's accuracy, DWELL_US 10 / 25 / 100 | every draw within the stated bound (1,700 / 600 / 100 ppb) | 326 to 373 / 104 to 133 / 26.9 ppb RMS over 40 to 100 draws each, largest 1,085 / 354 / 57.5 ppb | `acq_spread_*` |
@@ -531,6 +533,17 @@ an inverted output, and setup slack fell in most units (abq_dma from
   relock after a step of nanoseconds. The loop behaves the same with one
   pilot. No fix was tried; one would need a settling rule in the lock
   detector, which also moves the first lock.
+- `top_photon_rated`, `top_photon_rated_bw10k` and `top_relock_step`
+  fail (listed in dv/known_failures.txt). With PHOTON_CFG at reset and
+  the light at the rated rate, A takes the whole mean of a batch of
+  1,024 residuals every 8 us, and the correction and the loop ring at a
+  few kHz. A 5 ns step of the pilot's path shows with one pilot what
+  `top_p2_rebase_lock_loss` shows with pilot B. The photon tests hold
+  the records to the light's grid from 0.5 ms after lock, a case setting
+  (`light_settle_cycles`) that stands in until the specification gives
+  the correction's settling time. The relock test polls PILOT_LOCK for
+  up to 650 us after the step, which is the run's length and not a
+  bound of the specification.
 - Gaps in the second pilot's top-level tests: they run frame sync off,
   so "no slip" is judged from the records' grid positions (a slip shows
   as a whole slot) and not by frame sync; the rebases run with D = +40
