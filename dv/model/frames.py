@@ -15,12 +15,12 @@ from stimulus import (PILOT_INPUT, SLOT_PS, TICKS_PER_CYCLE, TICKS_PER_PS, TICKS
                       code_of)
 
 CLEAR_CYCLES = 258
+# Rounds of added quiet windows before the case is given up
+QUIET_ATTEMPTS = 12
 # Cycles from a frame start leaving the slot map to a decision taken on it
 DECISION_SLACK = 8
 # Cycles a scan may take beyond the sum over its groups
 SCAN_FINISH = 30
-# Slots after a boundary kept free of records where a +1 slip is decided
-DECISION_SLOTS = 100
 IRQ_FRAME_LOCK = 11
 IRQ_FRAME_MISS = 12
 IRQ_SLIP = 13
@@ -412,14 +412,16 @@ class Walk:
                     offset)
         self.track(realign)
 
-    def quiet_after(self, index, frame_item):
-        """The first record after a boundary must leave the decision time to arm."""
+    def passed_before_arm(self, index, frame_item, step):
+        """A forward slip's point lies one or two slots past the boundary. The stream has
+        passed it when the frame start was placed by the watermark or by a record at or past
+        it, so the first record of the new frame must not fall before it."""
         for item in self.items[index + 1:]:
             if item["kind"] != "det":
                 continue
-            if int(self.epochs.map(np.array([item["time"]]))[0][0]) - frame_item["slot"] <= \
-                    DECISION_SLOTS:
-                raise NeedQuiet(frame_item["cycle"] - 2, frame_item["cycle"] + 20)
+            slot = int(self.epochs.map(np.array([item["time"]]))[0][0])
+            if slot - frame_item["slot"] < step:
+                raise NeedQuiet(item["cycle"] - 1, item["cycle"] + 1)
             return
 
     def track(self, position):
@@ -464,13 +466,13 @@ class Walk:
                 self.slips += 1
                 self.change(lo, hi, "slips", self.slips)
                 self.scans.append(dict(window, kind="slip%+d" % step))
-                # A forward slip takes the point one or two slots past this boundary, because
-                # no record of the new frame has gone out before the decision; a backward slip
-                # takes the point just before the next boundary
+                # The arm counts from the stream's position, which is past a forward slip's
+                # point, so the frame in progress runs on to the same point one frame later.
+                # A backward slip's point lies just before the next boundary.
                 offset = (self.offset + step) % cfg["length"]
                 if step > 0:
-                    self.quiet_after(index, item)
-                self.arm("slip%+d" % step, item["slot"] + 1, offset, lo, hi)
+                    self.passed_before_arm(index, item, step)
+                self.arm("slip%+d" % step, item["slot"] + max(step, 0) + 1, offset, lo, hi)
                 self.follow(index, offset)
                 return
             if bad:
@@ -626,7 +628,7 @@ def generate(case, case_path, out_dir):
     quiet = [tuple(window) for window in case.get("quiet", [])]
     base_extra = list(case.get("extra_hits", []))
 
-    for attempt in range(6):
+    for attempt in range(QUIET_ATTEMPTS):
         case["quiet"] = [list(window) for window in quiet]
         segment = datapath.Segment(script)
         cfg = settings(segment, marker + [0] * 1024)
