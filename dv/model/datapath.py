@@ -23,6 +23,9 @@ FILL_MIN = 150
 FILL_MAX = 450
 # Time-base count in testbench cycle 0, the first cycle after the first edge with rst_n high
 COUNT_AT_CYCLE_ZERO = 1
+# Cycles the slot map's place in the stream may trail the count while the merge holds no
+# backlog (the watermark lags by 9)
+STREAM_LAG_LIGHT = 64
 
 
 class CaseError(Exception):
@@ -212,6 +215,26 @@ class Numbering:
                              "zero": slot - offset})
         self.length = length
 
+    def take_length_stopped(self, position, length):
+        """LEN taken while RUN = 0 with the slot map at absolute slot `position`. The numbering
+        in effect runs on to its next boundary B, where a whole frame of the new LEN starts as
+        at commit_length. Before B a detection n slots short of it stays in the old frame with
+        s = LEN - n, or 0 when n is larger than LEN, and m already counts modulo the new LEN
+        from B."""
+        regime = self.regimes[-1]
+        if regime["hold"] is not None:
+            raise CaseError("LEN taken at RUN = 0 while an offset is armed")
+        boundary = self.next_boundary(position + 1, regime["offset"])
+        frame = int(self._regime_frame(regime, np.array([boundary - 1]))[0])
+        offset = regime["offset"] if regime["offset"] < length else 0
+        self.regimes.append({"start": position + 1, "offset": offset, "frame0": frame,
+                             "hold": None, "realign": False, "length": length,
+                             "zero": boundary - offset, "lead": boundary})
+        self.regimes.append({"start": boundary, "offset": offset, "frame0": frame + 1,
+                             "hold": None, "realign": False, "opens": True, "length": length,
+                             "zero": boundary - offset})
+        self.length = length
+
     def _regime_index(self, slots):
         starts = np.array([r["start"] for r in self.regimes[1:]], dtype=np.int64)
         return np.searchsorted(starts, np.asarray(slots, dtype=np.int64), side="right")
@@ -247,6 +270,10 @@ class Numbering:
             if upper is not None:
                 mask &= slots < upper
             part = slots[mask]
+            if regime.get("lead") is not None:
+                frames[mask] = regime["frame0"]
+                in_frame[mask] = np.maximum(regime["length"] - (regime["lead"] - part), 0)
+                continue
             frame = self._regime_frame(regime, part)
             position = (part - regime["zero"] - regime["offset"]) % regime["length"]
             if regime["hold"] is not None:
@@ -263,6 +290,8 @@ class Numbering:
         result = []
         starts = [r["start"] for r in self.regimes] + [None]
         for index, regime in enumerate(self.regimes):
+            if regime.get("lead") is not None:
+                continue
             upper = starts[index + 1]
             if regime["hold"] is not None:
                 upper = regime["hold"] if upper is None else min(upper, regime["hold"])
@@ -565,20 +594,25 @@ def build(case, delays, hits, script):
         expected.meta["epoch_cycles"] = "%.4f" % (256 * period / float(1 << 22) / FINE)
     length_line = segment.timeline("FRAME_CFG", lambda w: 256 * ((w & 0xFF) + 1))
     length_writes = []
+    stopped_writes = []
     for event in segment.writes:
         if event.name != "FRAME_CFG":
             continue
         if (event.value ^ segment.value_before(event, "FRAME_CFG")) & 0xFF:
+            change = (event.lo, event.hi, 256 * ((event.value & 0xFF) + 1),
+                      256 * ((segment.value_before(event, "FRAME_CFG") & 0xFF) + 1))
             if segment.value_before(event, "RUN") & 1:
                 # Taken by the next frame start
-                length_writes.append((event.lo, event.hi, 256 * ((event.value & 0xFF) + 1),
-                                      256 * ((segment.value_before(event, "FRAME_CFG") & 0xFF) +
-                                             1)))
+                length_writes.append(change)
                 continue
             if first_pilot_cycle is not None and event.hi >= first_pilot_cycle:
-                raise CaseError("FRAME_CFG LEN changes after the pilot starts")
-    length = length_writes[0][3] if length_writes else int(length_line.values[-1])
-    for value in [length] + [write[2] for write in length_writes]:
+                # Taken at once, for the next boundary of the numbering in effect
+                stopped_writes.append(change)
+    if length_writes and stopped_writes:
+        raise CaseError("LEN written both at RUN = 1 and at RUN = 0 is not modelled")
+    changes = length_writes + stopped_writes
+    length = changes[0][3] if changes else int(length_line.values[-1])
+    for value in [length] + [write[2] for write in changes]:
         if value & (value - 1):
             raise CaseError("LEN %d is not a power of two; the model's frame arithmetic needs "
                             "one" % value)
@@ -613,8 +647,22 @@ def build(case, delays, hits, script):
             raise CaseError("OFFSET_ARM at cycles %d..%d lands next to a frame boundary" %
                             (low, high))
         numbering.arm(int(window[1]), value)
-    if length_writes and arms:
-        raise CaseError("offsets armed in a case that commits LEN at RUN = 1 are not modelled")
+    if (length_writes or stopped_writes) and arms:
+        raise CaseError("offsets armed in a case that changes LEN after epoch 0 are not modelled")
+
+    # LEN written at RUN = 0 after epoch 0. The slot map takes it at once at its place in the
+    # stream, which trails the count by the watermark's lag, a few cycles at light traffic.
+    for low, high, value, _ in stopped_writes:
+        if epochs is None:
+            raise CaseError("LEN written at RUN = 0 with no epoch yet is not modelled")
+        window = [int(epochs.map(np.array([int(counts.count(c)) * FINE]))[0][0])
+                  for c in (low - STREAM_LAG_LIGHT, high + 4)]
+        regime = numbering.regimes[-1]
+        if numbering.next_boundary(window[0] + 1, regime["offset"]) != \
+                numbering.next_boundary(window[1] + 1, regime["offset"]):
+            raise CaseError("LEN written at RUN = 0 at cycles %d..%d next to a frame boundary" %
+                            (low, high))
+        numbering.take_length_stopped(window[1], value)
 
     # LEN written at RUN = 1, each taken by the first frame start whose commit comes surely
     # after the write
@@ -650,7 +698,10 @@ def build(case, delays, hits, script):
     det = np.nonzero(detections)[0]
     det_frames = frames[det]
     det_key = det_frames * 65536 + in_frame[det]
-    if np.any(np.diff(det_key) < 0):
+    # A LEN taken at RUN = 0 may put the next run's records below the last run's slots
+    leads = [r["start"] for r in numbering.regimes if r.get("lead") is not None]
+    piece = np.searchsorted(np.array(leads, dtype=np.int64), slots[det], side="right")
+    if np.any((np.diff(det_key) < 0) & (np.diff(piece) == 0)):
         raise CaseError("model fault: (frame, slot) decreases")
 
     # Frame starts up to a little past the end of the run
@@ -753,7 +804,7 @@ def build(case, delays, hits, script):
     expected.meta["dead_time_drops"] = " ".join(str(int(v)) for v in dead_time_drops)
     expected.meta["first_pilot_cycle"] = ("-" if first_pilot_cycle is None
                                           else str(first_pilot_cycle))
-    expected.meta["frame_length"] = str(max([length] + [w[2] for w in length_writes]))
+    expected.meta["frame_length"] = str(max([length] + [w[2] for w in changes]))
     expected.meta["run_gaps"] = str(sum(1 for change in run.changes() if change[3] == 0))
     expected.meta["offset"] = str(offset)
     expected.counts = counts
