@@ -555,8 +555,10 @@ def build(case, delays, hits, script):
     else:
         times = inputs_out = gaps = ports = codes = spread = source = np.zeros(0, dtype=np.int64)
 
-    # Merge order: time, then input
-    order = np.lexsort((inputs_out, times))
+    # Merge order: time, then input, restarted by every load of the time base
+    piece = np.searchsorted(np.array([lo for lo, _ in counts.loads], dtype=np.int64), ports,
+                            side="right")
+    order = np.lexsort((inputs_out, times, piece))
     times, inputs_out, gaps, ports, codes, spread, source = (
         times[order], inputs_out[order], gaps[order], ports[order], codes[order], spread[order],
         source[order])
@@ -567,12 +569,22 @@ def build(case, delays, hits, script):
         return build_loop(case, delays, hits, segment, counts, events, dead_time_drops,
                           expected)
 
-    # Epochs from the first pilot event
-    pilots = np.nonzero(inputs_out == PILOT_INPUT)[0]
+    # Epochs from the first pilot event. A RESTART is modelled only in open loop with RUN = 0
+    # and every input disabled, where the events after it form a new epoch series.
     servo = segment.timeline("SERVO_CTRL")
+    restart = None
     for event in segment.writes:
         if event.name == "SERVO_CTRL" and event.value & 0x3:
-            raise CaseError("closed loop and RESTART are not modelled")
+            if event.value & 1 or segment.value_before(event, "RUN") & 1 or \
+                    segment.value_before(event, "CH_EN") & 0x3FF or restart is not None:
+                raise CaseError("closed loop and RESTART are not modelled")
+            restart = event
+    series = np.zeros(ports.size, dtype=bool)
+    if restart is not None:
+        series = ports > restart.hi
+        if np.any((ports >= restart.lo) & (ports <= restart.hi)):
+            raise CaseError("event at the RESTART, which needs every input disabled")
+    pilots = np.nonzero((inputs_out == PILOT_INPUT) & ~series)[0]
     epochs = None
     first_pilot_cycle = None
     if pilots.size:
@@ -580,6 +592,9 @@ def build(case, delays, hits, script):
         guard = first_pilot_cycle
         for name in ("SLOT_PERIOD", "SERVO_CTRL"):
             for low, high, old, new in segment.timeline(name).changes():
+                if restart is not None and name == "SERVO_CTRL" and \
+                        (low, high) == (restart.lo, restart.hi) and not (old ^ new) & ~0x2:
+                    continue
                 if high >= guard:
                     raise CaseError("%s changes after the pilot starts (cycle %d)" %
                                     (name, first_pilot_cycle))
@@ -687,13 +702,23 @@ def build(case, delays, hits, script):
 
     # Slot map
     detections = inputs_out < PILOT_INPUT
+    slots = np.full(times.size, -1, dtype=np.int64)
+    phases = np.zeros(times.size, dtype=np.int64)
+    covered = np.zeros(times.size, dtype=bool)
     if epochs is not None:
-        slots, phases, covered = epochs.map(times)
-    else:
-        slots = np.full(times.size, -1, dtype=np.int64)
-        phases = np.zeros(times.size, dtype=np.int64)
-        covered = np.zeros(times.size, dtype=bool)
+        earlier = ~series
+        slots[earlier], phases[earlier], covered[earlier] = epochs.map(times[earlier])
     frames, in_frame = numbering.frame_and_slot(slots)
+    mapped = numbering.mapped(slots)
+    if restart is not None:
+        held, stop_slot, stop_piece, epochs_after, numbering_after = restart_series(
+            restart, series, times, ports, inputs_out, detections, counts, epochs, numbering,
+            arms, changes)
+        later = np.nonzero(series)[0]
+        slots[later], phases[later], covered[later] = epochs_after.map(times[later])
+        frames_after, in_frame[later] = numbering_after.frame_and_slot(slots[later])
+        frames[later] = frames_after + held
+        mapped[later] = numbering_after.mapped(slots[later])
 
     det = np.nonzero(detections)[0]
     det_frames = frames[det]
@@ -709,11 +734,24 @@ def build(case, delays, hits, script):
     boundary_cycles = {}
     if epochs is not None:
         end_count = int(counts.count(segment.end + 2 * LATENCY_MAX))
-        last_slot = int(epochs.map(np.array([end_count * FINE]))[0][0])
-        boundaries = numbering.boundaries(last_slot)
-        for slot, frame, realign in boundaries:
-            time = int(epochs.slot_time(np.array([slot]))[0])
-            boundary_cycles[frame] = int(counts.cycle_of_count(-(-time // FINE)))
+        if restart is None:
+            last_slot = int(epochs.map(np.array([end_count * FINE]))[0][0])
+            boundaries = numbering.boundaries(last_slot)
+            for slot, frame, realign in boundaries:
+                time = int(epochs.slot_time(np.array([slot]))[0])
+                boundary_cycles[frame] = int(counts.cycle_of_count(-(-time // FINE)))
+        else:
+            # The old series up to where its numbering stopped, then the new one
+            cycle0, count0 = stop_piece
+            boundaries = numbering.boundaries(stop_slot)
+            for slot, frame, realign in boundaries:
+                time = int(epochs.slot_time(np.array([slot]))[0])
+                boundary_cycles[frame] = cycle0 + (-(-time // FINE) - count0)
+            last_slot = int(epochs_after.map(np.array([end_count * FINE]))[0][0])
+            for slot, frame, realign in numbering_after.boundaries(last_slot):
+                time = int(epochs_after.slot_time(np.array([slot]))[0])
+                boundaries.append((slot, frame + held, realign))
+                boundary_cycles[frame + held] = int(counts.cycle_of_count(-(-time // FINE)))
 
     # Configuration of each frame: taken at its frame start, or when RUN last rose
     rises = [(lo, hi) for lo, hi, old, new in run.changes() if new == 1]
@@ -771,7 +809,7 @@ def build(case, delays, hits, script):
                       "cycle": int(ports[event_index]), "time": int(times[event_index]),
                       "code": int(codes[event_index]), "gap": int(gaps[event_index]),
                       "optional": False,
-                      "mapped": int(numbering.mapped([slots[event_index]])[0]),
+                      "mapped": int(mapped[event_index]),
                       "covered": bool(covered[event_index]), "commit": window})
 
     # Frame starts between the last record of a frame and the first of the next
@@ -811,6 +849,46 @@ def build(case, delays, hits, script):
     expected.segment = segment
     expected.boundary_cycles = boundary_cycles
     return expected
+
+
+def restart_series(restart, series, times, ports, inputs, detections, counts, epochs, numbering,
+                   arms, length_changes):
+    """The epoch series that a RESTART at RUN = 0, with every input disabled, starts at the
+    first pilot after it. The old numbering stops where the slot map's place in the stream
+    does, at a load of the time base before the RESTART (which moves the watermark behind
+    every old epoch) or else at the RESTART. It keeps its frame number F, and with offset 0
+    frame F + 1 starts at the new epoch 0, so the new series counts frames as a fresh
+    numbering does, F higher. Returns F, the last slot of the old numbering, the count piece
+    (cycle, count) in use there, and the new epochs and numbering."""
+    if epochs is None:
+        raise CaseError("a RESTART before the first pilot is not modelled")
+    if arms or length_changes or numbering.regimes[-1]["offset"]:
+        raise CaseError("a RESTART with offsets or LEN changes is not modelled")
+    earlier = np.nonzero(~series)[0]
+    last_port = int(ports[earlier].max()) if earlier.size else None
+    stop = (restart.lo, restart.hi)
+    for lo, hi in counts.loads:
+        if lo < restart.lo and (last_port is None or lo > last_port):
+            stop = (lo, hi)
+    index = int(np.searchsorted([p[0] for p in counts.pieces], stop[0], side="right")) - 1
+    cycle0, count0 = counts.pieces[max(index, 0)]
+    window = []
+    for cycle in (stop[0] - LATENCY_MAX, stop[1] + 4):
+        count = count0 + (cycle - cycle0)
+        window.append(int(epochs.map(np.array([count * FINE]))[0][0]))
+    held = numbering.frame_and_slot(np.array(window))[0]
+    if held[0] != held[1]:
+        raise CaseError("the old numbering stops at cycles %d..%d next to a frame boundary" %
+                        stop)
+    pilots = np.nonzero(series & (inputs == PILOT_INPUT))[0]
+    if not pilots.size:
+        raise CaseError("no pilot after the RESTART")
+    epochs_after = Epochs(times[pilots[0]], epochs.period)
+    early = series & detections & (times < epochs_after.first)
+    if early.any():
+        raise CaseError("detection before the first pilot after the RESTART")
+    return (int(held[0]), int(window[1]), (cycle0, count0), epochs_after,
+            Numbering(numbering.length, 0))
 
 
 def removal_windows(script):
