@@ -23,6 +23,9 @@ FILL_MIN = 150
 FILL_MAX = 450
 # Time-base count in testbench cycle 0, the first cycle after the first edge with rst_n high
 COUNT_AT_CYCLE_ZERO = 1
+# Cycles the slot map's place in the stream may trail the count while the merge holds no
+# backlog (the watermark lags by 9)
+STREAM_LAG_LIGHT = 64
 
 
 class CaseError(Exception):
@@ -219,6 +222,26 @@ class Numbering:
                              "zero": slot - offset})
         self.length = length
 
+    def take_length_stopped(self, position, length):
+        """LEN taken while RUN = 0 with the slot map at absolute slot `position`. The numbering
+        in effect runs on to its next boundary B, where a whole frame of the new LEN starts as
+        at commit_length. Before B a detection n slots short of it stays in the old frame with
+        s = LEN - n, or 0 when n is larger than LEN, and m already counts modulo the new LEN
+        from B."""
+        regime = self.regimes[-1]
+        if regime["hold"] is not None:
+            raise CaseError("LEN taken at RUN = 0 while an offset is armed")
+        boundary = self.next_boundary(position + 1, regime["offset"])
+        frame = int(self._regime_frame(regime, np.array([boundary - 1]))[0])
+        offset = regime["offset"] if regime["offset"] < length else 0
+        self.regimes.append({"start": position + 1, "offset": offset, "frame0": frame,
+                             "hold": None, "realign": False, "length": length,
+                             "zero": boundary - offset, "lead": boundary})
+        self.regimes.append({"start": boundary, "offset": offset, "frame0": frame + 1,
+                             "hold": None, "realign": False, "opens": True, "length": length,
+                             "zero": boundary - offset})
+        self.length = length
+
     def _regime_index(self, slots):
         starts = np.array([r["start"] for r in self.regimes[1:]], dtype=np.int64)
         return np.searchsorted(starts, np.asarray(slots, dtype=np.int64), side="right")
@@ -254,6 +277,10 @@ class Numbering:
             if upper is not None:
                 mask &= slots < upper
             part = slots[mask]
+            if regime.get("lead") is not None:
+                frames[mask] = regime["frame0"]
+                in_frame[mask] = np.maximum(regime["length"] - (regime["lead"] - part), 0)
+                continue
             frame = self._regime_frame(regime, part)
             position = (part - regime["zero"] - regime["offset"]) % regime["length"]
             if regime["hold"] is not None:
@@ -270,6 +297,8 @@ class Numbering:
         result = []
         starts = [r["start"] for r in self.regimes] + [None]
         for index, regime in enumerate(self.regimes):
+            if regime.get("lead") is not None:
+                continue
             upper = starts[index + 1]
             if regime["hold"] is not None:
                 upper = regime["hold"] if upper is None else min(upper, regime["hold"])
@@ -533,8 +562,10 @@ def build(case, delays, hits, script):
     else:
         times = inputs_out = gaps = ports = codes = spread = source = np.zeros(0, dtype=np.int64)
 
-    # Merge order: time, then input
-    order = np.lexsort((inputs_out, times))
+    # Merge order: time, then input, restarted by every load of the time base
+    piece = np.searchsorted(np.array([lo for lo, _ in counts.loads], dtype=np.int64), ports,
+                            side="right")
+    order = np.lexsort((inputs_out, times, piece))
     times, inputs_out, gaps, ports, codes, spread, source = (
         times[order], inputs_out[order], gaps[order], ports[order], codes[order], spread[order],
         source[order])
@@ -545,12 +576,22 @@ def build(case, delays, hits, script):
         return build_loop(case, delays, hits, segment, counts, events, dead_time_drops,
                           expected)
 
-    # Epochs from the first pilot event
-    pilots = np.nonzero(inputs_out == PILOT_INPUT)[0]
+    # Epochs from the first pilot event. A RESTART is modelled only in open loop with RUN = 0
+    # and every input disabled, where the events after it form a new epoch series.
     servo = segment.timeline("SERVO_CTRL")
+    restart = None
     for event in segment.writes:
         if event.name == "SERVO_CTRL" and event.value & 0x3:
-            raise CaseError("closed loop and RESTART are not modelled")
+            if event.value & 1 or segment.value_before(event, "RUN") & 1 or \
+                    segment.value_before(event, "CH_EN") & 0x3FF or restart is not None:
+                raise CaseError("closed loop and RESTART are not modelled")
+            restart = event
+    series = np.zeros(ports.size, dtype=bool)
+    if restart is not None:
+        series = ports > restart.hi
+        if np.any((ports >= restart.lo) & (ports <= restart.hi)):
+            raise CaseError("event at the RESTART, which needs every input disabled")
+    pilots = np.nonzero((inputs_out == PILOT_INPUT) & ~series)[0]
     epochs = None
     first_pilot_cycle = None
     if pilots.size:
@@ -558,6 +599,9 @@ def build(case, delays, hits, script):
         guard = first_pilot_cycle
         for name in ("SLOT_PERIOD", "SERVO_CTRL"):
             for low, high, old, new in segment.timeline(name).changes():
+                if restart is not None and name == "SERVO_CTRL" and \
+                        (low, high) == (restart.lo, restart.hi) and not (old ^ new) & ~0x2:
+                    continue
                 if high >= guard:
                     raise CaseError("%s changes after the pilot starts (cycle %d)" %
                                     (name, first_pilot_cycle))
@@ -572,20 +616,25 @@ def build(case, delays, hits, script):
         expected.meta["epoch_cycles"] = "%.4f" % (256 * period / float(1 << 22) / FINE)
     length_line = segment.timeline("FRAME_CFG", lambda w: 256 * ((w & 0xFF) + 1))
     length_writes = []
+    stopped_writes = []
     for event in segment.writes:
         if event.name != "FRAME_CFG":
             continue
         if (event.value ^ segment.value_before(event, "FRAME_CFG")) & 0xFF:
+            change = (event.lo, event.hi, 256 * ((event.value & 0xFF) + 1),
+                      256 * ((segment.value_before(event, "FRAME_CFG") & 0xFF) + 1))
             if segment.value_before(event, "RUN") & 1:
                 # Taken by the next frame start
-                length_writes.append((event.lo, event.hi, 256 * ((event.value & 0xFF) + 1),
-                                      256 * ((segment.value_before(event, "FRAME_CFG") & 0xFF) +
-                                             1)))
+                length_writes.append(change)
                 continue
             if first_pilot_cycle is not None and event.hi >= first_pilot_cycle:
-                raise CaseError("FRAME_CFG LEN changes after the pilot starts")
-    length = length_writes[0][3] if length_writes else int(length_line.values[-1])
-    for value in [length] + [write[2] for write in length_writes]:
+                # Taken at once, for the next boundary of the numbering in effect
+                stopped_writes.append(change)
+    if length_writes and stopped_writes:
+        raise CaseError("LEN written both at RUN = 1 and at RUN = 0 is not modelled")
+    changes = length_writes + stopped_writes
+    length = changes[0][3] if changes else int(length_line.values[-1])
+    for value in [length] + [write[2] for write in changes]:
         if value & (value - 1):
             raise CaseError("LEN %d is not a power of two; the model's frame arithmetic needs "
                             "one" % value)
@@ -620,8 +669,22 @@ def build(case, delays, hits, script):
             raise CaseError("OFFSET_ARM at cycles %d..%d lands next to a frame boundary" %
                             (low, high))
         numbering.arm(int(window[1]), value)
-    if length_writes and arms:
-        raise CaseError("offsets armed in a case that commits LEN at RUN = 1 are not modelled")
+    if (length_writes or stopped_writes) and arms:
+        raise CaseError("offsets armed in a case that changes LEN after epoch 0 are not modelled")
+
+    # LEN written at RUN = 0 after epoch 0. The slot map takes it at once at its place in the
+    # stream, which trails the count by the watermark's lag, a few cycles at light traffic.
+    for low, high, value, _ in stopped_writes:
+        if epochs is None:
+            raise CaseError("LEN written at RUN = 0 with no epoch yet is not modelled")
+        window = [int(epochs.map(np.array([int(counts.count(c)) * FINE]))[0][0])
+                  for c in (low - STREAM_LAG_LIGHT, high + 4)]
+        regime = numbering.regimes[-1]
+        if numbering.next_boundary(window[0] + 1, regime["offset"]) != \
+                numbering.next_boundary(window[1] + 1, regime["offset"]):
+            raise CaseError("LEN written at RUN = 0 at cycles %d..%d next to a frame boundary" %
+                            (low, high))
+        numbering.take_length_stopped(window[1], value)
 
     # LEN written at RUN = 1, each taken by the first frame start whose commit comes surely
     # after the write
@@ -646,18 +709,31 @@ def build(case, delays, hits, script):
 
     # Slot map
     detections = inputs_out < PILOT_INPUT
+    slots = np.full(times.size, -1, dtype=np.int64)
+    phases = np.zeros(times.size, dtype=np.int64)
+    covered = np.zeros(times.size, dtype=bool)
     if epochs is not None:
-        slots, phases, covered = epochs.map(times)
-    else:
-        slots = np.full(times.size, -1, dtype=np.int64)
-        phases = np.zeros(times.size, dtype=np.int64)
-        covered = np.zeros(times.size, dtype=bool)
+        earlier = ~series
+        slots[earlier], phases[earlier], covered[earlier] = epochs.map(times[earlier])
     frames, in_frame = numbering.frame_and_slot(slots)
+    mapped = numbering.mapped(slots)
+    if restart is not None:
+        held, stop_slot, stop_piece, epochs_after, numbering_after = restart_series(
+            restart, series, times, ports, inputs_out, detections, counts, epochs, numbering,
+            arms, changes)
+        later = np.nonzero(series)[0]
+        slots[later], phases[later], covered[later] = epochs_after.map(times[later])
+        frames_after, in_frame[later] = numbering_after.frame_and_slot(slots[later])
+        frames[later] = frames_after + held
+        mapped[later] = numbering_after.mapped(slots[later])
 
     det = np.nonzero(detections)[0]
     det_frames = frames[det]
     det_key = det_frames * 65536 + in_frame[det]
-    if np.any(np.diff(det_key) < 0):
+    # A LEN taken at RUN = 0 may put the next run's records below the last run's slots
+    leads = [r["start"] for r in numbering.regimes if r.get("lead") is not None]
+    piece = np.searchsorted(np.array(leads, dtype=np.int64), slots[det], side="right")
+    if np.any((np.diff(det_key) < 0) & (np.diff(piece) == 0)):
         raise CaseError("model fault: (frame, slot) decreases")
 
     # Frame starts up to a little past the end of the run
@@ -665,11 +741,24 @@ def build(case, delays, hits, script):
     boundary_cycles = {}
     if epochs is not None:
         end_count = int(counts.count(segment.end + 2 * LATENCY_MAX))
-        last_slot = int(epochs.map(np.array([end_count * FINE]))[0][0])
-        boundaries = numbering.boundaries(last_slot)
-        for slot, frame, realign in boundaries:
-            time = int(epochs.slot_time(np.array([slot]))[0])
-            boundary_cycles[frame] = int(counts.cycle_of_count(-(-time // FINE)))
+        if restart is None:
+            last_slot = int(epochs.map(np.array([end_count * FINE]))[0][0])
+            boundaries = numbering.boundaries(last_slot)
+            for slot, frame, realign in boundaries:
+                time = int(epochs.slot_time(np.array([slot]))[0])
+                boundary_cycles[frame] = int(counts.cycle_of_count(-(-time // FINE)))
+        else:
+            # The old series up to where its numbering stopped, then the new one
+            cycle0, count0 = stop_piece
+            boundaries = numbering.boundaries(stop_slot)
+            for slot, frame, realign in boundaries:
+                time = int(epochs.slot_time(np.array([slot]))[0])
+                boundary_cycles[frame] = cycle0 + (-(-time // FINE) - count0)
+            last_slot = int(epochs_after.map(np.array([end_count * FINE]))[0][0])
+            for slot, frame, realign in numbering_after.boundaries(last_slot):
+                time = int(epochs_after.slot_time(np.array([slot]))[0])
+                boundaries.append((slot, frame + held, realign))
+                boundary_cycles[frame + held] = int(counts.cycle_of_count(-(-time // FINE)))
 
     # Configuration of each frame: taken at its frame start, or when RUN last rose
     rises = [(lo, hi) for lo, hi, old, new in run.changes() if new == 1]
@@ -727,7 +816,7 @@ def build(case, delays, hits, script):
                       "cycle": int(ports[event_index]), "time": int(times[event_index]),
                       "code": int(codes[event_index]), "gap": int(gaps[event_index]),
                       "optional": False,
-                      "mapped": int(numbering.mapped([slots[event_index]])[0]),
+                      "mapped": int(mapped[event_index]),
                       "covered": bool(covered[event_index]), "commit": window})
 
     # Frame starts between the last record of a frame and the first of the next
@@ -760,13 +849,53 @@ def build(case, delays, hits, script):
     expected.meta["dead_time_drops"] = " ".join(str(int(v)) for v in dead_time_drops)
     expected.meta["first_pilot_cycle"] = ("-" if first_pilot_cycle is None
                                           else str(first_pilot_cycle))
-    expected.meta["frame_length"] = str(max([length] + [w[2] for w in length_writes]))
+    expected.meta["frame_length"] = str(max([length] + [w[2] for w in changes]))
     expected.meta["run_gaps"] = str(sum(1 for change in run.changes() if change[3] == 0))
     expected.meta["offset"] = str(offset)
     expected.counts = counts
     expected.segment = segment
     expected.boundary_cycles = boundary_cycles
     return expected
+
+
+def restart_series(restart, series, times, ports, inputs, detections, counts, epochs, numbering,
+                   arms, length_changes):
+    """The epoch series that a RESTART at RUN = 0, with every input disabled, starts at the
+    first pilot after it. The old numbering stops where the slot map's place in the stream
+    does, at a load of the time base before the RESTART (which moves the watermark behind
+    every old epoch) or else at the RESTART. It keeps its frame number F, and with offset 0
+    frame F + 1 starts at the new epoch 0, so the new series counts frames as a fresh
+    numbering does, F higher. Returns F, the last slot of the old numbering, the count piece
+    (cycle, count) in use there, and the new epochs and numbering."""
+    if epochs is None:
+        raise CaseError("a RESTART before the first pilot is not modelled")
+    if arms or length_changes or numbering.regimes[-1]["offset"]:
+        raise CaseError("a RESTART with offsets or LEN changes is not modelled")
+    earlier = np.nonzero(~series)[0]
+    last_port = int(ports[earlier].max()) if earlier.size else None
+    stop = (restart.lo, restart.hi)
+    for lo, hi in counts.loads:
+        if lo < restart.lo and (last_port is None or lo > last_port):
+            stop = (lo, hi)
+    index = int(np.searchsorted([p[0] for p in counts.pieces], stop[0], side="right")) - 1
+    cycle0, count0 = counts.pieces[max(index, 0)]
+    window = []
+    for cycle in (stop[0] - LATENCY_MAX, stop[1] + 4):
+        count = count0 + (cycle - cycle0)
+        window.append(int(epochs.map(np.array([count * FINE]))[0][0]))
+    held = numbering.frame_and_slot(np.array(window))[0]
+    if held[0] != held[1]:
+        raise CaseError("the old numbering stops at cycles %d..%d next to a frame boundary" %
+                        stop)
+    pilots = np.nonzero(series & (inputs == PILOT_INPUT))[0]
+    if not pilots.size:
+        raise CaseError("no pilot after the RESTART")
+    epochs_after = Epochs(times[pilots[0]], epochs.period)
+    early = series & detections & (times < epochs_after.first)
+    if early.any():
+        raise CaseError("detection before the first pilot after the RESTART")
+    return (int(held[0]), int(window[1]), (cycle0, count0), epochs_after,
+            Numbering(numbering.length, 0))
 
 
 def removal_windows(script):
