@@ -590,6 +590,7 @@ module tb_abq_servo;
     servo_ctl.holdover_pilots = 16'(holdover);
     servo_ctl.closed_loop = test_name != "mode";
     servo_ctl.lock_n = 8'd64;
+    servo_ctl.settle_limit = 8'd12;
     servo_ctl.lock_win = 16'(lock_win_u);
     servo_ctl.photon_count = photon_ps != 0.0 ? 16'd1024 : 16'd0;
     servo_ctl.photon_shift = 8'(photon_shift);

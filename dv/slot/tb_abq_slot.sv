@@ -115,6 +115,7 @@ module tb_abq_slot;
     servo_ctl.holdover_pilots = 16'd4096;
     servo_ctl.closed_loop = 1'b0;
     servo_ctl.lock_n = 8'd64;
+    servo_ctl.settle_limit = 8'd12;
     servo_ctl.lock_win = 16'd79;
     servo_ctl.photon_count = 16'd1024;
     servo_ctl.photon_shift = 8'd10;

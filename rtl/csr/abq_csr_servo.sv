@@ -29,6 +29,7 @@ module abq_csr_servo (
   localparam logic [15:0] HOLDOVER_PILOTS_RESET = 16'd4096;
   localparam logic [4:0] DCO_SHIFT_RESET = 5'd8;
   localparam logic [7:0] LOCK_N_RESET = 8'd64;
+  localparam logic [7:0] SETTLE_LIMIT_RESET = 8'd12;
   localparam logic [15:0] LOCK_WIN_RESET = 16'd236;
   localparam logic [15:0] PHOTON_COUNT_RESET = 16'd1024;
   localparam logic [7:0] PHOTON_SHIFT_RESET = 8'd10;
@@ -64,6 +65,7 @@ module abq_csr_servo (
   logic [4:0] dco_shift;
   logic [PERIOD_W-1:0] slot_period;
   logic [7:0] lock_n;
+  logic [7:0] settle_limit;
   logic [15:0] lock_win;
   logic [15:0] photon_count;
   logic [7:0] photon_shift;
@@ -127,6 +129,7 @@ module abq_csr_servo (
       REG_SLOT_PERIOD: rdata = slot_period;
       REG_LOCK_CFG: begin
         rdata[7:0]   = lock_n;
+        rdata[15:8]  = settle_limit;
         rdata[31:16] = lock_win;
       end
       REG_LOCK_STAT: begin
@@ -227,6 +230,7 @@ module abq_csr_servo (
       dco_shift <= DCO_SHIFT_RESET;
       slot_period <= PERIOD_NOMINAL;
       lock_n <= LOCK_N_RESET;
+      settle_limit <= SETTLE_LIMIT_RESET;
       lock_win <= LOCK_WIN_RESET;
       photon_count <= PHOTON_COUNT_RESET;
       photon_shift <= PHOTON_SHIFT_RESET;
@@ -256,7 +260,8 @@ module abq_csr_servo (
         end
         REG_SLOT_PERIOD: slot_period <= merged;
         REG_LOCK_CFG: begin
-          lock_n   <= merged[7:0];
+          lock_n <= merged[7:0];
+          settle_limit <= merged[15:8];
           lock_win <= merged[31:16];
         end
         REG_PHOTON_CFG: begin
@@ -361,6 +366,7 @@ module abq_csr_servo (
   assign servo.dco_shift = dco_shift;
   assign servo.period = slot_period;
   assign servo.lock_n = lock_n;
+  assign servo.settle_limit = settle_limit;
   assign servo.lock_win = lock_win;
   assign servo.photon_count = photon_count;
   assign servo.photon_shift = photon_shift;

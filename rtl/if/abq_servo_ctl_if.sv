@@ -27,6 +27,7 @@ interface abq_servo_ctl_if;
   logic [4:0] dco_shift;
   logic [PERIOD_W-1:0] period;
   logic [7:0] lock_n;
+  logic [7:0] settle_limit;
   logic [15:0] lock_win;
   logic [15:0] photon_count;
   logic [7:0] photon_shift;
@@ -85,6 +86,7 @@ interface abq_servo_ctl_if;
       output dco_shift,
       output period,
       output lock_n,
+      output settle_limit,
       output lock_win,
       output photon_count,
       output photon_shift,
@@ -142,6 +144,7 @@ interface abq_servo_ctl_if;
       input dco_shift,
       input period,
       input lock_n,
+      input settle_limit,
       input lock_win,
       input photon_count,
       input photon_shift,
