@@ -1,7 +1,7 @@
 // Harness of the servo loop's decisions. Every input is free, and the
-// script cuts the watermark compares, both phase detectors and the pilot
-// errors, so the decision and update sequence is proved for any timing and
-// any measurement.
+// script cuts the watermark compares, both phase detectors, the pilot
+// errors and the pull-in's settle verdict, so the decision and update
+// sequence is proved for any timing and any measurement.
 module abq_pilot_loop_formal (
     input logic clk,
 
@@ -25,6 +25,7 @@ module abq_pilot_loop_formal (
     input logic        [ abq_pkg::RECIP_W-1:0] pair_recip,
     input logic        [abq_pkg::PERIOD_W-1:0] slot_period,
     input logic        [                  7:0] lock_n,
+    input logic        [                  7:0] settle_limit,
     input logic        [                 15:0] lock_win,
     input logic        [                 15:0] holdover_pilots,
     input logic        [                  4:0] dco_shift,
@@ -102,6 +103,7 @@ module abq_pilot_loop_formal (
       .pair_recip       (pair_recip),
       .slot_period      (slot_period),
       .lock_n           (lock_n),
+      .settle_limit     (settle_limit),
       .lock_win         (lock_win),
       .holdover_pilots  (holdover_pilots),
       .dco_shift        (dco_shift),

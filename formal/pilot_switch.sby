@@ -13,12 +13,13 @@
 # and the settings are free and constant after reset. k-induction at depth
 # 6.
 # outcome: the loop with every input free and its watermark compares, both
-# phase detectors and the pilot errors cut to free values, so any timing and
-# any measurement is covered. One decision per period of the loop (none
-# until the epoch it leads to is published), decisions at least four cycles
-# apart, lock lost and recoveries only at decisions, and the outcome applied
-# at a decision is the active pilot's, or the other pilot's at a recovery
-# from COAST onto it. k-induction at depth 20.
+# phase detectors, the pilot errors and the pull-in's settle verdict cut to
+# free values, so any timing and any measurement is covered. One decision
+# per period of the loop (none until the epoch it leads to is published),
+# decisions at least four cycles apart, lock lost and recoveries only at
+# decisions, and the outcome applied at a decision is the active pilot's,
+# or the other pilot's at a recovery from COAST onto it. k-induction at
+# depth 20.
 # switch_cover and outcome_cover show the properties are not vacuous: a
 # switch on a QUALIFIED standby (step 20) and on the decision that
 # qualifies it (step 15), a refusal at a decision, and a second decision of
@@ -48,9 +49,9 @@ smtbmc bitwuzla
 [script]
 switch_harness: read_slang --top abq_pilot_switch_formal abq_pkg.sv abq_lane_if.sv abq_servo_switch.sv abq_servo_standby.sv abq_pilot_switch_formal.sv
 switch_harness: prep -top abq_pilot_switch_formal
-outcome_harness: read_slang --top abq_pilot_loop_formal abq_pkg.sv abq_lane_if.sv abq_acq_handoff_if.sv abq_epoch_if.sv abq_servo_mul.sv abq_servo_sat.sv abq_servo_search.sv abq_servo_detect.sv abq_servo_status.sv abq_servo_loop.sv abq_pilot_loop_formal.sv
+outcome_harness: read_slang --top abq_pilot_loop_formal abq_pkg.sv abq_lane_if.sv abq_acq_handoff_if.sv abq_epoch_if.sv abq_servo_mul.sv abq_servo_sat.sv abq_servo_search.sv abq_servo_detect.sv abq_servo_status.sv abq_servo_settle.sv abq_servo_loop.sv abq_pilot_loop_formal.sv
 outcome_harness: prep -top abq_pilot_loop_formal
-outcome_harness: cutpoint w:u_loop.crossed w:u_loop.behind w:u_loop.u_detect.ready w:u_loop.u_detect.found w:u_loop.u_detect.found_abs w:u_loop.u_detect.found_offset w:u_loop.u_detect.found_outlier w:u_loop.u_detect.error
+outcome_harness: cutpoint w:u_loop.crossed w:u_loop.behind w:u_loop.u_detect.ready w:u_loop.u_detect.found w:u_loop.u_detect.found_abs w:u_loop.u_detect.found_offset w:u_loop.u_detect.found_outlier w:u_loop.u_detect.error w:u_loop.settled
 
 [files]
 ../rtl/pkg/abq_pkg.sv
@@ -64,6 +65,7 @@ outcome_harness: cutpoint w:u_loop.crossed w:u_loop.behind w:u_loop.u_detect.rea
 ../rtl/servo/abq_servo_search.sv
 ../rtl/servo/abq_servo_detect.sv
 ../rtl/servo/abq_servo_status.sv
+../rtl/servo/abq_servo_settle.sv
 ../rtl/servo/abq_servo_loop.sv
 abq_pilot_switch_formal.sv
 abq_pilot_loop_formal.sv

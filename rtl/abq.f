@@ -53,6 +53,7 @@ servo/abq_servo_status.sv
 servo/abq_servo_gain.sv
 servo/abq_servo_photon.sv
 servo/abq_servo_search.sv
+servo/abq_servo_settle.sv
 servo/abq_servo_detect.sv
 servo/abq_servo_loop.sv
 servo/abq_servo_standby.sv

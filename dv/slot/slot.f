@@ -17,6 +17,7 @@
 ../../rtl/servo/abq_servo_gain.sv
 ../../rtl/servo/abq_servo_photon.sv
 ../../rtl/servo/abq_servo_search.sv
+../../rtl/servo/abq_servo_settle.sv
 ../../rtl/servo/abq_servo_detect.sv
 ../../rtl/servo/abq_servo_loop.sv
 ../../rtl/servo/abq_servo_standby.sv

@@ -255,6 +255,7 @@ module abq_servo #(
       .pair_recip       (recip_work),
       .slot_period      (ctl.period),
       .lock_n           (ctl.lock_n),
+      .settle_limit     (ctl.settle_limit),
       .lock_win         (lock_win),
       .holdover_pilots  (ctl.holdover_pilots),
       .dco_shift        (ctl.dco_shift),

@@ -31,6 +31,7 @@ module abq_servo_loop #(
     input logic        [ abq_pkg::RECIP_W-1:0] pair_recip,
     input logic        [abq_pkg::PERIOD_W-1:0] slot_period,
     input logic        [                  7:0] lock_n,
+    input logic        [                  7:0] settle_limit,
     input logic        [                 15:0] lock_win,
     input logic        [                 15:0] holdover_pilots,
     input logic        [                  4:0] dco_shift,
@@ -196,6 +197,7 @@ module abq_servo_loop #(
   logic count_loss;
   logic [1:0] outlier_step;
   logic lock_reached;
+  logic settled;
   logic signed [ERR_W-1:0] error_now;
 
   // Update pipeline
@@ -300,9 +302,24 @@ module abq_servo_loop #(
   assign error_now = active_error;
   assign lock_good = best_valid && best_abs < OFFSET_W'(lock_win);
   assign offset_step = (OFFSET_W + 1)'(best_offset) - (OFFSET_W + 1)'(prev_offset);
-  assign lock_reached = hold_done && lock_good && {1'b0, good_run} + 1'b1 >= {1'b0, lock_n};
+  assign lock_reached = hold_done && settled && lock_good
+      && {1'b0, good_run} + 1'b1 >= {1'b0, lock_n};
   assign step_abs = offset_step[OFFSET_W] ? OFFSET_W'(-offset_step) : OFFSET_W'(offset_step);
   assign agree = best_valid && prev_good && step_abs < OFFSET_W'(lock_win);
+
+  // Settling of the pull-in, measured afresh at every entry to PULL_IN
+  abq_servo_settle #(
+      .ERR_W     (ERR_W),
+      .ERR_FRAC_W(E_FRAC_W)
+  ) u_settle (
+      .clk    (clk),
+      .rst_n  (rst_n),
+      .clear  (stop || take_first || take_handoff || state != SERVO_PULL_IN),
+      .sample (decide && state == SERVO_PULL_IN && best_valid),
+      .error  (error_now),
+      .limit  (settle_limit),
+      .settled(settled)
+  );
 
   // The other pilot in COAST, and which pilot a recovery follows
   assign other_step = (OFFSET_W + 1)'(other_offset) - (OFFSET_W + 1)'(prev_other_offset);
