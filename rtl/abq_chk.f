@@ -12,6 +12,7 @@ chk/abq_acq_hist_chk.sv
 chk/abq_pilot_acq_chk.sv
 chk/abq_servo_loop_chk.sv
 chk/abq_servo_search_chk.sv
+chk/abq_servo_settle_chk.sv
 chk/abq_pilot_switch_chk.sv
 chk/abq_frame_sync_chk.sv
 chk/abq_gate_gen_chk.sv

@@ -32,6 +32,7 @@
 ../../rtl/chk/abq_servo_chk.sv
 ../../rtl/chk/abq_servo_loop_chk.sv
 ../../rtl/chk/abq_servo_search_chk.sv
+../../rtl/chk/abq_servo_settle_chk.sv
 ../../rtl/chk/abq_pilot_switch_chk.sv
 ../../rtl/chk/abq_slot_map_chk.sv
 servo_expect_pkg.sv
