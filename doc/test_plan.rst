@@ -74,6 +74,16 @@ Features and tests
        six of them drawn from the seed), each given 300 cycles
      - ``servo_gains_1000``, ``servo_gains_3000``
      - none
+   * - Lock only once the pull-in has settled: one pilot, closed loop from
+       the first pilot, 30 ps RMS jitter, then every pilot edge 5 ns later,
+       after lock (LOCK_N outliers, a lock loss and PULL_IN) or inside a
+       dropout that ends in COAST. Every epoch from each PILOT_LOCK on, the
+       first lock's up to the step and the relock's against the moved
+       grid, within 25 ps plus one phase step and 5 ps RMS, at BW_HZ 8000
+       and 1000 and through COAST
+     - ``servo_relock_step``, ``servo_relock_step_1000``,
+       ``servo_relock_coast``
+     - ``top_p2_rebase_lock_loss``
    * - Slot map, frame numbering, offsets and realignment
      - ``slot_*``
      - ``top_offsets_*``, ``top_offset_realign``, ``top_fs_straddle``

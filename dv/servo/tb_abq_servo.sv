@@ -161,6 +161,12 @@ module tb_abq_servo;
   real freq_mean;
   int unsigned error_count;
   int unsigned step_count;
+  int unsigned step_at_us;
+  real first_rms;
+  real first_peak;
+  int unsigned first_count;
+  bit pull_in_after_loss;
+  bit coast_after_loss;
   real step_worst;
   int unsigned residual_count;
   real residual_sum;
@@ -290,6 +296,7 @@ module tb_abq_servo;
   int unsigned step_index;
   real expected;
   real difference;
+  bit step_skipped;
   always @(posedge clk) begin
     if (rst_n && epoch.publish && !servo_ctl.closed_loop) begin
       epochs_open++;
@@ -302,7 +309,11 @@ module tb_abq_servo;
       error_ps = (e_u - ref_shift_u - pilot_time(longint'(k < 0 ? 0 : k))) * FINE_PS;
       epochs_closed++;
       if (resets_done != 0 && first_after_reset == 0) first_after_reset = cycle;
-      if (lock_seen) begin
+      // The relock test measures the first lock up to its step and the
+      // relock from PILOT_LOCK on. The epochs between the step and the lock
+      // loss stay on the old grid, as they must, and are left out.
+      step_skipped = test_name == "relock" && k >= longint'(step_pilot) && lost_pulses == 0;
+      if (lock_seen && !step_skipped) begin
         since_lock = cycle_us(cycle - lock_cycle);
         if (!grid_known) begin
           grid_known  = 1'b1;
@@ -316,7 +327,7 @@ module tb_abq_servo;
           slips++;
           if (slips <= 3) $display("servo: epoch %0d is %.1f ps off", epochs_closed, error_ps);
         end
-        if (since_lock >= real'(settle_us) && step_ps == 0.0) begin
+        if (since_lock >= real'(settle_us) && (step_ps == 0.0 || test_name == "relock")) begin
           deviation = error_ps - photon_ps;
           if ($test$plusargs("trace") && epochs_closed % 500 == 0) begin
             $display("servo: %.3f us epoch error %.2f ps", cycle_us(cycle) - cycle_us(START_CYCLES),
@@ -388,11 +399,28 @@ module tb_abq_servo;
     end
   end
 
-  // Lock events and residuals
+  // Lock events and residuals. The relock test keeps the figures of the
+  // first lock and measures again from the relock.
   always @(posedge clk) begin
     if (rst_n) begin
       if (servo_ctl.lock_gained_pulse) gained_pulses++;
       if (servo_ctl.lock_lost_pulse) lost_pulses++;
+      if (test_name == "relock" && servo_ctl.lock_lost_pulse && lost_pulses == 1) begin
+        first_rms = tracking_rms();
+        first_peak = error_peak;
+        first_count = error_count;
+        lock_seen = 1'b0;
+        grid_known = 1'b0;
+        error_sum = 0.0;
+        error_square = 0.0;
+        error_peak = 0.0;
+        error_count = 0;
+        freq_sum = 0.0;
+      end
+      if (lost_pulses != 0 && !lock_seen) begin
+        if (servo_ctl.state == SERVO_PULL_IN) pull_in_after_loss = 1'b1;
+        if (servo_ctl.state == SERVO_COAST) coast_after_loss = 1'b1;
+      end
       if (servo_ctl.locked && !lock_seen) begin
         lock_seen  = 1'b1;
         lock_cycle = cycle;
@@ -501,6 +529,7 @@ module tb_abq_servo;
   initial begin
     real rms;
     real lock_us;
+    real relock_us;
     real expected_rms;
     real residual_mean;
     real phi_u;
@@ -523,6 +552,7 @@ module tb_abq_servo;
     if (!$value$plusargs("photon_shift=%d", photon_shift)) photon_shift = 13;
     if (!$value$plusargs("photon_ps=%f", photon_ps)) photon_ps = 0.0;
     if (!$value$plusargs("step_ps=%f", step_ps)) step_ps = 0.0;
+    if (!$value$plusargs("step_at_us=%d", step_at_us)) step_at_us = 0;
     if (!$value$plusargs("dropout_at_us=%d", dropout_at_us)) dropout_at_us = 400;
     if (!$value$plusargs("dropout_us=%d", dropout_us)) dropout_us = 0;
     if (!$value$plusargs("reset_at_us=%d", reset_at_us)) reset_at_us = 0;
@@ -569,6 +599,9 @@ module tb_abq_servo;
     pilot_true = 256.0 * slot_true;
     first_pilot = real'(START_CYCLES * TICK_U) + 1234.5;
     step_pilot = 64'h7fff_ffff_ffff_ffff;
+    if (step_at_us != 0) begin
+      step_pilot = longint'($ceil(real'(step_at_us) * 1.0e6 / FINE_PS / pilot_true));
+    end
     generated = 0;
 
     servo_ctl.bw_hz = 16'(bw_hz);
@@ -632,7 +665,7 @@ module tb_abq_servo;
       end
     end
 
-    if (step_ps != 0.0) begin
+    if (step_ps != 0.0 && step_at_us == 0) begin
       while (!lock_seen || cycle_us(cycle - lock_cycle) < 200.0) @(posedge clk);
       step_pilot = longint'((real'(cycle * TICK_U) - first_pilot) / pilot_true) + 20;
     end
@@ -713,6 +746,11 @@ module tb_abq_servo;
         -1.0;
     $display("FIGURE servo_%0d rms_ps=%.2f peak_ps=%.2f lock_us=%.1f", bw_hz, rms, error_peak,
              lock_us);
+    if (test_name == "relock") begin
+      relock_us = cycle_us(lock_cycle) - pilot_time(step_pilot) / real'(TICK_U) * CLOCK_PS * 1.0e-6;
+      $display("FIGURE servo_relock_%0d first_rms_ps=%.2f first_peak_ps=%.2f relock_us=%.1f",
+               bw_hz, first_rms, first_peak, relock_us);
+    end
     $display("servo: test %s epochs %0d miss %0d outlier %0d loss %0d freq_ppb %0d (mean %.1f)",
              test_name, epochs_closed, servo_ctl.miss_count, servo_ctl.outlier_count,
              servo_ctl.lock_loss_count, servo_ctl.freq_ppb, freq_mean);
@@ -807,6 +845,33 @@ module tb_abq_servo;
         if (error_count < 100) fail("too few epochs after the restart");
         if (gained_pulses != 2)
           fail($sformatf("%0d lock-gained pulses, expected 2", gained_pulses));
+      end
+      "relock": begin
+        // From PILOT_LOCK on, first lock and relock, every epoch within 25 ps
+        // plus one phase step and 5 ps RMS of the grid, the moved grid after
+        // the step
+        $display("servo: first lock %0d epochs %.2f ps RMS %.2f ps peak; relock %0d epochs %.2f ps RMS %.2f ps peak",
+                 first_count, first_rms, first_peak, error_count, rms, error_peak);
+        if (servo_ctl.lock_loss_count != 1 || lost_pulses != 1) begin
+          fail($sformatf(
+               "lock losses %0d, pulses %0d, expected one", servo_ctl.lock_loss_count, lost_pulses
+               ));
+        end
+        if (gained_pulses != 2)
+          fail($sformatf("%0d lock-gained pulses, expected 2", gained_pulses));
+        if (!pull_in_after_loss) fail("no PULL_IN after the lock loss");
+        if ($test$plusargs("expect_coast")) begin
+          if (!coast_after_loss) fail("no COAST after the lock loss");
+        end else if (servo_ctl.outlier_count < 64) begin
+          fail("pilots outside LOCK_WIN not counted as outliers");
+        end
+        if (!servo_ctl.locked) fail("not locked again after the phase step");
+        if (first_count < 100) fail("too few epochs measured in the first lock");
+        if (first_rms > 5.0) fail($sformatf("first lock %.2f ps RMS", first_rms));
+        if (first_peak > 25.1) fail($sformatf("first lock %.2f ps peak", first_peak));
+        if (error_count < 100) fail("too few epochs measured after the relock");
+        if (rms > 5.0) fail($sformatf("relock %.2f ps RMS", rms));
+        if (error_peak > 25.1) fail($sformatf("relock %.2f ps peak", error_peak));
       end
       "badlock": begin
         // Every pilot after the phase step lies outside LOCK_WIN but inside
