@@ -212,6 +212,13 @@ accumulators saturate and only the epoch is modular, which makes the
 48-bit wrap ordinary. The photon term lives in its own bounded offset,
 so the integrator does not cancel it.
 
+The pull-in's lock also waits for the settle detector (abq_servo_settle),
+which sums the measured errors over windows of 256 pilots. A window of
+256 makes the mean a shift, and the compare of the mean with
+SETTLE_LIMIT has a register stage of its own, so the detector's longest
+path is the 34-bit sum. It is cleared whenever the loop is not in
+PULL_IN, so each pull-in judges only its own windows.
+
 Each pilot has its own phase detector (abq_servo_search) with its own
 queue, window centre and reach, so a switch only changes which detector
 feeds the loop and no queued event has to move. The decision waits for

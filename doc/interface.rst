@@ -554,11 +554,35 @@ never wrap. F stays within about 99 ppm of the seed period and phi
 within 2^15 u (20.8 ns). A missing pilot freezes both corrections and
 only advances N.
 
-Pull-in runs at max(BW_HZ, 8 kHz) for 5/(zeta wn). PILOT_LOCK is set
-after that hold once LOCK_N consecutive measured pilots lie within
-LOCK_WIN. The bandwidth then halves, each stage held 3/(zeta wn), down to
-BW_HZ. The gains are recomputed by a shift-add multiplier in about 70
-cycles at each change.
+Pull-in runs at max(BW_HZ, 8 kHz) for 5/(zeta wn). PILOT_LOCK is set at
+the first decision after that hold at which LOCK_N consecutive measured
+pilots, this one included, lie within LOCK_WIN and the loop has settled.
+The bandwidth then halves, each stage held 3/(zeta wn), down to BW_HZ.
+The gains are recomputed by a shift-add multiplier in about 70 cycles at
+each change.
+
+The loop has settled when each of the last three windows of PULL_IN had a
+mean phase error within SETTLE_LIMIT. A window is 256 consecutive measured
+pilots, and the windows follow one another from the start of PULL_IN.
+Its mean is the sum of the 256 errors e, each in fine units with four
+fraction bits (rounded down), divided by 256 and rounded down, and it must
+lie within +/-SETTLE_LIMIT. A window counts from the decision after its
+last pilot. Every entry to PULL_IN (a start, a hand-off, a lock loss, a
+recovery from COAST or a rebase) starts the windows afresh, so the rule
+holds for the first lock and for every relock. HOLDOVER returns to LOCKED
+without it.
+
+The rule keeps lock from being declared while the loop still rings from a
+phase step. After a step of 5 ns in the pilot's path at BW_HZ = 8000 the
+pull-in hold ends about 148 us after the step, but the loop has only
+settled to within the tracking figures about 120 us later, and PILOT_LOCK
+returns then. A pull-in that starts on the pilot's grid, as after a
+hand-off, settles within the hold, so there the rule lengthens the
+pull-in only when 5/(zeta wn) is shorter than three windows (79 us),
+which is for BW_HZ above about 14 kHz. A window's mean carries the pilot jitter divided by
+16, 1.9 ps RMS at 30 ps of jitter, so the reset limit of 12 u (7.6 ps)
+lies four of those away. SETTLE_LIMIT must grow with the jitter, or lock
+waits for windows that pass only by chance.
 
 .. list-table::
    :header-rows: 1
@@ -567,7 +591,8 @@ cycles at each change.
    * - State
      - Pilot outcomes
    * - PULL_IN
-     - a candidate is applied. Lock is gained as above.
+     - a candidate is applied. Lock is gained as above, once the loop has
+       settled.
    * - LOCKED
      - a candidate is applied. An event only outside LOCK_WIN is an
        outlier and a bad pilot, freezes the corrections and resets the
@@ -874,9 +899,9 @@ SELECT, and the other pilot's offset is kept. A recovery onto the other
 pilot does not apply that pilot's error e through the gains. It moves the
 epochs by e instead, as an epoch restart at the slot map that catches up
 with W like a rebase, so the pull-in starts on the new pilot without a
-phase step of up to T_p/2, which would ring for longer than the lock
-rules wait. A recovery onto the active pilot applies its error as with
-one pilot. In COAST the other pilot's
+phase step of up to T_p/2, which would ring and hold off lock until the
+loop has settled. A recovery onto the active pilot applies its error as
+with one pilot. In COAST the other pilot's
 events are searched within half a period of E_k, as the active's are,
 and a full queue of them counts a standby miss. A recovery is not a
 switch: it counts nothing in SWITCH_COUNT and sets no PILOT_SWITCH
@@ -1528,8 +1553,9 @@ error state, and a write to its RESP bits is ignored.
      - 0x9D495183
    * - 0x30C
      - LOCK_CFG
-     - [7:0] LOCK_N, [31:16] LOCK_WIN (fine units)
-     - 64, 236 (150 ps)
+     - [7:0] LOCK_N, [15:8] SETTLE_LIMIT (fine units), [31:16] LOCK_WIN
+       (fine units)
+     - 64, 12 (7.6 ps), 236 (150 ps)
    * - 0x310
      - LOCK_STAT
      - RO. [0] PILOT_LOCK, [3:1] STATE (as in the frame-start record)
