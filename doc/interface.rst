@@ -985,7 +985,7 @@ the servo publishes the next one. Records stay exact as long as each
 detection lies within the reach of the epoch it is compared with (its dt
 fits in 18 bits, about 1.6 periods), and a detection beyond that reach is
 mapped uncovered as above. In `top_gate_backlog_records` (`make test`) a
-backlog of 66 cycles left no detection uncovered.
+backlog of 64 cycles left no detection uncovered.
 
 The merge sends two events per cycle while it has eligible ones, and
 tied events are eligible together, so the eight data inputs leave at

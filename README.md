@@ -171,7 +171,8 @@ a time beside other work.
 | pilot lock from cold at the top (ACQ_CTRL START to PILOT_LOCK), -20 / 0 / +20 ppm | 1.5 ms | 1006.0 / 1004.1 / 1002.4 us | `top_lock_m20`, `top_lock_0`, `top_lock_p20` |
 | slot-phase error after lock at the top, against the true slot grid | 5 ps RMS, 25 ps peak | 0.48 to 1.35 ps RMS, 1.29 to 3.17 ps peak | `top_lock_*` |
 | slot-phase error over 10 ms at the top, 30 ps RMS jitter, 1% missing pilots, BW 1 kHz | 5 ps RMS, 25 ps peak | 0.87 ps RMS, 3.19 ps peak | `make driver-sequence` (`top_tracking_10ms`) |
-| slot-phase error over 10 ms on the loop bench, BW 100 Hz / 1 kHz / 10 kHz | 5 ps RMS, 25 ps peak | 0.51 / 0.81 / 2.63 ps RMS, 2.98 / 2.85 / 9.95 ps peak | `servo_tracking_100`, `_1000`, `_10000` |
+| slot-phase error over 10 ms on the loop bench, BW 100 Hz / 1 kHz / 10 kHz | 5 ps RMS, 25 ps peak | 0.51 / 0.80 / 2.62 ps RMS, 3.01 / 2.50 / 9.95 ps peak | `servo_tracking_100`, `_1000`, `_10000` |
+| relock after every pilot edge moves 5 ns later, on the loop bench: a lock loss into PULL_IN at BW 8 kHz and 1 kHz, and a dropout into COAST at 8 kHz | 5 ps RMS, 25 ps peak from PILOT_LOCK on, first lock and relock | 1.94 / 1.25 / 2.24 ps RMS, 6.80 / 3.49 / 6.24 ps peak against the moved grid, PILOT_LOCK back 269 / 269 / 364 us after the step (the COAST case's pilots return 100 us after it); the first locks 1.93 to 2.22 ps RMS, 4.26 to 6.26 ps peak | `servo_relock_step`, `_step_1000`, `_coast` |
 | 200 us pilot dropout at the top with RUN = 1 | no slot slip, lock held | lock held (LOCK_LOSS 0), no slip, 2.11 ps RMS after it | `top_pilot_dropout` |
 | the driver sequence from cold with 2^20 calibration hits per input | passes | passes: CAL DONE at cycle 41,645,689 (model 41,645,686), lock at 1003.8 us, 8,508 records checked, 1.68 ps RMS | `make driver-sequence` (`top_driver_sequence_full`, 788 s beside the other three) |
 | acquisition hand-off on the unit, -20 / 0 / +20 ppm | | 854.9 / 853.0 / 851.5 us, frequency error -7 / +5 / +25 ppb | `acq_full_m20`, `acq_full_0`, `acq_full_p20` |
@@ -186,10 +187,10 @@ a time beside other work.
 | OFFSET, PITCH_LOG2 and every GATE_DELAY written at random points of the period, both delay limits | no LATE, bit for bit | 112,119 gate cycles equal to the model, 2,184 switches and 4,933 gates skipped, GATE_SKIPPED equal, every input gated at both limits, no LATE, GATE_LATE never set | `top_gate_commit_random` |
 | the same with GATE_MIN_GAP too, and the bound from each write | no LATE, bit for bit, no gate of an older set on the port from 51 cycles after a write's setup phase or taken after 46 | 137,259 gate cycles equal to the model, 2,206 switches and 5,643 gates skipped, GATE_SKIPPED equal in three snapshots, no LATE, the bound held for all 2,408 set changes; 223, 41 and 60 of them seen in the cycle of a first gate, one cycle before and one after it, and 186 replaced before taking effect | `top_gate_commit_any` |
 | the specification's examples of a change, writes placed against the epochs | the stated skips, no LATE | OFFSET 3 to 0 at N = 4 skips 1 gate on every input; delay cuts of 468, 1,000 and 3,000 u skip 0, 1 and 2; PITCH_LOG2 8 to 2 at OFFSET 128 seen 2 cycles after slot 0 was due skips slots 0 to 76 (20 gates) on every input, and none at OFFSET 0; OFFSET 8 to 0 at N = 16 seen in the cycle of slot 0 and one cycle before skips none, one cycle after skips slot 0; GATE_SKIPPED equal in five snapshots | `top_gate_skip_examples` |
-| gates under the merge's largest backlog (DEAD_TIME 2, all inputs overloaded, beyond the specification's rates) | every gate as the model predicts or counted in LATE, LATE from the stated backlog | largest backlog 66 cycles, 35,969 gates in LATE and every other gate equal to the model; first gates at the most negative delay kept below B = 13 and LATE from B = 14, as stated (B = 13 either, since the bound is not a whole cycle) | `top_gate_backlog` |
-| records under the same load, RUN = 1 | every record as the record model predicts, or uncovered and counted | 13,546 records equal to the model mapped with the logged epochs, none uncovered, the 5,237 lost in the merge equal to each input's OVF_COUNT; the servo checker's timely-epoch assertion holds off while the backlog drains, as the specification states | `top_gate_backlog_records` |
+| gates under the merge's largest backlog (DEAD_TIME 2, all inputs overloaded, beyond the specification's rates) | every gate as the model predicts or counted in LATE, LATE from the stated backlog | largest backlog 64 cycles, 35,947 gates in LATE and every other gate equal to the model; first gates at the most negative delay kept up to B = 12 and LATE from B = 13, as stated (B = 13 can go either way, since the bound is not a whole cycle) | `top_gate_backlog` |
+| records under the same load, RUN = 1 | every record as the record model predicts, or uncovered and counted | 13,552 records equal to the model mapped with the logged epochs, none uncovered, the 5,231 lost in the merge equal to each input's OVF_COUNT; the servo checker's timely-epoch assertion holds off while the backlog drains, as the specification states | `top_gate_backlog_records` |
 | records and gates over one run from cold, RUN = 1, acquisition at -2 ppm, gates at N = 16 with delays at both limits | records against the record model, gates against the gate model | lock at 369.1 us, 10,684 records and 827,056 gate cycles equal to the models, no LATE; after lock 1.61 ps RMS (records) and 1.59 ps RMS, 3.62 ps peak over 375,296 gates against the true grid | `top_gate_loop_records` |
-| gates in closed loop at both GATE_DELAY limits with the merge at full detection rate | no LATE, one gate per gated slot | no LATE, every gated slot once, 0.84 ps RMS and 1.90 ps peak against the true grid | `top_gate_closed_limits` |
+| gates in closed loop at both GATE_DELAY limits with the merge at full detection rate | no LATE, one gate per gated slot | no LATE, every gated slot once, 1.25 ps RMS and 2.99 ps peak against the true grid | `top_gate_closed_limits` |
 | gate error against the true slot grid over 10 ms after lock, 30 ps RMS jitter, 1% missing pilots, BW 1 kHz | 5 ps RMS, 25 ps peak | 1.06 ps RMS, 6.39 ps peak over 786,722 gates in 10.07 ms (every 64th slot, inputs 3 and 4 at the two delay limits), bit for bit against the model, no LATE | `make driver-sequence` (`top_gate_tracking_10ms`, 272 s) |
 | 200 us pilot dropout at the tracking conditions (BW 1 kHz, 30 ps RMS jitter, 1% missing pilots, +20 ppm), gates every 4th slot on all eight inputs | no gate lost or doubled, 5 ps RMS, 25 ps peak | none lost or doubled, no LATE, 5,072,711 gates against the true grid over 1.015 ms from lock, 0.86 ps RMS and 2.75 ps peak, HOLDOVER inside the dropout and lock held (LOCK_LOSS 0) | `make driver-sequence` (`top_gate_dropout`, 330 s) |
 | the same in CI with a 50 us dropout, and 20k cycles of gates after lock | 5 ps RMS, 25 ps peak | 1.17 and 0.55 ps RMS, 1.92 and 1.71 ps peak, no gate lost or doubled, no LATE | `top_gate_dropout_short`, `top_gate_tracking_short` |
@@ -197,7 +198,7 @@ a time beside other work.
 | the gate generator left disabled | release 1.0 behaviour | ports and counts stay 0 and the records are unchanged; every release test passes unchanged | `top_gate_disabled`, `make test` |
 | sifted stream against the reference model: every mode and bit source, multi-clicks dropped and squashed, slot edges, restarts, slips, commits, deltas, RUN stops, ring full, bus errors, the ring wrap, reset, random initial state, mid-frame starts | word for word, counts equal | every word, drop marker and SIFT count equal in the 22 top-level sifting tests and the 20 unit tests, in both simulators (Verilator by `make coverage`); a bus error lasting 191 frames of 256 slots and ring-full losses of 97 to 119 frames leave every surviving event in its right frame | `top_sift_*`, `sift_*` |
 | sifting at the throughput load (8 x 40 Mcps Poisson, 20 ns dead time, AXI accepting 60%, B up to 1 us, 2 us stalls, 2 ms) | no event lost, duplicated or out of order, at most 0.3 words per sifted event | 600,577 events, none lost, duplicated or out of order, 0.2503 ring words per event | `top_sift_throughput` |
-| sifting in closed loop from cold: calibration of the data inputs, acquisition, lock at BW_HZ 20,000, then holdovers and lock losses with DROP.unlocked set and clear | raw records in their grid slots, sifted events where the model places them, flagged groups dropped or kept as DROP says, counts equal | lock 127.8 us after START, LOCK_LOSS 2; of 9,308 groups 6,776 kept as required, 2,106 dropped while flagged and 426 at a change of state (327 of them kept); every count equal | `top_sift_closed_loop` |
+| sifting in closed loop from cold: calibration of the data inputs, acquisition, lock at BW_HZ 20,000, then holdovers and lock losses with DROP.unlocked set and clear | raw records in their grid slots, sifted events where the model places them, flagged groups dropped or kept as DROP says, counts equal | lock 150.1 us after START, LOCK_LOSS 2; of 9,308 groups 6,152 kept as required, 2,730 dropped while flagged and 426 at a change of state (297 of them kept); every count equal | `top_sift_closed_loop` |
 | a write of each SIFT register and GATE_CFG, a snapshot, and RUN = 0 at every cycle around pulses at known port cycles | one offset explains every write of a test | commits: 688 writes fit one offset (22 cycles from the port cycle of a frame's first record to the last setup cycle that the frame takes); snapshots: 91, the SIFT counts and STATS_COUNT fit one offset, 33 taken with a group or a word open; RUN = 0: 284 runs fit one offset, IDLE first read 1 30 to 90 cycles after RUN = 0 and never before a B of the run, one writeback per run | `top_sift_commit_cycle`, `top_sift_snapshot_open`, `top_run_idle_sweep` |
 | RUN written 1 again 2 to 10 cycles after RUN = 0, with an IDLE poll | one report per RUN = 0, after the run's last B, also when the next run has started | 186 runs fit one offset, each first run reported by one pointer writeback before the second RUN = 0, IDLE first read 1 32 to 90 cycles after RUN = 0 and never before a B of the run | `top_run_restart_sweep`, `dma_run_restart`, `dma_run_restart_wb` |
 | RUN = 0 in mid-word with an IDLE poll and a RING_BASE write at the earliest cycles | the last word in the old ring before IDLE, nothing in the new ring | the last word's B 242 cycles after RUN = 0, IDLE first read 1 four cycles later in 730 back-to-back reads, the RING_BASE write refused 136 times and taken after the last B, nothing in the new ring | `top_sift_run_stop` |
@@ -206,7 +207,7 @@ a time beside other work.
 | decoy counters and sifting at the throughput load (8 x 40 Mcps Poisson, 20 ns dead time, AXI accepting 60%, B up to 1 us, 2 us stalls, 2 ms) | counts exact, stream unchanged | 10 results equal to the model, 601,131 events, none lost or duplicated, 0.2503 ring words per event | `top_decoy_throughput` |
 | decoy counters in closed loop after acquisition, QUALIFY set, frame sync off | no frame accepted without a good verdict | acquired -3,004 ppb against the pilot's -3,000, 104 whole frames in the records read and no result, as the specification requires | `top_decoy_loop_qualify` |
 | ENABLE written 1 and then 0 with two DECOY_TBL_DATA writes and a read right behind, at every setup cycle from 16 before to 48 after the record that places a frame start, 8 x 40 Mcps | every access served or refused as the specification says, every result equal to the model, the checker's access rule never fires | 65 points explained by one commit cycle (24 cycles after that record), refused accesses answered in the transfer's second cycle and served ones in the fourth, table and DECOY_TBL_ADDR as the model says, every result equal | `top_decoy_enable_pulse`, `csr_decoy_commit` |
-| decoy counters in closed loop from cold with QUALIFY set and frame sync locked, a one-slot marker step in the middle | windows accepted by good verdicts only, the bad window discarded, every result bit for bit | lock at 127.7 us; 10 good tracking windows and one slip realigned (replayed by the specification's rules over the records read); every result equal to the model | `top_decoy_loop_fsync` |
+| decoy counters in closed loop from cold with QUALIFY set and frame sync locked, a one-slot marker step in the middle | windows accepted by good verdicts only, the bad window discarded, every result bit for bit | lock at 150.0 us; 10 good tracking windows and one slip realigned (replayed by the specification's rules over the records read); every result equal to the model | `top_decoy_loop_fsync` |
 | FRAME_CFG.LEN committed at RUN = 1 in mid-window, also halfway through a frame of the new length and with frame offsets 1,000 and 5,000 | the window closed at that frame start, the next under the new LEN, records and results equal to the model | all four pass | `top_decoy_len_commit`, `_half`, `_offset`, `_drop` |
 | RUN = 0 at every cycle around the end of runs that hold two whole frames | one result per run, the same at every distance of RUN's fall | 142 runs, every result equal to the model | `top_decoy_run_frames_sweep` |
 | decoy counters left disabled (reset state) | the stream word for word as without the unit, only later by its two cycles, and every release, gate and sifting test unchanged | every other top-level test runs with the counters disabled and passes unchanged | `make test` |
@@ -215,7 +216,7 @@ a time beside other work.
 | photon-aided correction settled (light 40 ps off the gate centre), then a switch | as above | 2.53 ps RMS, 6.39 ps peak, against the light's grid | `top_p2_photon_switch` |
 | a switch at the throughput load (8 x 40 Mcps, AXI accepting 60%) | as above, records equal to the model | records equal to the model, 1.63 ps RMS and 3.46 ps peak over the 31,377 records of the 0.1 ms around the switch (the CI run is that short) | `top_p2_switch_throughput` |
 | a rebase at the detection load with pilot B active at D = +40 ns, by COAST | slot numbers never decrease, frame starts only where the specification puts them, records equal to the model | passes, records after the recovery on pilot B's grid at 1.00 ps RMS, 3.48 ps peak | `top_p2_rebase_coast` |
-| a rebase with D = -40 ns by a lock loss (pilot B's path steps by 5 ns) | as above, and the tracking figures once PILOT_LOCK is set again | slot numbers and frame starts as specified, but the records come back 45 to 53 ps off the grid when PILOT_LOCK is set again (fails, see known issues) | `top_p2_rebase_lock_loss` |
+| a rebase with D = -40 ns by a lock loss (pilot B's path steps by 5 ns) | as above, and the tracking figures once PILOT_LOCK is set again | passes: slot numbers and frame starts as specified, records after the relock on pilot B's grid at 0.94 ps RMS, 4.34 ps peak | `top_p2_rebase_lock_loss` |
 | both pilots lost, then pilot B alone recovers; acquisition from cold on pilot B; RESTART with pilot A dead | the tracking figures after lock, the loop on B | 1.25 / 1.41 / 1.65 ps RMS, 5.12 / 4.53 / 4.45 ps peak | `top_p2_both_lost`, `top_p2_cold_b`, `top_p2_restart_on_b` |
 | standby qualification at 1% and 5% missing pilots; pilot B's offset drifting by 1 ns over the run | qualified; the offset read against its truth | both qualify; the drift run tracks at 1.07 ps RMS, 4.44 ps peak with PILOT_OFFSET_B following the truth | `top_p2_qualify_1pct`, `_5pct`, `top_p2_drift` |
 | SWITCH requests stepped a cycle at a time through a pilot period, PILOT_SEL writes across switches | every request taken or refused at the next decision, no switch back | 44 requests refused once each, two hitless automatic switches under back-to-back writes | `top_p2_select_writes`, `csr_pilot` |
@@ -229,7 +230,7 @@ a time beside other work.
 | each routed unit equal to its RTL | every unit proved | all fourteen proved, abq_gate_gen whole in 864 s | `make equiv` (table below) |
 | proofs (merge order, no loss or duplicate; the ring never writes past the host read pointer; one whole table per event; frame-sync progress; saturation; no gate emitted twice or three in a cycle; sifting loses, duplicates and reorders no event and its queue never overflows; the decoy counters count every record and group once in its frame and a window takes whole frames only; the loop takes one pilot outcome per period, from the active pilot only, and switches only at a decision and only to a qualified standby) | decided | all nine pass: the ring by k-induction of depth 1 over the admission, AXI and report units (unbounded), merge by k-induction (36-bit times), tables unbounded, progress by k-induction of depth 4 at full size, saturation by k-induction of depth 4, the gate walker and output stage by k-induction of depth 6, the sifting group stage, packer and queue at full size by k-induction of depth 8 (the first 65,533 kept records) and PDR (the queue, unbounded), the decoy counters at small size by bounded checks of 16 cycles (counting) and 13 cycles (the judge), the second pilot's switch and standby at full width by k-induction of depth 6 and the loop's one outcome per period by k-induction of depth 20, with the loop's arithmetic and queues cut to free values | `make formal` |
 | line and branch coverage of the RTL, and the cover points | 90% each, every cover point hit | 98.1% of lines (1617/1649), 97.8% of branches (2033/2078) and 213 of 216 cover bins over the last dry run's tests; the three missing bins are hit by servo bench tests added since (see known issues) | `make coverage` |
-| mutants (deliberate test bugs) | 30, every one killed or at most two proved equivalent; each later feature's own drawn in addition | 56 rows: the 30 of release 1.0 (28 killed, 2 proved equivalent by Yosys and waived), 8 in the gate generator, all killed, 6 in the sifting unit, 5 killed and 1 proved equivalent and waived, 6 in the decoy counters, 5 killed and 1 proved equivalent and waived (see known issues), and 6 for the second pilot (two each in the acquisition, the calibration's histograms and the servo), all killed | `make mutants` |
+| mutants (deliberate test bugs) | 30, every one killed or at most two proved equivalent; each later feature's own drawn in addition | 57 rows: the 30 of release 1.0 (28 killed, 2 proved equivalent by Yosys and waived), 8 in the gate generator, all killed, 6 in the sifting unit, 5 killed and 1 proved equivalent and waived, 6 in the decoy counters, 5 killed and 1 proved equivalent and waived (see known issues), 6 for the second pilot (two each in the acquisition, the calibration's histograms and the servo), all killed, and 1 that drops the servo's settle condition from the lock rule, killed (m012, m056 and m058 rerun on their own) | `make mutants` |
 
 Layout figures, from `make pnr` (one `make pnr-unit UNIT=<unit>` each,
 ASAP7 at 384 MHz, setup at the slow corner WC and hold at the fast
@@ -405,12 +406,12 @@ an inverted output, and setup slack fell in most units (abq_dma from
   closer, so only a broken epoch stream meets the limit.
 - Beyond the specification's rates (DEAD_TIME 2 and bursts of 100 M and
   180 M detections/s per input in `top_gate_backlog` and
-  `top_gate_backlog_records`) the merge backlog reaches 66 cycles and
+  `top_gate_backlog_records`) the merge backlog reaches 64 cycles and
   the watermark can run more than 1.5 pilot periods past the newest
   epoch while it drains. The servo checker's timely-epoch assertion
   holds off for two pilot periods after a backlog above 13 cycles, and
   the specification states the behaviour there: each record is exact or
-  uncovered and counted (none was uncovered in the test, and the 5,237
+  uncovered and counted (none was uncovered in the test, and the 5,231
   records the merge lost equal each input's OVF_COUNT).
 - The 10 ms gate run gates every 64th slot on two inputs (the two delay
   limits); dense gating on all inputs is run over the 200 us dropout.
@@ -521,16 +522,21 @@ an inverted output, and setup slack fell in most units (abq_dma from
   bubbles off. The RMS figure uses 0.16 of the 1 ps allowed.
 - Verilator counts no line inside a function that leaves by `return`, so
   a few such lines stay counted as misses (doc/test_plan.rst lists them).
-- `top_p2_rebase_lock_loss` fails (listed in dv/known_failures.txt). A
-  5 ns step of pilot B's path loses lock and rebases into PULL_IN as
-  specified, but PILOT_LOCK returns while the loop still rings from the
-  step, with records 45 to 53 ps off the grid for about 40,000 cycles.
-  The pull-in rule (a hold of 5/(zeta wn), then LOCK_N pilots within
-  LOCK_WIN) lets lock return there, while the tracking figures apply
-  from PILOT_LOCK on, so the specification is not consistent for a
-  relock after a step of nanoseconds. The loop behaves the same with one
-  pilot. No fix was tried; one would need a settling rule in the lock
-  detector, which also moves the first lock.
+- A phase step of the pilot path loses lock into PULL_IN only when
+  LOCK_N consecutive pilots come outside LOCK_WIN. A pilot missing among
+  them enters HOLDOVER, where the stepped pilots count as misses, so the
+  loop stays in HOLDOVER (PILOT_LOCK set, records flagged unlocked) for
+  HOLDOVER_PILOTS pilots, about 420 us at the reset 4096, and then
+  recovers through COAST. This is as specified; `servo_relock_step` runs
+  with no missing pilots to take the LOCK_N path.
+- The settle condition of the lock rule waits for three windows of 256
+  pilots (79 us), so at BW_HZ above about 14 kHz, where the pull-in
+  hold is shorter, lock comes later than the hold alone would give
+  (about cycle 38,240 instead of before 31,000 at 20 kHz in the gate
+  cases, whose post-lock steps moved 12,000 cycles later). At 30 ps
+  RMS of pilot jitter a window passes the reset SETTLE_LIMIT of 7.6 ps
+  with four standard deviations to spare, but far noisier pilots need a
+  larger limit.
 - Gaps in the second pilot's top-level tests: they run frame sync off,
   so "no slip" is judged from the records' grid positions (a slip shows
   as a whole slot) and not by frame sync; the rebases run with D = +40
