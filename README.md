@@ -226,7 +226,7 @@ a time beside other work.
 | with PILOT_SEL at reset (and pilot B off) | every earlier test unchanged | every earlier test passes unchanged | `make test` |
 | synthesis at 384 MHz, slow corner, 15% (390.6 ps) held back on every path | every register path keeps 390 ps, every port meets its budget | 782,432 cells; by the synthesis estimate one port path, `rst_n` to `pslverr`, misses by 46.1 ps, and one register path in the gate generator's start, by 27.4 ps (misses, see known issues); frame sync's correlator no longer misses; by the router's timing of the same netlist every register and port endpoint keeps the margin (worst +244.2 ps) | `make synth` (233 s) |
 | gate-level test of the synthesized block, from X | passes, control outputs known after reset | `top_smoke` passes, no X on the control outputs | `make gls` (on the netlist of `make synth`) |
-| layout at 384 MHz, unit by unit, slow and fast corners | every net routed, no DRC, no negative setup or hold slack | all fourteen units meet: every net routed, no DRC, worst setup +45.1 ps (abq_servo), worst hold +10.4 ps (abq_stats) | `make pnr` (table below) |
+| layout at 384 MHz, unit by unit, slow and fast corners | every net routed, no DRC, no negative setup or hold slack | all fourteen units meet: every net routed, no DRC, worst setup +48.2 ps (abq_dma), worst hold +10.4 ps (abq_stats) | `make pnr` (table below) |
 | each routed unit equal to its RTL | every unit proved | all fourteen proved, abq_gate_gen whole in 864 s | `make equiv` (table below) |
 | proofs (merge order, no loss or duplicate; the ring never writes past the host read pointer; one whole table per event; frame-sync progress; saturation; no gate emitted twice or three in a cycle; sifting loses, duplicates and reorders no event and its queue never overflows; the decoy counters count every record and group once in its frame and a window takes whole frames only; the loop takes one pilot outcome per period, from the active pilot only, and switches only at a decision and only to a qualified standby) | decided | all nine pass: the ring by k-induction of depth 1 over the admission, AXI and report units (unbounded), merge by k-induction (36-bit times), tables unbounded, progress by k-induction of depth 4 at full size, saturation by k-induction of depth 4, the gate walker and output stage by k-induction of depth 6, the sifting group stage, packer and queue at full size by k-induction of depth 8 (the first 65,533 kept records) and PDR (the queue, unbounded), the decoy counters at small size by bounded checks of 16 cycles (counting) and 13 cycles (the judge), the second pilot's switch and standby at full width by k-induction of depth 6 and the loop's one outcome per period by k-induction of depth 20, with the loop's arithmetic and queues cut to free values | `make formal` |
 | line and branch coverage of the RTL, and the cover points | 90% each, every cover point hit | 98.1% of lines (1617/1649), 97.8% of branches (2033/2078) and 213 of 216 cover bins over the last dry run's tests; the three missing bins are hit by servo bench tests added since (see known issues) | `make coverage` |
@@ -265,7 +265,7 @@ machine, so the run times are rough.
 | abq_decoy | 18,655 | +286.5 ps | +16.4 ps | 0, 0 | 202 s | proved (8 s) |
 | abq_slot_map | 21,185 | +433.1 ps | +16.9 ps | 0, 0 | 283 s | proved (32 s) |
 | abq_dma | 22,511 | +48.2 ps | +20.4 ps | 0, 0 | 603 s | proved (89 s) |
-| abq_servo | 39,051 | +45.1 ps | +21.6 ps | 0, 0 | 575 s | proved (172 s) |
+| abq_servo | 39,563 | +116.3 ps | +19.3 ps | 0, 0 | 131 s | proved (45 s) |
 | abq_stats | 66,085 | +739.7 ps | +10.4 ps | 0, 0 | 483 s | proved (77 s) |
 | abq_merge | 94,183 | +97.1 ps | +37.5 ps | 0, 0 | 718 s | proved (146 s) |
 | abq_frame_sync | 84,870 | +70.1 ps | +18.0 ps | 0, 0 | 2435 s | proved (306 s) |
