@@ -1075,8 +1075,8 @@ The proofs run with ``make formal``. Each file gives its size and depth.
        pilot's
      - switch takes the switch control and the standby detector at full
        width with the loop's side free, k-induction of depth 14. outcome
-       takes the loop with its watermark compares, phase detectors and
-       pilot errors cut, k-induction of depth 20. Both also run as
+       takes the loop with its watermark compares, phase detectors,
+       pilot errors and settle verdict cut, k-induction of depth 20. Both also run as
        concurrent assertions in abq_pilot_switch_chk
 
 Coverage
