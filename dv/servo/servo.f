@@ -17,6 +17,7 @@
 ../../rtl/servo/abq_servo_gain.sv
 ../../rtl/servo/abq_servo_photon.sv
 ../../rtl/servo/abq_servo_search.sv
+../../rtl/servo/abq_servo_settle.sv
 ../../rtl/servo/abq_servo_detect.sv
 ../../rtl/servo/abq_servo_loop.sv
 ../../rtl/servo/abq_servo_standby.sv
@@ -31,6 +32,7 @@
 ../../rtl/chk/abq_servo_chk.sv
 ../../rtl/chk/abq_servo_loop_chk.sv
 ../../rtl/chk/abq_servo_search_chk.sv
+../../rtl/chk/abq_servo_settle_chk.sv
 ../../rtl/chk/abq_pilot_switch_chk.sv
 ../../rtl/chk/abq_slot_map_chk.sv
 servo_expect_pkg.sv
