@@ -22,6 +22,18 @@ module abq_acq_hist_chk #(
     input logic [HYPOTHESES-1:0][BIN_W-1:0] update_addr
 );
 
+  // Properties that look back or ahead start one cycle after a reset,
+  // because after a one-cycle reset $past() still returns the value from
+  // before it
+  logic last_rst_n;
+  logic out_of_reset;
+
+  always_ff @(posedge clk) begin
+    last_rst_n <= rst_n;
+  end
+
+  assign out_of_reset = rst_n && last_rst_n;
+
   assert property (@(posedge clk) disable iff (!rst_n) bin_valid && !flush |-> queue_push)
   else $error("acq hist: pilot bins dropped at a full queue");
 
@@ -33,7 +45,8 @@ module abq_acq_hist_chk #(
   else $error("acq hist: queue read without an entry or a bank read");
 
   assert property (@(posedge clk) disable iff (!rst_n)
-      queue_pop && !flush |=> update_write && ram_en && ram_we && ram_addr == update_addr)
+      out_of_reset && queue_pop && !flush
+      |=> update_write && ram_en && ram_we && ram_addr == update_addr)
   else $error("acq hist: read-modify-write without its write");
 
   assert property (@(posedge clk) disable iff (!rst_n)

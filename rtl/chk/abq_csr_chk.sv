@@ -49,6 +49,18 @@ module abq_csr_chk #(
     input logic [PULSES-1:0] pulses
 );
 
+  // Properties that look back or ahead start one cycle after a reset,
+  // because after a one-cycle reset $past() still returns the value from
+  // before it
+  logic last_rst_n;
+  logic out_of_reset;
+
+  always_ff @(posedge clk) begin
+    last_rst_n <= rst_n;
+  end
+
+  assign out_of_reset = rst_n && last_rst_n;
+
   // Completer
   ready_low_in_reset :
   assert property (@(posedge clk) !rst_n |-> !pready);
@@ -64,7 +76,8 @@ module abq_csr_chk #(
 
   // Requester, as the completer relies on it
   request_held_until_ready :
-  assert property (@(posedge clk) disable iff (!rst_n) psel && !pready |=> psel && $stable(
+  assert property (@(posedge clk) disable iff (!rst_n)
+      out_of_reset && psel && !pready |=> psel && $stable(
       paddr
   ) && $stable(
       pwrite
@@ -73,7 +86,8 @@ module abq_csr_chk #(
   ));
 
   enable_only_after_setup :
-  assert property (@(posedge clk) disable iff (!rst_n) psel && !penable |=> penable);
+  assert property (@(posedge clk) disable iff (!rst_n)
+      out_of_reset && psel && !penable |=> penable);
 
   // Interrupt follows the masked causes by one cycle
   irq_is_masked_or :
@@ -111,11 +125,12 @@ module abq_csr_chk #(
 
   decoy_table_refusal :
   assert property (@(posedge clk) disable iff (!rst_n)
-      decoy_table_setup && decoy_table_refused |=> pready && pslverr);
+      out_of_reset && decoy_table_setup && decoy_table_refused |=> pready && pslverr);
 
   decoy_table_service :
   assert property (@(posedge clk) disable iff (!rst_n)
-      decoy_table_setup && !decoy_table_refused |=> !pready ##1 !pready ##1 pready && !pslverr);
+      out_of_reset && decoy_table_setup && !decoy_table_refused
+      |=> !pready ##1 !pready ##1 pready && !pslverr);
 
   // No commit of ENABLE = 1 reaches the decoy counters under an access
   decoy_table_not_counting :
@@ -123,16 +138,19 @@ module abq_csr_chk #(
 
   // SELECT follows the servo's load, whatever the bus writes
   select_takes_load :
-  assert property (@(posedge clk) disable iff (!rst_n) pilot_active_load |=> pilot_select == $past(
+  assert property (@(posedge clk) disable iff (!rst_n)
+      out_of_reset && pilot_active_load |=> pilot_select == $past(
       pilot_active
   ));
 
   // SWITCH_REFUSED is set by the servo and stays set until cleared
   refused_set_by_pulse :
-  assert property (@(posedge clk) disable iff (!rst_n) switch_refused_pulse |=> switch_refused);
+  assert property (@(posedge clk) disable iff (!rst_n)
+      out_of_reset && switch_refused_pulse |=> switch_refused);
 
   refused_rises_only_on_pulse :
-  assert property (@(posedge clk) disable iff (!rst_n) !switch_refused ##1 switch_refused |-> $past(
+  assert property (@(posedge clk) disable iff (!rst_n)
+      !switch_refused ##1 switch_refused && out_of_reset |-> $past(
       switch_refused_pulse
   ));
 

@@ -107,6 +107,7 @@ module abq_dma_chk #(
   logic [31:0] last_size;
   logic [31:0] last_wr;
   logic last_rst_n;
+  logic out_of_reset;
   logic [2:0] config_age;
   logic config_settled;
 
@@ -116,6 +117,11 @@ module abq_dma_chk #(
     size_signed = longint'(size);
     return longint'(((value % size_signed) + size_signed) % size_signed);
   endfunction
+
+  // Properties that look back or ahead start one cycle after a reset,
+  // because after a one-cycle reset $past() still returns the value from
+  // before it
+  assign out_of_reset = rst_n && last_rst_n;
 
   // A new ring is taken a few cycles after it is written, with every position back at 0
   assign config_settled = &config_age && ring_base == last_base && ring_size == last_size;
@@ -185,19 +191,21 @@ module abq_dma_chk #(
 
   always_comb begin
     longint unsigned prior;
-    wr_moved = rst_n && last_rst_n && ring_wr != last_wr && config_settled && ring_wr != 0;
+    wr_moved = out_of_reset && ring_wr != last_wr && config_settled && ring_wr != 0;
     prior = ring_words != 0 ? ring_mod(longint'(write_word) - 1, ring_words) : 0;
     wr_inside_frame = frame_first.exists(prior) ? frame_first[prior] : 1'b0;
   end
 
   // AXI channel rules
   a_aw_stable :
-  assert property (@(posedge clk) disable iff (!rst_n) awvalid && !awready |=> awvalid && $stable(
+  assert property (@(posedge clk) disable iff (!rst_n)
+      out_of_reset && awvalid && !awready |=> awvalid && $stable(
       {awid, awaddr, awlen, awsize, awburst, awcache, awprot}
   ));
 
   a_w_stable :
-  assert property (@(posedge clk) disable iff (!rst_n) wvalid && !wready |=> wvalid && $stable(
+  assert property (@(posedge clk) disable iff (!rst_n)
+      out_of_reset && wvalid && !wready |=> wvalid && $stable(
       {wdata, wstrb, wlast}
   ));
 
@@ -252,7 +260,7 @@ module abq_dma_chk #(
           && longint'(write_word) < ring_words);
 
   a_drops_monotone :
-  assert property (@(posedge clk) disable iff (!rst_n) last_rst_n |-> drop_ring >= $past(
+  assert property (@(posedge clk) disable iff (!rst_n) out_of_reset |-> drop_ring >= $past(
       drop_ring
   ) && drop_buffer >= $past(
       drop_buffer
@@ -266,10 +274,11 @@ module abq_dma_chk #(
   // IDLE is registered, so these two edges are where it could lag. Records that reach the port
   // in the error state are dropped at once and leave IDLE alone.
   a_idle_after_record :
-  assert property (@(posedge clk) disable iff (!rst_n) rec_valid != '0 && !error |=> !idle);
+  assert property (@(posedge clk) disable iff (!rst_n)
+      out_of_reset && rec_valid != '0 && !error |=> !idle);
 
   a_idle_at_release :
-  assert property (@(posedge clk) disable iff (!rst_n) $fell(error) |-> !idle);
+  assert property (@(posedge clk) disable iff (!rst_n) out_of_reset && $fell(error) |-> !idle);
 
   // Run ends, counted in words: each fall of the run state after a run that wrote a word waits
   // until the words answered OKAY reach the words taken up to the fall, and must then be

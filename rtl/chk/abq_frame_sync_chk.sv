@@ -69,8 +69,20 @@ module abq_frame_sync_chk (
   localparam int unsigned SCAN_CYCLES = 4096 * 65 + 64;
   localparam int unsigned BUSY_BOUND = CLEAR_CYCLES + DRAIN_CYCLES + SCAN_CYCLES + 8;
 
+  // Properties that look back or ahead start one cycle after a reset,
+  // because after a one-cycle reset $past() still returns the value from
+  // before it
+  logic last_rst_n;
+  logic out_of_reset;
+
+  always_ff @(posedge clk) begin
+    last_rst_n <= rst_n;
+  end
+
+  assign out_of_reset = rst_n && last_rst_n;
+
   // Pulses
-  assert property (@(posedge clk) disable iff (!rst_n) arm |=> !arm)
+  assert property (@(posedge clk) disable iff (!rst_n) out_of_reset && arm |=> !arm)
   else $error("frame sync: offset arm longer than one cycle");
 
   assert property (@(posedge clk) disable iff (!rst_n)
@@ -122,10 +134,12 @@ module abq_frame_sync_chk (
   else $error("frame sync: margin %0d for %0d records in the marker", margin, count_at_end);
 
   assert property (@(posedge clk) disable iff (!rst_n)
-      lock_pulse || miss_pulse || slip_pulse |=> !(lock_pulse || miss_pulse || slip_pulse))
+      out_of_reset && (lock_pulse || miss_pulse || slip_pulse)
+      |=> !(lock_pulse || miss_pulse || slip_pulse))
   else $error("frame sync: status pulse longer than one cycle");
 
-  assert property (@(posedge clk) disable iff (!rst_n) !enable |=> !locked && !busy)
+  assert property (@(posedge clk) disable iff (!rst_n)
+      out_of_reset && !enable |=> !locked && !busy)
   else $error("frame sync: status held with ENABLE low");
 
   // Verdicts: one per judged window, 6 cycles after the frame start that
@@ -149,7 +163,8 @@ module abq_frame_sync_chk (
     locked_seen <= locked;
   end
 
-  assert property (@(posedge clk) disable iff (!rst_n) verdict_valid |=> !verdict_valid)
+  assert property (@(posedge clk) disable iff (!rst_n)
+      out_of_reset && verdict_valid |=> !verdict_valid)
   else $error("frame sync: verdict valid longer than one cycle");
 
   assert property (@(posedge clk) disable iff (!rst_n)
@@ -192,7 +207,7 @@ module abq_frame_sync_chk (
   else $error("frame sync: window from frame %0d after a window up to %0d", verdict_first,
               chain_next);
 
-  assert property (@(posedge clk) disable iff (!rst_n) !enable |=> !verdict_valid)
+  assert property (@(posedge clk) disable iff (!rst_n) out_of_reset && !enable |=> !verdict_valid)
   else $error("frame sync: verdict with ENABLE low");
 
   // Histogram access
@@ -236,7 +251,7 @@ module abq_frame_sync_chk (
 
   // Pulses owed to a stopped search never reach the new one; the register
   // ignores the one that leaves as ENABLE rises
-  assert property (@(posedge clk) disable iff (!rst_n) enable && !$past(
+  assert property (@(posedge clk) disable iff (!rst_n) out_of_reset && enable && !$past(
       enable
   ) |=> !drop_pulse && drops_owed == '0)
   else $error("frame sync: loss pulse of a stopped search after ENABLE was set");

@@ -34,6 +34,18 @@ module abq_merge_chk #(
   assign lane_time[0] = lane_event[0].time_stamp[TIME_W-1:0];
   assign lane_time[1] = lane_event[1].time_stamp[TIME_W-1:0];
 
+  // Properties that look back or ahead start one cycle after a reset,
+  // because after a one-cycle reset $past() still returns the value from
+  // before it
+  logic last_rst_n;
+  logic out_of_reset;
+
+  always_ff @(posedge clk) begin
+    last_rst_n <= rst_n;
+  end
+
+  assign out_of_reset = rst_n && last_rst_n;
+
   // Reset history
   //
   // The watermark pipeline is not reset; it holds the bound after two reset
@@ -80,7 +92,7 @@ module abq_merge_chk #(
   ));
 
   a_hold_after_ready_low :
-  assert property (@(posedge clk) disable iff (!rst_n) !ready |=> lane_valid == '0);
+  assert property (@(posedge clk) disable iff (!rst_n) out_of_reset && !ready |=> lane_valid == '0);
 
   // Time-base loads
   //
@@ -145,11 +157,12 @@ module abq_merge_chk #(
   for (genvar input_index = 0; input_index < INPUTS; input_index++) begin : g_input
     a_full_push_pulses :
     assert property (@(posedge clk) disable iff (!rst_n)
-        arrive[input_index] && queue_full[input_index] |=> overflow[input_index]);
+        out_of_reset && arrive[input_index] && queue_full[input_index] |=> overflow[input_index]);
 
     a_pulse_only_on_full_push :
     assert property (@(posedge clk) disable iff (!rst_n)
-        !(arrive[input_index] && queue_full[input_index]) |=> !overflow[input_index]);
+        out_of_reset && !(arrive[input_index] && queue_full[input_index])
+        |=> !overflow[input_index]);
   end
 
 endmodule

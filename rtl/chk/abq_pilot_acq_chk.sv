@@ -31,8 +31,21 @@ module abq_pilot_acq_chk (
 );
   import abq_pkg::*;
 
+  // Properties that look back or ahead start one cycle after a reset,
+  // because after a one-cycle reset $past() still returns the value from
+  // before it
+  logic last_rst_n;
+  logic out_of_reset;
+
+  always_ff @(posedge clk) begin
+    last_rst_n <= rst_n;
+  end
+
+  assign out_of_reset = rst_n && last_rst_n;
+
   // Status and hand-off
-  assert property (@(posedge clk) disable iff (!rst_n) handoff_valid |=> !handoff_valid)
+  assert property (@(posedge clk) disable iff (!rst_n)
+      out_of_reset && handoff_valid |=> !handoff_valid)
   else $error("acq: hand-off valid longer than one cycle");
 
   assert property (@(posedge clk) disable iff (!rst_n) handoff_valid == done_pulse)
@@ -52,7 +65,7 @@ module abq_pilot_acq_chk (
   assert property (@(posedge clk) disable iff (!rst_n) !(acq_done && acq_fail))
   else $error("acq: DONE and FAIL both set");
 
-  assert property (@(posedge clk) disable iff (!rst_n) $fell(
+  assert property (@(posedge clk) disable iff (!rst_n) out_of_reset && $fell(
       acq_busy
   ) |-> done_pulse || fail_pulse || $past(
       acq_abort
@@ -60,10 +73,10 @@ module abq_pilot_acq_chk (
   else $error("acq: BUSY fell without a result or an abort");
 
   assert property (@(posedge clk) disable iff (!rst_n)
-      rst_n && !acq_busy && acq_start && !acq_abort |=> acq_busy && !acq_done && !acq_fail)
+      out_of_reset && !acq_busy && acq_start && !acq_abort |=> acq_busy && !acq_done && !acq_fail)
   else $error("acq: START not taken");
 
-  assert property (@(posedge clk) disable iff (!rst_n) acq_busy && $past(
+  assert property (@(posedge clk) disable iff (!rst_n) out_of_reset && acq_busy && $past(
       acq_busy
   ) && acq_pass != $past(
       acq_pass
@@ -78,10 +91,15 @@ module abq_pilot_acq_chk (
   else $error("acq: hand-off epoch %h after the watermark %h", handoff_epoch, watermark);
 
   // One pilot per run: the one SELECT named at START, handed over with the result
-  assert property (@(posedge clk) disable iff (!rst_n) start |=> pilot_b == $past(pilot_select))
+  assert property (@(posedge clk) disable iff (!rst_n) out_of_reset && start |=> pilot_b == $past(
+      pilot_select
+  ))
   else $error("acq: pilot %0b taken, SELECT was %0b at START", pilot_b, $past(pilot_select));
 
-  assert property (@(posedge clk) disable iff (!rst_n) acq_busy && !start |=> $stable(pilot_b))
+  assert property (@(posedge clk) disable iff (!rst_n)
+      out_of_reset && acq_busy && !start |=> $stable(
+      pilot_b
+  ))
   else $error("acq: pilot changed during a run");
 
   assert property (@(posedge clk) disable iff (!rst_n) handoff_valid |-> handoff_pilot_b == pilot_b)

@@ -40,6 +40,18 @@ module abq_pilot_switch_chk #(
 );
   import abq_pkg::*;
 
+  // Properties that look back or ahead start one cycle after a reset,
+  // because after a one-cycle reset $past() still returns the value from
+  // before it
+  logic last_rst_n;
+  logic out_of_reset;
+
+  always_ff @(posedge clk) begin
+    last_rst_n <= rst_n;
+  end
+
+  assign out_of_reset = rst_n && last_rst_n;
+
   logic running;
   logic forced;
   logic dropped;
@@ -66,7 +78,8 @@ module abq_pilot_switch_chk #(
   assert property (@(posedge clk) disable iff (!rst_n) decide |-> !decided);
 
   decisions_apart :
-  assert property (@(posedge clk) disable iff (!rst_n) decide |=> !decide [* DECIDE_GAP - 1]);
+  assert property (@(posedge clk) disable iff (!rst_n)
+      out_of_reset && decide |=> !decide [* DECIDE_GAP - 1]);
 
   lock_lost_at_decision :
   assert property (@(posedge clk) disable iff (!rst_n) lose_lock |-> decide);
@@ -87,7 +100,7 @@ module abq_pilot_switch_chk #(
   // pilot's at a recovery from COAST onto it
   outcome_applied :
   assert property (@(posedge clk) disable iff (!rst_n)
-      decide |=> error_measured ? error_apply == $past(
+      out_of_reset && decide |=> error_measured ? error_apply == $past(
       recover_other ? other_error : active_error
   ) : error_apply == '0);
 
@@ -105,41 +118,36 @@ module abq_pilot_switch_chk #(
 
   switch_to_qualified :
   assert property (@(posedge clk) disable iff (!rst_n)
-      switch_now && !clear |=> standby_state == STANDBY_QUALIFIED);
+      out_of_reset && switch_now && !clear |=> standby_state == STANDBY_QUALIFIED);
 
   // The active pilot moves only at a switch, a recovery on the other pilot,
   // a start, a hand-off or in IDLE, and a switch moves it once
   active_moves_for_cause :
-  assert property (@(posedge clk) disable iff (!rst_n) $past(
-      rst_n
-  ) && active != $past(
+  assert property (@(posedge clk) disable iff (!rst_n) out_of_reset && active != $past(
       active
   ) |-> $past(
       switch_now || recover_other || forced
   ));
 
   switch_moves_active :
-  assert property (@(posedge clk) disable iff (!rst_n) switch_now && !forced |=> active != $past(
+  assert property (@(posedge clk) disable iff (!rst_n)
+      out_of_reset && switch_now && !forced |=> active != $past(
       active
   ));
 
   // Each switch pulses, loads SELECT, counts once and frees the standby
   switch_announced :
-  assert property (@(posedge clk) disable iff (!rst_n) $past(
-      rst_n
-  ) |-> switch_pulse == $past(
+  assert property (@(posedge clk) disable iff (!rst_n) out_of_reset |-> switch_pulse == $past(
       switch_now
   ) && release_standby == $past(
       switch_now
   ));
 
   switch_loads_select :
-  assert property (@(posedge clk) disable iff (!rst_n) switch_now |=> active_load);
+  assert property (@(posedge clk) disable iff (!rst_n) out_of_reset && switch_now |=> active_load);
 
   switch_counted :
-  assert property (@(posedge clk) disable iff (!rst_n) $past(
-      rst_n
-  ) |-> switch_count == $past(
+  assert property (@(posedge clk) disable iff (!rst_n) out_of_reset |-> switch_count == $past(
       switch_count
   ) + 32'($past(
       switch_now
@@ -152,11 +160,12 @@ module abq_pilot_switch_chk #(
   // drops the request in the same cycle
   request_refused_outside_lock :
   assert property (@(posedge clk) disable iff (!rst_n)
-      switch_request && !running |=> refused_pulse);
+      out_of_reset && switch_request && !running |=> refused_pulse);
 
   switch_not_refused :
   assert property (@(posedge clk) disable iff (!rst_n)
-      switch_now && !(switch_request && !running) && !dropped |=> !refused_pulse);
+      out_of_reset && switch_now && !(switch_request && !running) && !dropped
+      |=> !refused_pulse);
 
   // Every request taken in LOCKED or HOLDOVER is answered at the first
   // decision after it, by a switch or a refusal
@@ -174,7 +183,7 @@ module abq_pilot_switch_chk #(
 
   request_answered :
   assert property (@(posedge clk) disable iff (!rst_n)
-      request_owed && decide && !dropped |=> switch_pulse || refused_pulse);
+      out_of_reset && request_owed && decide && !dropped |=> switch_pulse || refused_pulse);
 
   switch_not_at_restart :
   assert property (@(posedge clk) disable iff (!rst_n) dropped |-> !switch_now);

@@ -47,6 +47,22 @@ module abq_servo_chk (
   localparam int unsigned WIDE_W = 2 * RECIP_W + 1;
   localparam logic [WIDE_W-1:0] TWO_63 = WIDE_W'(1) << 63;
 
+  // Properties that look back or ahead start one cycle after a reset,
+  // because after a one-cycle reset $past() still returns the value from
+  // before it; those that look two cycles back start a cycle later
+  logic last_rst_n;
+  logic earlier_rst_n;
+  logic out_of_reset;
+  logic out_of_reset_two;
+
+  always_ff @(posedge clk) begin
+    last_rst_n <= rst_n;
+    earlier_rst_n <= last_rst_n;
+  end
+
+  assign out_of_reset = rst_n && last_rst_n;
+  assign out_of_reset_two = out_of_reset && earlier_rst_n;
+
   // R = floor(2^63 / period), or all ones where that needs 33 bits
   function automatic logic recip_exact(input logic [PERIOD_W-1:0] period,
                                        input logic [RECIP_W-1:0] recip);
@@ -60,19 +76,23 @@ module abq_servo_chk (
     return below <= TWO_63 && above > TWO_63;
   endfunction
 
-  assert property (@(posedge clk) disable iff (!rst_n) dco_strobe |=> !dco_strobe)
+  assert property (@(posedge clk) disable iff (!rst_n) out_of_reset && dco_strobe |=> !dco_strobe)
   else $error("servo: DCO strobe longer than one cycle");
 
   // The DCO port is registered, one cycle behind the epoch
-  assert property (@(posedge clk) disable iff (!rst_n) dco_strobe == $past(publish))
+  assert property (@(posedge clk) disable iff (!rst_n) out_of_reset |-> dco_strobe == $past(
+      publish
+  ))
   else $error("servo: DCO strobe not one cycle after an epoch");
 
-  assert property (@(posedge clk) disable iff (!rst_n) dco_strobe |-> dco_word == $past(
+  assert property (@(posedge clk) disable iff (!rst_n)
+      out_of_reset && dco_strobe |-> dco_word == $past(
       bundle.dco_word
   ))
   else $error("servo: DCO word differs from the epoch's");
 
-  assert property (@(posedge clk) disable iff (!rst_n) ctl_restart |=> restart && !publish)
+  assert property (@(posedge clk) disable iff (!rst_n)
+      out_of_reset && ctl_restart |=> restart && !publish)
   else $error("servo: restart not passed on, or an epoch published with it");
 
   assert property (@(posedge clk) disable iff (!rst_n) publish |-> recip_exact(
@@ -91,7 +111,7 @@ module abq_servo_chk (
           && bundle.phase_error == '0)
   else $error("servo: open-loop epoch published while idle, locked or with a phase error");
 
-  assert property (@(posedge clk) disable iff (!rst_n) closed_mode == $past(
+  assert property (@(posedge clk) disable iff (!rst_n) out_of_reset && closed_mode == $past(
       closed_mode
   ) |-> epoch_count == $past(
       epoch_count
@@ -237,7 +257,7 @@ module abq_servo_chk (
   else $error("servo: switch outside a decision or to a standby that is not qualified");
 
   a_switch_pulse :
-  assert property (@(posedge clk) disable iff (!rst_n) switch_pulse == $past(
+  assert property (@(posedge clk) disable iff (!rst_n) out_of_reset |-> switch_pulse == $past(
       switch_now
   ) && !(switch_pulse && refused_pulse))
   else $error("servo: switch pulse does not follow the switch, or comes with a refusal");
@@ -245,7 +265,7 @@ module abq_servo_chk (
   // The active pilot changes only at a switch, a COAST recovery onto the
   // other pilot, a start or a hand-off, or while the loop is idle
   a_active_changes :
-  assert property (@(posedge clk) disable iff (!rst_n) active != $past(
+  assert property (@(posedge clk) disable iff (!rst_n) out_of_reset && active != $past(
       active
   ) |-> $past(
       switch_now || recover_other || start || handoff || loop_state == SERVO_IDLE
@@ -255,7 +275,8 @@ module abq_servo_chk (
   // The standby runs only while PROTECT is set and the loop is locked or
   // in holdover
   a_standby_runs :
-  assert property (@(posedge clk) disable iff (!rst_n) standby_state != STANDBY_ABSENT |-> $past(
+  assert property (@(posedge clk) disable iff (!rst_n)
+      out_of_reset && standby_state != STANDBY_ABSENT |-> $past(
       protect
   ) && $past(
       loop_state
@@ -277,7 +298,7 @@ module abq_servo_chk (
   // recovery that led there has been written two cycles after its decision
   a_active_offset_zero :
   assert property (@(posedge clk) disable iff (!rst_n)
-      loop_state inside {SERVO_PULL_IN, SERVO_COAST}
+      out_of_reset_two && loop_state inside {SERVO_PULL_IN, SERVO_COAST}
           && $past(
       loop_state
   ) inside {SERVO_PULL_IN, SERVO_COAST} && $past(

@@ -36,6 +36,18 @@ module abq_servo_loop_chk #(
   logic running;
   assign running = state != SERVO_IDLE;
 
+  // Properties that look back or ahead start one cycle after a reset,
+  // because after a one-cycle reset $past() still returns the value from
+  // before it
+  logic last_rst_n;
+  logic out_of_reset;
+
+  always_ff @(posedge clk) begin
+    last_rst_n <= rst_n;
+  end
+
+  assign out_of_reset = rst_n && last_rst_n;
+
   // Saturating steps where they are applied, as the proof of abq_servo_sat
   // states them for any step: from a value inside ordered limits the next
   // value is inside them, moves only in the direction of the step and
@@ -83,25 +95,25 @@ module abq_servo_loop_chk #(
   else $error("servo loop: phi %h outside its limit", phi);
 
   assert property (@(posedge clk) disable iff (!rst_n)
-      update && !restart_loop && kp_product >= 0 |=> phi >= $past(
+      out_of_reset && update && !restart_loop && kp_product >= 0 |=> phi >= $past(
       phi
   ))
   else $error("servo loop: phi wrapped downwards");
 
   assert property (@(posedge clk) disable iff (!rst_n)
-      update && !restart_loop && kp_product < 0 |=> phi <= $past(
+      out_of_reset && update && !restart_loop && kp_product < 0 |=> phi <= $past(
       phi
   ))
   else $error("servo loop: phi wrapped upwards");
 
   assert property (@(posedge clk) disable iff (!rst_n)
-      update && !restart_loop && ki_product >= 0 |=> freq >= $past(
+      out_of_reset && update && !restart_loop && ki_product >= 0 |=> freq >= $past(
       freq
   ))
   else $error("servo loop: F wrapped downwards");
 
   assert property (@(posedge clk) disable iff (!rst_n)
-      update && !restart_loop && ki_product < 0 |=> freq <= $past(
+      out_of_reset && update && !restart_loop && ki_product < 0 |=> freq <= $past(
       freq
   ))
   else $error("servo loop: F wrapped upwards");
@@ -114,7 +126,8 @@ module abq_servo_loop_chk #(
   assert property (@(posedge clk) disable iff (!rst_n) publish |-> !epoch_restart)
   else $error("servo loop: epoch published with a restart");
 
-  assert property (@(posedge clk) disable iff (!rst_n) publish |=> bundle_index == $past(
+  assert property (@(posedge clk) disable iff (!rst_n)
+      out_of_reset && publish |=> bundle_index == $past(
       pilot_index
   ))
   else $error("servo loop: bundle index does not follow the pilot count");

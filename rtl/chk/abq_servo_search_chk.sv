@@ -19,6 +19,18 @@ module abq_servo_search_chk #(
     input logic                clear
 );
 
+  // Properties that look back or ahead start one cycle after a reset,
+  // because after a one-cycle reset $past() still returns the value from
+  // before it
+  logic last_rst_n;
+  logic out_of_reset;
+
+  always_ff @(posedge clk) begin
+    last_rst_n <= rst_n;
+  end
+
+  assign out_of_reset = rst_n && last_rst_n;
+
   assert property (@(posedge clk) disable iff (!rst_n) queue_count <= PTR_W'(QUEUE_DEPTH))
   else $error("servo search: pilot queue holds %0d", queue_count);
 
@@ -31,7 +43,8 @@ module abq_servo_search_chk #(
 
   // The window of a period only changes between its decisions, so a kept
   // candidate is inside it whenever the window has stayed put
-  assert property (@(posedge clk) disable iff (!rst_n) best_valid && !clear && $stable(
+  assert property (@(posedge clk) disable iff (!rst_n)
+      out_of_reset && best_valid && !clear && $stable(
       window
   ) |-> best_abs < OFFSET_W'(window))
   else $error("servo search: kept candidate %0d outside the window %0d", best_abs, window);

@@ -108,7 +108,7 @@ module abq_sift_chk #(
 
   in_run_low_two_cycles :
   assert property (@(posedge clk) disable iff (!rst_n)
-      $past(rst_n) && $past(in_run, 2) && !$past(in_run) |-> !in_run)
+      $past(rst_n) && $past(rst_n, 2) && $past(in_run, 2) && !$past(in_run) |-> !in_run)
   else $error("sift: the run state at the input rose again after one cycle");
 
   out_records_in_run :

@@ -35,8 +35,20 @@ module abq_slot_map_chk (
 );
   import abq_pkg::*;
 
+  // Properties that look back or ahead start one cycle after a reset,
+  // because after a one-cycle reset $past() still returns the value from
+  // before it
+  logic last_rst_n;
+  logic out_of_reset;
+
+  always_ff @(posedge clk) begin
+    last_rst_n <= rst_n;
+  end
+
+  assign out_of_reset = rst_n && last_rst_n;
+
   // Merge hold is one cycle at a time
-  assert property (@(posedge clk) disable iff (!rst_n) !ready |=> ready)
+  assert property (@(posedge clk) disable iff (!rst_n) out_of_reset && !ready |=> ready)
   else $error("slot map: merge held for two cycles in a row");
 
   // Lane 1 only with lane 0, and frame starts as one pair of words
@@ -52,7 +64,7 @@ module abq_slot_map_chk (
 
   for (genvar lane = 0; lane < LANES; lane++) begin : g_lane
     assert property (@(posedge clk) disable iff (!rst_n)
-        rec_valid[lane] && !rec_frame_start |->
+        out_of_reset && rec_valid[lane] && !rec_frame_start |->
             rec_word[lane][REC_INPUT_LSB+:INPUT_W] < INPUT_W'(NUM_DATA_INPUTS)
             && abq_slot_pkg::len_t'(rec_mapped_slot[lane]) < $past(
         out_len
@@ -99,20 +111,20 @@ module abq_slot_map_chk (
 
   // Inside a run the decoy settings change only on a frame start marked
   // reconfig, and the register file changes them only with a write pulse
-  assert property (@(posedge clk) disable iff (!rst_n) rec_run && $past(
+  assert property (@(posedge clk) disable iff (!rst_n) out_of_reset && rec_run && $past(
       rec_run
   ) && rec_decoy_cfg != $past(
       rec_decoy_cfg
   ) |-> rec_frame_start && rec_reconfig)
   else $error("slot map: decoy settings changed without a reconfig frame start");
 
-  assert property (@(posedge clk) disable iff (!rst_n) ctl_decoy != $past(
+  assert property (@(posedge clk) disable iff (!rst_n) out_of_reset && ctl_decoy != $past(
       ctl_decoy
   ) |-> ctl_decoy_write)
   else $error("slot map: written decoy settings changed with no write pulse");
 
   // The frame counter moves by one at a time
-  assert property (@(posedge clk) disable iff (!rst_n) frame_number == $past(
+  assert property (@(posedge clk) disable iff (!rst_n) out_of_reset |-> frame_number == $past(
       frame_number
   ) || frame_number == $past(
       frame_number

@@ -94,15 +94,22 @@ module abq_stats_chk #(
   else $error("stats: window read while updates are owed to the frozen bank");
 
   swap_follows_take :
-  assert property (@(posedge clk) disable iff (!rst_n) take_q |=> active_bank != $past(active_bank))
+  assert property (@(posedge clk) disable iff (!rst_n)
+      previous_rst_n && take_q |=> active_bank != $past(
+      active_bank
+  ))
   else $error("stats: banks did not swap at the snapshot");
 
   bank_only_at_take :
-  assert property (@(posedge clk) disable iff (!rst_n) !take_q |=> $stable(active_bank))
+  assert property (@(posedge clk) disable iff (!rst_n) previous_rst_n && !take_q |=> $stable(
+      active_bank
+  ))
   else $error("stats: banks swapped without a snapshot");
 
   snapshot_registers_hold :
-  assert property (@(posedge clk) disable iff (!rst_n) !take_q |=> $stable(snapshot_registers))
+  assert property (@(posedge clk) disable iff (!rst_n) previous_rst_n && !take_q |=> $stable(
+      snapshot_registers
+  ))
   else $error("stats: snapshot registers changed without a snapshot");
 
   pulse_after_take :

@@ -71,6 +71,16 @@ module abq_tdc_cal_chk #(
     end
   end
 
+  // Properties that look back or ahead start one cycle after a reset,
+  // because after a one-cycle reset $past() still returns the value from
+  // before it. Those that look back over the lookup start once it has run
+  // since the reset.
+  logic out_of_reset;
+  logic lookup_out_of_reset;
+
+  assign out_of_reset = rst_n && cycles_since_reset != 0;
+  assign lookup_out_of_reset = rst_n && cycles_since_reset >= LOOKUP_LATENCY;
+
   always_ff @(posedge clk) begin
     for (int i = 0; i < NUM_INPUTS; i++) begin
       if (build_write[i]) begin
@@ -85,7 +95,8 @@ module abq_tdc_cal_chk #(
                    && !window_ack && !tables_ready);
 
   a_ready_holds :
-  assert property (@(posedge clk) disable iff (!rst_n) tables_ready |=> tables_ready);
+  assert property (@(posedge clk) disable iff (!rst_n)
+      out_of_reset && tables_ready |=> tables_ready);
 
   a_no_event_before_ready :
   assert property (@(posedge clk) disable iff (!rst_n) (|event_valid) |-> tables_ready);
@@ -114,15 +125,18 @@ module abq_tdc_cal_chk #(
 
   // Run status
   a_done_pulse_once :
-  assert property (@(posedge clk) disable iff (!rst_n) cal_done_pulse |=> !cal_done_pulse);
+  assert property (@(posedge clk) disable iff (!rst_n)
+      out_of_reset && cal_done_pulse |=> !cal_done_pulse);
 
   a_done_pulse_rises :
-  assert property (@(posedge clk) disable iff (!rst_n) cal_done_pulse |-> cal_done && $past(
+  assert property (@(posedge clk) disable iff (!rst_n)
+      out_of_reset && cal_done_pulse |-> cal_done && $past(
       !cal_done
   ));
 
   a_start_clears_done :
-  assert property (@(posedge clk) disable iff (!rst_n) cal_start |=> cal_busy && !cal_done);
+  assert property (@(posedge clk) disable iff (!rst_n)
+      out_of_reset && cal_start |=> cal_busy && !cal_done);
 
   a_busy_or_done :
   assert property (@(posedge clk) disable iff (!rst_n) !(cal_busy && cal_done));
@@ -132,7 +146,9 @@ module abq_tdc_cal_chk #(
   assert property (@(posedge clk) disable iff (!rst_n) swap_now |-> building == '0);
 
   a_bank_stable_in_build :
-  assert property (@(posedge clk) disable iff (!rst_n) (|building) |=> $stable(active_bank));
+  assert property (@(posedge clk) disable iff (!rst_n) out_of_reset && (|building) |=> $stable(
+      active_bank
+  ));
 
   // Capture count
   a_capture_count :
@@ -150,7 +166,8 @@ module abq_tdc_cal_chk #(
                          TABLE_ADDR_W'(event_hit[i].code - 1'b1))));
 
     a_entry_of_read_bank :
-    assert property (@(posedge clk) disable iff (!rst_n) event_valid[i] |=> entry_bank[i] == $past(
+    assert property (@(posedge clk) disable iff (!rst_n)
+        out_of_reset && event_valid[i] |=> entry_bank[i] == $past(
         active_bank[i]
     ));
 
@@ -159,7 +176,8 @@ module abq_tdc_cal_chk #(
                      !(lookup_bank0_read[i] && lookup_bank1_read[i]));
 
     a_event_bank :
-    assert property (@(posedge clk) disable iff (!rst_n) timed_valid[i] |-> $past(
+    assert property (@(posedge clk) disable iff (!rst_n)
+        lookup_out_of_reset && timed_valid[i] |-> $past(
         event_valid[i], LOOKUP_LATENCY
     ) && (timed_event[i].bank == $past(
         active_bank[i], LOOKUP_LATENCY
@@ -214,13 +232,14 @@ module abq_tdc_cal_chk #(
 
     a_build_sequential :
     assert property (@(posedge clk) disable iff (!rst_n)
-                     build_write[i] && build_addr[i] != TABLE_ADDR_W'(TABLE_DEPTH - 1)
+                     out_of_reset && build_write[i]
+                     && build_addr[i] != TABLE_ADDR_W'(TABLE_DEPTH - 1)
                      |=> build_write[i] && build_addr[i] == $past(
         build_addr[i]
     ) + 1'b1);
 
     a_build_starts_at_zero :
-    assert property (@(posedge clk) disable iff (!rst_n) build_write[i] && !$past(
+    assert property (@(posedge clk) disable iff (!rst_n) out_of_reset && build_write[i] && !$past(
         build_write[i]
     ) |-> build_addr[i] == '0);
 
@@ -229,7 +248,7 @@ module abq_tdc_cal_chk #(
                      build_write[i] && build_addr[i] != '0 |-> build_data[i] >= last_entry[i]);
 
     a_build_ends :
-    assert property (@(posedge clk) disable iff (!rst_n) $rose(
+    assert property (@(posedge clk) disable iff (!rst_n) out_of_reset && $rose(
         building[i]
     ) |-> ##[1:BUILD_CYCLES] !building[i]);
 
@@ -239,25 +258,26 @@ module abq_tdc_cal_chk #(
 
     a_output_floor :
     assert property (@(posedge clk) disable iff (!rst_n)
-                     timed_valid[i] || dead_time_drop[i]
+                     out_of_reset && (timed_valid[i] || dead_time_drop[i])
                      |=> !(timed_valid[i] || dead_time_drop[i]));
 
     // Skew guard: an event anywhere in the front end or the lookup keeps
     // its input busy in the next cycle
     a_busy_front :
     assert property (@(posedge clk) disable iff (!rst_n)
-                     front_busy[i] || event_valid[i] |=> input_busy[i]);
+                     out_of_reset && (front_busy[i] || event_valid[i]) |=> input_busy[i]);
 
     a_busy_lookup :
     assert property (@(posedge clk) disable iff (!rst_n)
-                     event_valid[i] |=> input_busy[i] [* LOOKUP_LATENCY]);
+                     out_of_reset && event_valid[i] |=> input_busy[i] [* LOOKUP_LATENCY]);
 
     a_busy_output :
-    assert property (@(posedge clk) disable iff (!rst_n) timed_valid[i] |=> input_busy[i]);
+    assert property (@(posedge clk) disable iff (!rst_n)
+        out_of_reset && timed_valid[i] |=> input_busy[i]);
 
     a_output_from_event :
     assert property (@(posedge clk) disable iff (!rst_n)
-                     timed_valid[i] || dead_time_drop[i] |-> $past(
+                     lookup_out_of_reset && (timed_valid[i] || dead_time_drop[i]) |-> $past(
         event_valid[i], LOOKUP_LATENCY
     ));
   end

@@ -16,27 +16,45 @@ module abq_tdc_fe_chk #(
 );
   import abq_pkg::*;
 
+  // Properties that look back start once the pipeline has run since a reset,
+  // because after a one-cycle reset $past() still returns the value from
+  // before it. Bit k of the history is rst_n k + 1 cycles ago.
+  logic [LATENCY-1:0] reset_history;
+  logic out_of_reset;
+  logic pipeline_out_of_reset;
+
+  always_ff @(posedge clk) begin
+    reset_history <= {reset_history[LATENCY-2:0], rst_n};
+  end
+
+  assign out_of_reset = rst_n && reset_history[0];
+  assign pipeline_out_of_reset = rst_n && &reset_history;
+
   a_reset_quiet :
   assert property (@(posedge clk) !rst_n |=> !hit_valid);
 
   a_floor :
-  assert property (@(posedge clk) disable iff (!rst_n) hit_valid |=> !hit_valid);
+  assert property (@(posedge clk) disable iff (!rst_n) out_of_reset && hit_valid |=> !hit_valid);
 
   a_strobe :
-  assert property (@(posedge clk) disable iff (!rst_n) hit_valid |-> $past(hit, LATENCY));
+  assert property (@(posedge clk) disable iff (!rst_n) pipeline_out_of_reset && hit_valid |-> $past(
+      hit, LATENCY
+  ));
 
   a_allowed :
-  assert property (@(posedge clk) disable iff (!rst_n) hit_valid |-> $past(
+  assert property (@(posedge clk) disable iff (!rst_n) pipeline_out_of_reset && hit_valid |-> $past(
       enable && tables_ready, LATENCY - TAKE_STAGE
   ));
 
   a_coarse :
-  assert property (@(posedge clk) disable iff (!rst_n) hit_valid |-> hit_coarse == $past(
+  assert property (@(posedge clk) disable iff (!rst_n)
+      pipeline_out_of_reset && hit_valid |-> hit_coarse == $past(
       count, LATENCY
   ));
 
   a_code :
-  assert property (@(posedge clk) disable iff (!rst_n) hit_valid |-> hit_code == CODE_W'($countones(
+  assert property (@(posedge clk) disable iff (!rst_n)
+      pipeline_out_of_reset && hit_valid |-> hit_code == CODE_W'($countones(
       $past(therm, LATENCY)
   )));
 
