@@ -80,6 +80,7 @@ module tb_abq_merge;
   time_t                         bound_history                [         $];
   time_t                         watermark_high;
   logic                          watermark_seen = 1'b0;
+  int unsigned                   load_hold = 0;
 
   // Driven values, changed on the falling edge
   logic         [NUM_INPUTS-1:0] drive_valid;
@@ -186,7 +187,12 @@ module tb_abq_merge;
       watermark_high <= lanes.watermark;
       watermark_seen <= 1'b1;
       idle_cycles <= (pending.size() == 0) ? idle_cycles + 1 : 0;
-      if (idle_cycles > IDLE_LAG && bound_history.size() > IDLE_LAG && earlier(
+      if (load_hold != 0) begin
+        load_hold <= load_hold - 1;
+        watermark_seen <= 1'b0;
+        idle_cycles <= 0;
+        bound_history.delete();
+      end else if (idle_cycles > IDLE_LAG && bound_history.size() > IDLE_LAG && earlier(
               lanes.watermark, bound_history[bound_history.size()-1-IDLE_LAG]
           )) begin
         $error("cycle %0d: idle watermark %0h trails the bound of %0d cycles ago (%0h)", cycle,
@@ -545,6 +551,21 @@ module tb_abq_merge;
     end
   endtask
 
+  // A backward time-base load between two stretches of traffic, after every
+  // input has been idle for 64 cycles. The watermark restarts from the new
+  // count, so the bench's own watermark checks pause over the restart.
+  task automatic run_load();
+    random_traffic(2000, 30, 0);
+    idle(64);
+    @(negedge clk);
+    count = count - coarse_t'(1 << 20) - coarse_t'($urandom_range(0, 1 << 20));
+    previous_bound = bound_of(count);
+    foreach (has_last[index]) has_last[index] = 1'b0;
+    load_hold = 16;
+    idle(20);
+    random_traffic(2000, 30, 0);
+  endtask
+
   task automatic run_first_after_reset();
     for (int round = 0; round < 4; round++) begin
       apply_reset(round + 1);
@@ -592,6 +613,7 @@ module tb_abq_merge;
       "random": random_traffic(cycles_arg, 30, 0);
       "reset": random_traffic(cycles_arg, 30, 4);
       "first": run_first_after_reset();
+      "load": run_load();
       default: $fatal(1, "unknown test %s", test_name);
     endcase
     drain();

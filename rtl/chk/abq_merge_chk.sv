@@ -62,21 +62,6 @@ module abq_merge_chk #(
     end
   end
 
-  // Last event out
-  logic               have_last;
-  check_time_t        last_time;
-  abq_pkg::input_id_t last_input;
-
-  always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      have_last <= 1'b0;
-    end else if (lane_valid[0]) begin
-      have_last  <= 1'b1;
-      last_time  <= lane_valid[1] ? lane_time[1] : lane_time[0];
-      last_input <= lane_valid[1] ? lane_event[1].input_id : lane_event[0].input_id;
-    end
-  end
-
   // Lanes
   a_lane1_with_lane0 :
   assert property (@(posedge clk) disable iff (!rst_n) lane_valid[1] |-> lane_valid[0]);
@@ -84,11 +69,6 @@ module abq_merge_chk #(
   a_lane_order :
   assert property (@(posedge clk) disable iff (!rst_n) lane_valid[1] |-> goes_before(
       lane_time[0], lane_event[0].input_id, lane_time[1], lane_event[1].input_id
-  ));
-
-  a_stream_order :
-  assert property (@(posedge clk) disable iff (!rst_n) lane_valid[0] && have_last |-> goes_before(
-      last_time, last_input, lane_time[0], lane_event[0].input_id
   ));
 
   a_hold_after_ready_low :
@@ -109,6 +89,27 @@ module abq_merge_chk #(
 
   logic settled;
   assign settled = since_load == '1;
+
+  // The stream leaves in time order. A load restarts the order from the new
+  // count, so the last event out is forgotten while the checks pause.
+  logic               have_last;
+  check_time_t        last_time;
+  abq_pkg::input_id_t last_input;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n || !settled) begin
+      have_last <= 1'b0;
+    end else if (lane_valid[0]) begin
+      have_last  <= 1'b1;
+      last_time  <= lane_valid[1] ? lane_time[1] : lane_time[0];
+      last_input <= lane_valid[1] ? lane_event[1].input_id : lane_event[0].input_id;
+    end
+  end
+
+  a_stream_order :
+  assert property (@(posedge clk) disable iff (!rst_n) lane_valid[0] && have_last |-> goes_before(
+      last_time, last_input, lane_time[0], lane_event[0].input_id
+  ));
 
   // Watermark
   a_lane0_not_before_watermark :
