@@ -77,6 +77,7 @@ module tb_abq_servo;
   bit expect_loss;
   int unsigned watchdog_cycles;
   int unsigned reset_at_us;
+  int unsigned reset_cycles;
   int unsigned settle_us;
   int unsigned restart_at_us;
   int unsigned handoff_at_us;
@@ -526,6 +527,7 @@ module tb_abq_servo;
     if (!$value$plusargs("dropout_at_us=%d", dropout_at_us)) dropout_at_us = 400;
     if (!$value$plusargs("dropout_us=%d", dropout_us)) dropout_us = 0;
     if (!$value$plusargs("reset_at_us=%d", reset_at_us)) reset_at_us = 0;
+    if (!$value$plusargs("reset_cycles=%d", reset_cycles)) reset_cycles = 0;
     if (!$value$plusargs("restart_at_us=%d", restart_at_us)) restart_at_us = 0;
     if (!$value$plusargs("handoff_at_us=%d", handoff_at_us)) handoff_at_us = 0;
     if (!$value$plusargs("handoff_age=%d", handoff_age)) handoff_age = 3;
@@ -647,7 +649,17 @@ module tb_abq_servo;
       )) begin
         @(posedge clk);
       end
-      if (reset_at_us != 0) begin
+      if (reset_at_us != 0 && reset_cycles != 0) begin
+        // A reset of exactly reset_cycles cycles, placed so that it too ends
+        // just before a pilot
+        next_pilot =
+            longint'((real'((cycle + reset_cycles) * TICK_U) - first_pilot) / pilot_true) + 1;
+        while (real'((cycle + reset_cycles + 2) * TICK_U) <= pilot_time(next_pilot)) @(posedge clk);
+        rst_n <= 1'b0;
+        repeat (reset_cycles) @(posedge clk);
+        rst_n <= 1'b1;
+        reset_end_cycle = cycle + 1;
+      end else if (reset_at_us != 0) begin
         rst_n <= 1'b0;
         repeat (20) @(posedge clk);
         next_pilot = longint'((real'(cycle * TICK_U) - first_pilot) / pilot_true) + 1;

@@ -1662,6 +1662,8 @@ module tb_abq_slot;
   endtask
 
   task automatic test_reset();
+    int unsigned reset_cycles;
+    if (!$value$plusargs("reset_cycles=%d", reset_cycles)) reset_cycles = 3;
     rate_pm = 700;
     double_pm = 500;
     throttle_pm = 50;
@@ -1676,7 +1678,7 @@ module tb_abq_slot;
     ap_reg = 0;
     sift_reg = random_sift();
     run_reg = 1'b1;
-    apply_reset(3);
+    apply_reset(reset_cycles);
     pilots_on = 1'b0;
     first_cycle_events();
     wait_cycles(RECIP_WAIT);
