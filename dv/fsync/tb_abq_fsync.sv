@@ -1519,6 +1519,95 @@ module tb_abq_fsync;
     end
   endtask
 
+  // A lock at the last scan an acquisition allows, then a lower FRAMES for a
+  // while and a larger ACCUMULATE. The scans already made belong to the
+  // acquisition under the old settings until the clear that the ACCUMULATE
+  // write starts, and the new acquisition locks.
+  task automatic test_accumulate_change();
+    int unsigned reach;
+    int locks_before;
+    reach = cfg_min_peak;
+    cfg_frames = 8;
+    cfg_accumulate = 2;
+    configure(15, 1024, 1'b0);
+    true_offset = 256 * (rnd32() % (len / 256));
+    restart();
+    wait_busy_done();
+    model_clear();
+    @(posedge clk);
+    ctl.fs_min_peak <= 16'hFFFF;
+    locks_before = lock_count;
+    for (int unsigned scan = 0; scan < cfg_frames / cfg_accumulate; scan++) begin
+      if (scan == cfg_frames / cfg_accumulate - 1) ctl.fs_min_peak <= 16'(reach);
+      for (int unsigned frame = 0; frame < cfg_accumulate; frame++) begin
+        send_records(1'b1, 1'b0, 1'b0);
+        send_frame_start();
+      end
+      send_records(1'b0, 1'b0, 1'b0);
+      wait_busy_done();
+    end
+    if (lock_count != locks_before + 1 || miss_count != 0 || !ctl.fs_locked) begin
+      fail($sformatf("%0d locks and %0d misses over the four scans, one lock expected",
+                     lock_count - locks_before, miss_count));
+    end
+    // A lower FRAMES starts nothing over
+    @(posedge clk);
+    ctl.fs_frames <= 8'(cfg_accumulate);
+    drive_idle(8);
+    if (!ctl.fs_locked) fail("lock lost at a write of FRAMES");
+    ctl.fs_frames <= 8'(cfg_frames);
+    locks_before = lock_count;
+    apply_change(CHANGE_ACCUMULATE);
+    drive_idle(4);
+    if (!ctl.fs_busy || ctl.fs_locked) fail("ACCUMULATE written while locked started no clear");
+    if (lock_count != locks_before || miss_count != 0) fail("a cause came with the restart");
+    track_state = TRACK_APPLY;
+    expected_judges.delete();
+    dut_judges.delete();
+    expected_verdicts.delete();
+    dut_verdicts.delete();
+    model_bad_run = 0;
+    expect_lock(true_offset);
+  endtask
+
+  // LEN written in the cycle that arms a locked offset beyond the new LEN.
+  // The offset belongs to the acquisition under the old LEN, and the write
+  // starts a new acquisition with a clear.
+  task automatic test_len_at_lock();
+    int locks_before;
+    configure(15, 1024, 1'b0);
+    true_offset = 256 * (8 + rnd32() % 8);
+    restart();
+    wait_busy_done();
+    model_clear();
+    fork
+      begin
+        @(posedge clk iff u_dut.u_ctrl.state == u_dut.u_ctrl.ST_TEST);
+        len_pilots_m1 <= PILOT_INDEX_W'(7);
+      end
+    join_none
+    locks_before = lock_count;
+    for (int unsigned frame = 0; frame < cfg_accumulate; frame++) begin
+      send_records(1'b1, 1'b0, 1'b0);
+      send_frame_start();
+    end
+    send_records(1'b0, 1'b0, 1'b0);
+    wait_busy_done();
+    if (lock_count != locks_before + 1) fail("no lock at the first scan");
+    if (arms.size() == 0 || arms[$] != true_offset) fail("the lock armed no offset");
+    if (ctl.fs_locked) fail("LOCKED held after LEN changed");
+    cfg_len_m1 = 7;
+    len = 256 * (cfg_len_m1 + 1);
+    track_state = TRACK_APPLY;
+    expected_judges.delete();
+    dut_judges.delete();
+    expected_verdicts.delete();
+    dut_verdicts.delete();
+    model_bad_run = 0;
+    true_offset = 256 * (rnd32() % (len / 256));
+    expect_lock(true_offset);
+  endtask
+
   // Two records a cycle on new words of one bank outrun the update pipes,
   // which manage half a word a cycle there. Every word gets one hit, so the
   // hits missing from the banks must match the drop pulses one for one.
@@ -1884,6 +1973,8 @@ module tb_abq_fsync;
         test_track_figure(frames);
       end
       "config": test_config();
+      "accumulate_change": test_accumulate_change();
+      "len_at_lock": test_len_at_lock();
       "verdict": test_verdict();
       "slip_figure": begin
         cfg_accumulate = FIGURE_FRAMES - SCAN_FRAMES_PILOT;

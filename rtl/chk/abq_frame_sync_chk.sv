@@ -81,12 +81,29 @@ module abq_frame_sync_chk (
 
   assign out_of_reset = rst_n && last_rst_n;
 
+  // Settings of the acquisition, taken at its clear. A change of LEN starts
+  // a new one, and until its clear the offsets found under the old LEN are
+  // still armed and slipped modulo the old one.
+  logic [abq_pkg::PILOT_INDEX_W-1:0] len_taken;
+  logic [7:0] accumulate_taken;
+  logic [7:0] frames_most;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n || hist_clear) begin
+      len_taken <= len_pilots_m1;
+      accumulate_taken <= accumulate;
+      frames_most <= frames_limit;
+    end else if (frames_limit > frames_most) begin
+      frames_most <= frames_limit;
+    end
+  end
+
   // Pulses
   assert property (@(posedge clk) disable iff (!rst_n) out_of_reset && arm |=> !arm)
   else $error("frame sync: offset arm longer than one cycle");
 
   assert property (@(posedge clk) disable iff (!rst_n)
-      arm |-> 32'(arm_offset) < 256 * (32'(len_pilots_m1) + 1))
+      arm |-> 32'(arm_offset) < 256 * (32'(len_taken) + 1))
   else $error("frame sync: armed offset %0d not below LEN", arm_offset);
 
   assert property (@(posedge clk) disable iff (!rst_n) lock_pulse |-> arm && locked && !busy)
@@ -108,7 +125,7 @@ module abq_frame_sync_chk (
     offset_seen <= offset_active;
   end
 
-  assign slip_length = 256 * (32'(len_pilots_m1) + 1);
+  assign slip_length = 256 * (32'(len_taken) + 1);
   assign slip_distance = (32'(arm_offset) + slip_length - 32'(offset_seen)) % slip_length;
 
   assert property (@(posedge clk) disable iff (!rst_n)
@@ -257,15 +274,16 @@ module abq_frame_sync_chk (
   else $error("frame sync: loss pulse of a stopped search after ENABLE was set");
 
   // Progress: busy stretches are bounded, and an acquisition decides after
-  // at most ceil(FRAMES / ACCUMULATE) scans since its clear
+  // at most ceil(FRAMES / ACCUMULATE) scans since its clear. FRAMES is read
+  // at each test, so the largest value since the clear bounds the scans.
   int unsigned busy_run;
   int unsigned scans;
   int unsigned accumulate_frames;
   int unsigned scan_bound;
 
-  assign accumulate_frames = accumulate == '0 ? 1 : 32'(accumulate);
-  assign scan_bound = frames_limit == '0 ? 1
-                    : (32'(frames_limit) + accumulate_frames - 1) / accumulate_frames;
+  assign accumulate_frames = accumulate_taken == '0 ? 1 : 32'(accumulate_taken);
+  assign scan_bound = frames_most == '0 ? 1
+                    : (32'(frames_most) + accumulate_frames - 1) / accumulate_frames;
 
   always_ff @(posedge clk) begin
     if (!rst_n || !busy) begin
