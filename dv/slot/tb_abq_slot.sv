@@ -1529,6 +1529,31 @@ module tb_abq_slot;
     if (applied_seen != 2) fail($sformatf("%0d offsets applied, expected 2", applied_seen));
   endtask
 
+  // RUN = 0 about 350 slots into a frame of 2,048 slots, LEN 256 taken at
+  // once 30 cycles later and RUN = 1 30 cycles after that. The numbering in
+  // effect keeps its next boundary, so the first detections of the run come
+  // about 1,300 slots before it, five times the new LEN.
+  task automatic test_len_run0();
+    rate_pm = 400;
+    double_pm = 300;
+    throttle_pm = 50;
+    bring_up(7, 100, 0, 0, 30, 0, 30);
+    wait_cycles(frame_cycles(1.28));
+    pause();
+    set_run(1'b0);
+    resume();
+    wait_cycles(30);
+    pause();
+    write_config(0, 10, 0, 0, 30);
+    resume();
+    wait_cycles(30);
+    pause();
+    set_run(1'b1);
+    resume();
+    wait_cycles(frame_cycles(10.0));
+    finish_stream();
+  endtask
+
   task automatic test_restart();
     rate_pm = 400;
     double_pm = 300;
@@ -1827,6 +1852,7 @@ module tb_abq_slot;
       "nonpow2": test_nonpow2();
       "lazy": test_lazy();
       "run": test_run();
+      "len_run0": test_len_run0();
       "restart": test_restart();
       "marks": test_marks();
       "restart_floor": test_restart_floor();

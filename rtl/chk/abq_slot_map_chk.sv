@@ -62,12 +62,29 @@ module abq_slot_map_chk (
       rec_word[1][REC_FLAGS_LSB+FRAME_FLAG_SECOND])
   else $error("slot map: frame-start words not paired on lanes 0 and 1");
 
+  // A LEN taken while RUN = 0 leaves the numbering in effect where it was
+  // until its next frame boundary, and the detections before it may be
+  // mapped under the old LEN, so until then a mapped slot may lie below
+  // either LEN. Every frame boundary moves the frame number.
+  logic [FRAME_W-1:0] frame_seen;
+  abq_slot_pkg::len_t numbering_len_last;
+  abq_slot_pkg::len_t numbering_len;
+  abq_slot_pkg::len_t mapping_len;
+
+  assign numbering_len = !out_of_reset || frame_number != frame_seen ? out_len : numbering_len_last;
+  assign mapping_len = numbering_len > out_len ? numbering_len : out_len;
+
+  always_ff @(posedge clk) begin
+    frame_seen <= frame_number;
+    numbering_len_last <= numbering_len;
+  end
+
   for (genvar lane = 0; lane < LANES; lane++) begin : g_lane
     assert property (@(posedge clk) disable iff (!rst_n)
         out_of_reset && rec_valid[lane] && !rec_frame_start |->
             rec_word[lane][REC_INPUT_LSB+:INPUT_W] < INPUT_W'(NUM_DATA_INPUTS)
             && abq_slot_pkg::len_t'(rec_mapped_slot[lane]) < $past(
-        out_len
+        mapping_len
     ))
     else $error("slot map: detection word %0d has a bad input or mapped slot", lane);
   end
