@@ -1186,6 +1186,8 @@ module tb_abq_dma;
 
   // Reset in mid-traffic; records and AXI ready in the first cycle after it
   task automatic test_reset();
+    int reset_cycles;
+    if (!$value$plusargs("reset_cycles=%d", reset_cycles)) reset_cycles = 3;
     configure(8192);
     u_mem.aw_ready_percent = 70;
     u_mem.w_ready_percent = 70;
@@ -1199,7 +1201,7 @@ module tb_abq_dma;
     end
     run = 1'b0;
     report_count_checks = 1'b0;
-    reset_dut(3);
+    reset_dut(reset_cycles);
     for (longint unsigned entry = 0; entry < ring_words(); entry++)
       u_mem.forget_word(entry_addr(entry));
     lost_records = 0;
@@ -1212,7 +1214,11 @@ module tb_abq_dma;
     run = 1'b1;
     cycles(5000);
     finish_traffic();
-    if (marker_count == 0) fail("records in the first cycles after reset were not marked");
+    // A reset of one or two cycles may lose no record here, and then no
+    // marker is owed; the accounting of every record sent still holds
+    if (reset_cycles >= 3 && marker_count == 0) begin
+      fail("records in the first cycles after reset were not marked");
+    end
   endtask
 
   // Bursts of n words at the full rate, without frame starts

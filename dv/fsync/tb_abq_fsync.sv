@@ -864,6 +864,8 @@ module tb_abq_fsync;
 
   task automatic test_reset();
     bit locked_ok;
+    int unsigned reset_cycles;
+    if (!$value$plusargs("reset_cycles=%d", reset_cycles)) reset_cycles = 4;
     configure(15, 1024, 1'b0);
     true_offset = 256 * (rnd32() % 16);
     restart();
@@ -880,8 +882,10 @@ module tb_abq_fsync;
     if (!u_dut.u_corr.busy) fail("not scanning at the reset");
     @(posedge clk);
     rst_n <= 1'b0;
-    drive_idle(3);
-    if (ctl.fs_locked || ctl.fs_busy || offset.arm) fail("status not cleared by reset");
+    drive_idle(reset_cycles - 1);
+    if (reset_cycles > 1 && (ctl.fs_locked || ctl.fs_busy || offset.arm)) begin
+      fail("status not cleared by reset");
+    end
     // A record in the first cycle after reset is not counted
     @(posedge clk);
     rst_n <= 1'b1;
