@@ -69,12 +69,41 @@ module abq_frame_sync_chk (
   localparam int unsigned SCAN_CYCLES = 4096 * 65 + 64;
   localparam int unsigned BUSY_BOUND = CLEAR_CYCLES + DRAIN_CYCLES + SCAN_CYCLES + 8;
 
+  // Properties that look back or ahead start one cycle after a reset,
+  // because after a one-cycle reset $past() still returns the value from
+  // before it
+  logic last_rst_n;
+  logic out_of_reset;
+
+  always_ff @(posedge clk) begin
+    last_rst_n <= rst_n;
+  end
+
+  assign out_of_reset = rst_n && last_rst_n;
+
+  // Settings of the acquisition, taken at its clear. A change of LEN starts
+  // a new one, and until its clear the offsets found under the old LEN are
+  // still armed and slipped modulo the old one.
+  logic [abq_pkg::PILOT_INDEX_W-1:0] len_taken;
+  logic [7:0] accumulate_taken;
+  logic [7:0] frames_most;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n || hist_clear) begin
+      len_taken <= len_pilots_m1;
+      accumulate_taken <= accumulate;
+      frames_most <= frames_limit;
+    end else if (frames_limit > frames_most) begin
+      frames_most <= frames_limit;
+    end
+  end
+
   // Pulses
-  assert property (@(posedge clk) disable iff (!rst_n) arm |=> !arm)
+  assert property (@(posedge clk) disable iff (!rst_n) out_of_reset && arm |=> !arm)
   else $error("frame sync: offset arm longer than one cycle");
 
   assert property (@(posedge clk) disable iff (!rst_n)
-      arm |-> 32'(arm_offset) < 256 * (32'(len_pilots_m1) + 1))
+      arm |-> 32'(arm_offset) < 256 * (32'(len_taken) + 1))
   else $error("frame sync: armed offset %0d not below LEN", arm_offset);
 
   assert property (@(posedge clk) disable iff (!rst_n) lock_pulse |-> arm && locked && !busy)
@@ -96,7 +125,7 @@ module abq_frame_sync_chk (
     offset_seen <= offset_active;
   end
 
-  assign slip_length = 256 * (32'(len_pilots_m1) + 1);
+  assign slip_length = 256 * (32'(len_taken) + 1);
   assign slip_distance = (32'(arm_offset) + slip_length - 32'(offset_seen)) % slip_length;
 
   assert property (@(posedge clk) disable iff (!rst_n)
@@ -122,10 +151,12 @@ module abq_frame_sync_chk (
   else $error("frame sync: margin %0d for %0d records in the marker", margin, count_at_end);
 
   assert property (@(posedge clk) disable iff (!rst_n)
-      lock_pulse || miss_pulse || slip_pulse |=> !(lock_pulse || miss_pulse || slip_pulse))
+      out_of_reset && (lock_pulse || miss_pulse || slip_pulse)
+      |=> !(lock_pulse || miss_pulse || slip_pulse))
   else $error("frame sync: status pulse longer than one cycle");
 
-  assert property (@(posedge clk) disable iff (!rst_n) !enable |=> !locked && !busy)
+  assert property (@(posedge clk) disable iff (!rst_n)
+      out_of_reset && !enable |=> !locked && !busy)
   else $error("frame sync: status held with ENABLE low");
 
   // Verdicts: one per judged window, 6 cycles after the frame start that
@@ -149,7 +180,8 @@ module abq_frame_sync_chk (
     locked_seen <= locked;
   end
 
-  assert property (@(posedge clk) disable iff (!rst_n) verdict_valid |=> !verdict_valid)
+  assert property (@(posedge clk) disable iff (!rst_n)
+      out_of_reset && verdict_valid |=> !verdict_valid)
   else $error("frame sync: verdict valid longer than one cycle");
 
   assert property (@(posedge clk) disable iff (!rst_n)
@@ -192,7 +224,7 @@ module abq_frame_sync_chk (
   else $error("frame sync: window from frame %0d after a window up to %0d", verdict_first,
               chain_next);
 
-  assert property (@(posedge clk) disable iff (!rst_n) !enable |=> !verdict_valid)
+  assert property (@(posedge clk) disable iff (!rst_n) out_of_reset && !enable |=> !verdict_valid)
   else $error("frame sync: verdict with ENABLE low");
 
   // Histogram access
@@ -236,21 +268,22 @@ module abq_frame_sync_chk (
 
   // Pulses owed to a stopped search never reach the new one; the register
   // ignores the one that leaves as ENABLE rises
-  assert property (@(posedge clk) disable iff (!rst_n) enable && !$past(
+  assert property (@(posedge clk) disable iff (!rst_n) out_of_reset && enable && !$past(
       enable
   ) |=> !drop_pulse && drops_owed == '0)
   else $error("frame sync: loss pulse of a stopped search after ENABLE was set");
 
   // Progress: busy stretches are bounded, and an acquisition decides after
-  // at most ceil(FRAMES / ACCUMULATE) scans since its clear
+  // at most ceil(FRAMES / ACCUMULATE) scans since its clear. FRAMES is read
+  // at each test, so the largest value since the clear bounds the scans.
   int unsigned busy_run;
   int unsigned scans;
   int unsigned accumulate_frames;
   int unsigned scan_bound;
 
-  assign accumulate_frames = accumulate == '0 ? 1 : 32'(accumulate);
-  assign scan_bound = frames_limit == '0 ? 1
-                    : (32'(frames_limit) + accumulate_frames - 1) / accumulate_frames;
+  assign accumulate_frames = accumulate_taken == '0 ? 1 : 32'(accumulate_taken);
+  assign scan_bound = frames_most == '0 ? 1
+                    : (32'(frames_most) + accumulate_frames - 1) / accumulate_frames;
 
   always_ff @(posedge clk) begin
     if (!rst_n || !busy) begin

@@ -34,6 +34,18 @@ module abq_merge_chk #(
   assign lane_time[0] = lane_event[0].time_stamp[TIME_W-1:0];
   assign lane_time[1] = lane_event[1].time_stamp[TIME_W-1:0];
 
+  // Properties that look back or ahead start one cycle after a reset,
+  // because after a one-cycle reset $past() still returns the value from
+  // before it
+  logic last_rst_n;
+  logic out_of_reset;
+
+  always_ff @(posedge clk) begin
+    last_rst_n <= rst_n;
+  end
+
+  assign out_of_reset = rst_n && last_rst_n;
+
   // Reset history
   //
   // The watermark pipeline is not reset; it holds the bound after two reset
@@ -50,21 +62,6 @@ module abq_merge_chk #(
     end
   end
 
-  // Last event out
-  logic               have_last;
-  check_time_t        last_time;
-  abq_pkg::input_id_t last_input;
-
-  always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      have_last <= 1'b0;
-    end else if (lane_valid[0]) begin
-      have_last  <= 1'b1;
-      last_time  <= lane_valid[1] ? lane_time[1] : lane_time[0];
-      last_input <= lane_valid[1] ? lane_event[1].input_id : lane_event[0].input_id;
-    end
-  end
-
   // Lanes
   a_lane1_with_lane0 :
   assert property (@(posedge clk) disable iff (!rst_n) lane_valid[1] |-> lane_valid[0]);
@@ -74,13 +71,8 @@ module abq_merge_chk #(
       lane_time[0], lane_event[0].input_id, lane_time[1], lane_event[1].input_id
   ));
 
-  a_stream_order :
-  assert property (@(posedge clk) disable iff (!rst_n) lane_valid[0] && have_last |-> goes_before(
-      last_time, last_input, lane_time[0], lane_event[0].input_id
-  ));
-
   a_hold_after_ready_low :
-  assert property (@(posedge clk) disable iff (!rst_n) !ready |=> lane_valid == '0);
+  assert property (@(posedge clk) disable iff (!rst_n) out_of_reset && !ready |=> lane_valid == '0);
 
   // Time-base loads
   //
@@ -97,6 +89,27 @@ module abq_merge_chk #(
 
   logic settled;
   assign settled = since_load == '1;
+
+  // The stream leaves in time order. A load restarts the order from the new
+  // count, so the last event out is forgotten while the checks pause.
+  logic               have_last;
+  check_time_t        last_time;
+  abq_pkg::input_id_t last_input;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n || !settled) begin
+      have_last <= 1'b0;
+    end else if (lane_valid[0]) begin
+      have_last  <= 1'b1;
+      last_time  <= lane_valid[1] ? lane_time[1] : lane_time[0];
+      last_input <= lane_valid[1] ? lane_event[1].input_id : lane_event[0].input_id;
+    end
+  end
+
+  a_stream_order :
+  assert property (@(posedge clk) disable iff (!rst_n) lane_valid[0] && have_last |-> goes_before(
+      last_time, last_input, lane_time[0], lane_event[0].input_id
+  ));
 
   // Watermark
   a_lane0_not_before_watermark :
@@ -145,11 +158,12 @@ module abq_merge_chk #(
   for (genvar input_index = 0; input_index < INPUTS; input_index++) begin : g_input
     a_full_push_pulses :
     assert property (@(posedge clk) disable iff (!rst_n)
-        arrive[input_index] && queue_full[input_index] |=> overflow[input_index]);
+        out_of_reset && arrive[input_index] && queue_full[input_index] |=> overflow[input_index]);
 
     a_pulse_only_on_full_push :
     assert property (@(posedge clk) disable iff (!rst_n)
-        !(arrive[input_index] && queue_full[input_index]) |=> !overflow[input_index]);
+        out_of_reset && !(arrive[input_index] && queue_full[input_index])
+        |=> !overflow[input_index]);
   end
 
 endmodule
