@@ -1089,13 +1089,22 @@ LEN in effect stays armed until a larger LEN is committed, and an offset
 in effect that is not below a newly committed LEN becomes 0. The frame
 start that commits the larger LEN keeps the old offset, and the armed
 offset then realigns as any armed offset does. The old numbering
-continues, with its slot in frame
-held at LEN - 1 instead of wrapping, until the first point after the last record where m equals the new
-offset. There the frame-start record goes out with the
-realign flag, the frame number rises by exactly one and the new offset
-takes effect. The frame in progress therefore ends one slot short for a
--1 slip, and repeats its last slot once for a +1 slip. Slot numbers
-never decrease. While RUN = 0 an armed offset takes effect at once. The
+continues, with its slot in frame held at LEN - 1 instead of wrapping,
+until the first point after the stream's position where m equals the new
+offset. The stream's position is the furthest point the stream has
+passed when the slot map takes the offset: its last record, its last
+frame start, or the last point that W, mapped like an event, is more
+than one slot past. A frame start placed by the watermark therefore
+counts as passed, as a record does. At that first point the frame-start
+record goes out with the realign flag, the frame number rises by exactly
+one and the new offset takes effect. The frame in progress therefore
+ends one slot short for a -1 slip, and repeats its last slot once for a
++1 slip. Slot numbers never decrease. For example, with LEN = 4,096 and
+d = 4,094, frame sync decides a +2 slip a few cycles after the
+watermark placed the frame start at m = 4,094. W is then past the m = 0
+two slots later, so that frame runs on for LEN + 2 slots, the last three
+with s = 4,095, and the next frame starts with the realign flag at the
+m = 0 after them. While RUN = 0 an armed offset takes effect at once. The
 frame number then keeps its value and rises by one at the next boundary
 of the new numbering. Whether the point of the change itself counts as
 a boundary is free, so firmware that needs the frame number reads

@@ -322,6 +322,7 @@ module tb_abq_slot;
   longint frame_begin;
   longint slot_zero;
   longint last_position;
+  longint mark_position;
   longint last_slot;
   longint unsigned frame_ref;
   logic armed_ref;
@@ -420,6 +421,7 @@ module tb_abq_slot;
     frame_begin = -65536;
     slot_zero = 0;
     last_position = -1;
+    mark_position = -1;
     last_slot = 0;
     frame_ref = 0;
     armed_ref = 1'b0;
@@ -511,7 +513,7 @@ module tb_abq_slot;
       expected_resid.push_back(PHASE_W'(phase - centre));
     end
     last_slot = run_ref ? slot : 0;
-    last_position = position;
+    if (position > last_position) last_position = position;
     if (e0_known && e.time_stamp == e0 && covered) ties_covered++;
   endfunction
 
@@ -523,12 +525,25 @@ module tb_abq_slot;
     held_map(w, position, phase, covered);
     if (!covered) return;
     while (position - boundary() >= 1) fire_frame();
+    if (position > mark_position) mark_position = position;
   endfunction
 
-  // First point after the stream where the numbering with this offset starts
+  // Furthest point the stream has passed: its last record, a point more
+  // than a slot behind the watermark, or with the frame start as well
+  function automatic longint stream_position(input logic with_frame);
+    longint position;
+    position = last_position;
+    if (mark_position - 1 > position) position = mark_position - 1;
+    if (with_frame && frame_begin > position) position = frame_begin;
+    return position;
+  endfunction
+
+  // First point after the stream's position where the numbering with this
+  // offset starts a frame. The stream has passed its last record, the frame
+  // start and every point more than a slot behind the watermark.
   function automatic longint first_start(input longint new_offset);
     longint from;
-    from = last_position > frame_begin - 1 ? last_position + 1 : frame_begin;
+    from = stream_position(1'b1) + 1;
     return from + modulo(new_offset - modulo(from - slot_zero, len_work), len_work);
   endfunction
 
@@ -561,6 +576,7 @@ module tb_abq_slot;
     frame_begin = offset_ref - len_work;
     slot_zero = 0;
     last_position = -1;
+    mark_position = -1;
     e0_known = 1'b0;
     awaiting_e0 = 1'b1;
     e0_emitted = 1'b0;
@@ -1661,6 +1677,92 @@ module tb_abq_slot;
     finish_stream();
   endtask
 
+  // Detections well inside the frames of the numbering in effect, none
+  // within 130 slots of a boundary
+  task automatic inject_inside(input int unsigned frames, input int unsigned per_frame);
+    for (int frame = 0; frame < frames; frame++) begin
+      for (int i = 0; i < per_frame; i++) begin
+        longint position;
+        position = next_boundary + longint'(frame) * len_work + 130 +
+            longint'($urandom_range(int'(len_work) - 261));
+        if (!earlier(slot_time(position, 50), bound + time_t'(TICK_U))) begin
+          inject(slot_time(position, 50 + $urandom_range(300)), $urandom_range(NUM_DATA_INPUTS - 1),
+                 $urandom_range(gap_max));
+        end
+      end
+    end
+  endtask
+
+  // Wait for the next frame start, then stop the stream
+  task automatic pause_after_frame_start();
+    longint unsigned frame;
+    frame = frame_ref;
+    while (frame_ref == frame) @(posedge clk);
+    pause();
+  endtask
+
+  // Slips decided a few cycles after a frame start that the watermark
+  // placed, with no detection near the frame edges: the frame in progress
+  // runs on under the old numbering, repeating its last slot, and the new
+  // numbering starts at the first boundary after the stream
+  task automatic test_slip_mark();
+    longint expected_at;
+    rate_pm = 0;
+    double_pm = 0;
+    throttle_pm = 0;
+    gap_max = 20;
+    bring_up(15, 256, 0, 0, 0, 4094, 30);
+    wait_cycles(40);
+    inject_inside(16, 30);
+    wait_cycles(frame_cycles(1.2));
+
+    // +2 from frame sync, +1 from the registers
+    for (int step = 2; step >= 1; step--) begin
+      pause_after_frame_start();
+      expected_at = frame_begin + len_work + step;
+      arm(int'(modulo(offset_ref + step, len_work)), step == 2);
+      if (realign_boundary != expected_at) begin
+        fail($sformatf("slip +%0d armed at %0d, not %0d", step, realign_boundary, expected_at));
+      end
+      resume();
+      wait_cycles(frame_cycles(1.5));
+    end
+
+    // A detection of the new frame before the decision changes nothing
+    pause_after_frame_start();
+    inject(slot_time(frame_begin + 140, 100), 3, 10);
+    resume();
+    wait_cycles(30);
+    pause();
+    expected_at = frame_begin + len_work + 2;
+    arm(int'(modulo(offset_ref + 2, len_work)), 1'b1);
+    if (realign_boundary != expected_at) fail("slip after a detection armed elsewhere");
+    resume();
+    wait_cycles(frame_cycles(1.5));
+
+    // -1 still ends the frame one slot short
+    pause_after_frame_start();
+    expected_at = frame_begin + len_work - 1;
+    arm(int'(modulo(offset_ref - 1, len_work)), 1'b1);
+    if (realign_boundary != expected_at) fail("slip -1 armed elsewhere");
+    resume();
+    wait_cycles(frame_cycles(1.5));
+
+    // While RUN = 0 the offset takes effect at once, from the same point
+    pause_after_frame_start();
+    set_run(1'b0);
+    expected_at = frame_begin + len_work + 1;
+    arm(int'(modulo(offset_ref + 1, len_work)), 1'b0);
+    if (next_boundary != expected_at) fail("offset applied elsewhere");
+    wait_cycles(8);
+    set_run(1'b1);
+    resume();
+    inject_inside(4, 30);
+    wait_cycles(frame_cycles(2.5));
+    finish_stream();
+    if (realigns_seen != 4) fail($sformatf("%0d realignments, expected 4", realigns_seen));
+  endtask
+
   task automatic test_reset();
     rate_pm = 700;
     double_pm = 500;
@@ -1829,6 +1931,7 @@ module tb_abq_slot;
       "marks": test_marks();
       "restart_floor": test_restart_floor();
       "reset": test_reset();
+      "slip_mark": test_slip_mark();
       "random": test_random();
       "stress": test_stress();
       "recip": test_recip();

@@ -5,7 +5,8 @@
 // stream positions (epoch serial, slot), so the next boundary is one compare
 // per record and an idle watermark can end a frame with no records.
 // An armed offset costs three stalled cycles to find its first boundary
-// after the last placed record; that boundary replaces the old one.
+// after the stream's position, the furthest of the placed records, the frame
+// start and the watermark; that boundary replaces the old one.
 module abq_frame_track (
     input logic clk,
     input logic rst_n,
@@ -43,7 +44,7 @@ module abq_frame_track (
   localparam logic [PILOT_INDEX_W-1:0] LEN_PILOTS_M1_RESET = 8'hFF;
   localparam logic [MARKER_LEN_W-1:0] MARKER_LEN_RESET = 11'd1024;
   localparam len_t LEN_RESET = frame_len(LEN_PILOTS_M1_RESET);
-  localparam int unsigned TARGET_W = LEN_W + 2;
+  localparam int unsigned TARGET_W = LEN_W + 1;
 
   typedef enum logic [1:0] {
     CALC_IDLE,
@@ -86,7 +87,8 @@ module abq_frame_track (
   pos_t next_pos;
   pos_t frame_pos;
   pos_t realign_pos;
-  pos_t last_pos;
+  pos_t realign_base;
+  pos_t stream_pos;
   logic armed;
   logic [SLOT_W-1:0] armed_offset;
   logic [SLOT_W-1:0] offset;
@@ -100,8 +102,10 @@ module abq_frame_track (
   logic [SLOT_W-1:0] request_offset;
   logic [SLOT_W-1:0] calc_offset;
   len_t delta;
-  pos_t last_distance;
+  pos_t calc_base;
+  pos_t calc_distance;
   logic [TARGET_W-1:0] target;
+  logic signed [TARGET_W-1:0] target_back;
   logic stall;
   logic calc_start;
   logic calc_abort;
@@ -142,6 +146,7 @@ module abq_frame_track (
   pos_t boundary;
   logic fire;
   logic fire_by_watermark;
+  logic mark_seen;
   logic emit_current;
   logic emit_second;
   logic rebase;
@@ -159,6 +164,7 @@ module abq_frame_track (
   always_comb begin
     fire = 1'b0;
     fire_by_watermark = 1'b0;
+    mark_seen = 1'b0;
     emit_current = 1'b0;
     emit_second = 1'b0;
     pop = 1'b0;
@@ -182,8 +188,23 @@ module abq_frame_track (
     end else if (!push && in_w_valid && passed(in_w_pos, boundary)) begin
       fire = 1'b1;
       fire_by_watermark = 1'b1;
+    end else if (!push && in_w_valid) begin
+      mark_seen = 1'b1;
     end
   end
+
+  // Stream position: the furthest placed record or, while nothing is queued,
+  // the last point the watermark is more than a slot past, as for a frame
+  // start. Only a restart sets it back.
+  pos_t mark_distance;
+  logic current_ahead;
+  logic second_ahead;
+  logic mark_ahead;
+
+  assign mark_distance = in_w_pos - stream_pos;
+  assign current_ahead = passed(current.pos, stream_pos);
+  assign second_ahead  = passed(second.pos, stream_pos);
+  assign mark_ahead    = !mark_distance[POS_W-1] && mark_distance[POS_W-2:1] != '0;
 
   // Commit at a frame start, and every cycle while RUN = 0
   assign commit_idle = !run && !stall;
@@ -257,7 +278,7 @@ module abq_frame_track (
   logic [SLOT_W-1:0] offset_next;
 
   assign rebase_pos = offset_pos(offset_in_effect);
-  assign target_pos = frame_pos + POS_W'(target);
+  assign target_pos = calc_base + POS_W'(target);
 
   // While RUN = 0 an offset takes effect at once, armed or just found
   assign apply_now  = calc_now || armed && commit_idle;
@@ -289,7 +310,7 @@ module abq_frame_track (
       len <= LEN_RESET;
       next_pos <= '0;
       frame_pos <= '0 - POS_W'(LEN_RESET);
-      last_pos <= '1;
+      stream_pos <= '1;
       last_slot <= '0;
       armed <= 1'b0;
       offset <= '0;
@@ -315,7 +336,7 @@ module abq_frame_track (
         next_pos <= rebase_pos;
         frame_pos <= rebase_pos - POS_W'(len_next);
         armed <= 1'b0;
-        last_pos <= '1;
+        stream_pos <= '1;
       end else if (apply_now) begin
         next_pos <= apply_pos;
         frame_pos <= apply_pos - POS_W'(len_next);
@@ -330,9 +351,16 @@ module abq_frame_track (
       if (emit_current) begin
         half <= !pop;
         last_slot <= emit_second ? slot_second : slot_current;
-        if (!rebase) begin
-          last_pos <= emit_second ? second.pos : current.pos;
+      end
+
+      if (emit_current && !rebase) begin
+        if (emit_second && second_ahead) begin
+          stream_pos <= second.pos;
+        end else if (current_ahead) begin
+          stream_pos <= current.pos;
         end
+      end else if (mark_seen && mark_ahead) begin
+        stream_pos <= in_w_pos - 1'b1;
       end
 
       // Nothing goes out while RUN = 0, and the numbering may change at
@@ -346,6 +374,7 @@ module abq_frame_track (
   always_ff @(posedge clk) begin
     if (calc_arm) begin
       realign_pos  <= target_pos;
+      realign_base <= calc_base + POS_W'(target_back);
       armed_offset <= calc_offset;
     end
   end
@@ -370,9 +399,10 @@ module abq_frame_track (
     end
   end
 
-  // Boundary of an armed offset: the first point after the last placed
-  // record where the new numbering starts a frame, at most 3 LEN past the
-  // current frame start
+  // Boundary of an armed offset: the first point after the stream's position
+  // where the new numbering starts a frame. It is sought from a point of the
+  // numbering in effect at most a frame behind that position: the frame
+  // start, or while an offset is armed, one frame before its boundary.
   assign calc_start = calc == CALC_IDLE && request && POS_W'(request_offset) < POS_W'(len);
   assign calc_abort = calc == CALC_DELTA && POS_W'(calc_offset) >= POS_W'(len);
   assign calc_arm   = calc == CALC_APPLY && run;
@@ -391,15 +421,25 @@ module abq_frame_track (
     end
   end
 
+  pos_t reference_pos;
+  logic [SLOT_W-1:0] reference_offset;
+  logic signed [LEN_W:0] offset_from;
+  logic signed [LEN_W:0] offset_to;
   logic signed [LEN_W:0] delta_signed;
-  logic signed [TARGET_W:0] distance_last;
-  logic signed [TARGET_W:0] target_0;
-  logic signed [TARGET_W:0] target_1;
+  pos_t stream_distance;
+  pos_t frame_distance;
+  logic stream_behind;
+  logic signed [POS_W:0] delta_wide;
 
-  assign delta_signed = $signed({1'b0, LEN_W'(calc_offset)}) - $signed({1'b0, LEN_W'(offset)});
-  assign distance_last = (TARGET_W + 1)'($signed(last_distance));
-  assign target_0 = $signed({3'b0, delta});
-  assign target_1 = $signed({3'b0, delta}) + $signed({3'b0, len});
+  assign reference_pos = armed ? realign_base : frame_pos;
+  assign reference_offset = armed ? armed_offset : offset;
+  assign offset_from = $signed({1'b0, LEN_W'(reference_offset)});
+  assign offset_to = $signed({1'b0, LEN_W'(calc_offset)});
+  assign delta_signed = offset_to - offset_from;
+  assign stream_distance = stream_pos - reference_pos;
+  assign frame_distance = frame_pos - reference_pos;
+  assign stream_behind = $signed(stream_distance) < $signed(frame_distance);
+  assign delta_wide = $signed({1'b0, POS_W'(delta)});
 
   always_ff @(posedge clk) begin
     if (calc_start) begin
@@ -407,15 +447,16 @@ module abq_frame_track (
     end
     if (calc == CALC_DELTA) begin
       delta <= delta_signed < 0 ? LEN_W'(delta_signed) + len : LEN_W'(delta_signed);
-      last_distance <= last_pos - frame_pos;
+      calc_base <= reference_pos;
+      calc_distance <= stream_behind ? frame_distance : stream_distance;
     end
     if (calc == CALC_TARGET) begin
-      if (target_0 > distance_last) begin
-        target <= TARGET_W'(target_0);
-      end else if (target_1 > distance_last) begin
-        target <= TARGET_W'(target_1);
+      if (delta_wide > $signed({calc_distance[POS_W-1], calc_distance})) begin
+        target <= TARGET_W'(delta);
+        target_back <= $signed(TARGET_W'(delta)) - $signed(TARGET_W'(len));
       end else begin
-        target <= TARGET_W'(target_1) + TARGET_W'(len);
+        target <= TARGET_W'(delta) + TARGET_W'(len);
+        target_back <= $signed(TARGET_W'(delta));
       end
     end
   end
