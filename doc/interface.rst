@@ -1067,7 +1067,14 @@ s = 0.
 A LEN taken while RUN = 0 does the same at the next frame boundary of
 the numbering in effect, which stays where it was. If RUN rises before
 that boundary, a detection n slots before it gets s = LEN - n, or 0 when
-n is larger than LEN.
+n is larger than LEN, and m = (d - n) mod L. L is LEN, unless the
+stream's position (see `Frame offsets`_) lay more than LEN slots before
+the boundary when RUN rose. L is then the largest LEN in effect since
+the last frame start, so that the slots up to the boundary keep distinct
+mapped slots, and m can exceed LEN - 1. For example, with d = 0, RUN = 0
+about 350 slots into a frame of 2,048 and LEN = 256 taken before RUN
+rises again, a detection 1,697 slots before the boundary gets s = 0 and
+m = 351, and one 100 slots before it gets s = 156 and m = 1,948.
 
 The slot map also notes that a commit took a write. Every write to
 FRAME_CFG, GATE_CFG, AP_WINDOW, a shadowed SIFT register, DECOY_CTRL or

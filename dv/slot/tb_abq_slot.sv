@@ -154,6 +154,7 @@ module tb_abq_slot;
   int unsigned gaps_done = 0;
   int unsigned pilot_b_pm = 0;
   int unsigned pilot_b_sent = 0;
+  int unsigned far_records = 0;
 
   function automatic logic is_pilot(input int unsigned input_id);
     return input_id == PILOT_INPUT || input_id == PILOT_B_INPUT;
@@ -321,6 +322,8 @@ module tb_abq_slot;
   longint next_boundary;
   longint frame_begin;
   longint slot_zero;
+  longint map_len_ref;
+  longint len_largest_ref;
   longint last_position;
   longint mark_position;
   longint last_slot;
@@ -420,6 +423,8 @@ module tb_abq_slot;
     next_boundary = 0;
     frame_begin = -65536;
     slot_zero = 0;
+    map_len_ref = 65536;
+    len_largest_ref = 65536;
     last_position = -1;
     mark_position = -1;
     last_slot = 0;
@@ -455,6 +460,8 @@ module tb_abq_slot;
     frame_begin = at;
     next_boundary = at + len_work;
     slot_zero = at - offset_ref;
+    map_len_ref = len_work;
+    len_largest_ref = len_work;
     last_slot = 0;
     if (run_ref) begin
       item.frame_start = 1'b1;
@@ -484,6 +491,7 @@ module tb_abq_slot;
 
     raw  = position - frame_begin;
     slot = raw < 0 ? 0 : (raw >= len_work ? len_work - 1 : raw);
+    if (run_ref && raw < -len_work) far_records++;
     if (run_ref && slot < last_slot) slot = last_slot;
 
     flags.in_gate = in_window(phase, gate_start_work, gate_end_work);
@@ -495,7 +503,7 @@ module tb_abq_slot;
       item.word0 = pack_detection(INPUT_W'(e.input_id), flags, PHASE_W'(phase), SLOT_W'(slot),
                                   FRAME_W'(frame_ref));
       item.word1 = '0;
-      item.mapped = SLOT_W'(modulo(position - slot_zero, len_work));
+      item.mapped = SLOT_W'(modulo(position - slot_zero, map_len_ref));
       item.covered = covered;
       item.sift = sift_work;
       item.decoy = decoy_work;
@@ -575,6 +583,8 @@ module tb_abq_slot;
     next_boundary = offset_ref;
     frame_begin = offset_ref - len_work;
     slot_zero = 0;
+    map_len_ref = len_work;
+    len_largest_ref = len_work;
     last_position = -1;
     mark_position = -1;
     e0_known = 1'b0;
@@ -598,6 +608,12 @@ module tb_abq_slot;
     if (offset_ref >= len_work) offset_ref = 0;
     frame_begin = next_boundary - len_work;
     slot_zero   = next_boundary - offset_ref;
+    if (len_work > len_largest_ref) len_largest_ref = len_work;
+  endfunction
+
+  // Modulus of the mapped slots from a rise of RUN to the next frame start
+  function automatic void model_run_rise();
+    map_len_ref = stream_position(1'b0) < frame_begin ? len_largest_ref : len_work;
   endfunction
 
   // ---------------------------------------------------------------------
@@ -1138,6 +1154,7 @@ module tb_abq_slot;
     @(negedge clk);
     run_reg = value;
     run_ref = value;
+    if (value) model_run_rise();
     if (value && lone_expected > lone_seen && cycle == lone_cycle + 1) begin
       lone_expected--;
       lone_dropped++;
@@ -1763,6 +1780,89 @@ module tb_abq_slot;
     if (realigns_seen != 4) fail($sformatf("%0d realignments, expected 4", realigns_seen));
   endtask
 
+  // Offsets armed again and again, each for the point the stream has just
+  // passed, hold one frame over many frame lengths
+  task automatic test_hold_chain();
+    longint unsigned frame;
+    rate_pm = 300;
+    double_pm = 300;
+    throttle_pm = 50;
+    bring_up(0, 64, 0, 0, 20, 0, 30);
+    wait_cycles(frame_cycles(2.5));
+    frame = frame_ref;
+    for (int round = 0; round < 8; round++) begin
+      pause();
+      arm(int'(modulo(stream_position(1'b1) - slot_zero, len_work)), 1'(round % 2));
+      resume();
+      wait_cycles(frame_cycles(0.8));
+    end
+    if (frame_ref != frame) fail("a frame start came while offsets were armed");
+    wait_cycles(frame_cycles(2.0));
+    finish_stream();
+    if (realigns_seen != 1) fail($sformatf("%0d realignments, expected 1", realigns_seen));
+  endtask
+
+  // Stop about 350 slots into a frame, or half-way into a short one, take
+  // a LEN 30 cycles later and run again 30 cycles after that
+  task automatic stop_and_take(input int unsigned len_first, input int unsigned len_second);
+    longint unsigned frame;
+    frame = frame_ref;
+    while (frame_ref == frame) @(posedge clk);
+    wait_cycles(frame_cycles(real'(len_work < 700 ? len_work / 2 : 350) / real'(len_work)));
+    pause();
+    set_run(1'b0);
+    resume();
+    wait_cycles(30);
+    pause();
+    write_config(len_first, 100, 0, 0, 20);
+    if (len_second != len_first) begin
+      wait_cycles(3);
+      write_config(len_second, 100, 0, 0, 20);
+    end
+    resume();
+    wait_cycles(30);
+    pause();
+    set_run(1'b1);
+    resume();
+    wait_cycles(500);
+  endtask
+
+  // A written LEN or an armed offset while running, taken at a frame start
+  task automatic take_running(input int unsigned len_m1, input int offset_value);
+    pause();
+    if (offset_value >= 0) begin
+      arm(offset_value, 1'($urandom_range(1)));
+    end else begin
+      write_config(len_m1, 100, 0, 0, 20);
+    end
+    resume();
+    wait_cycles(400);
+  endtask
+
+  // A LEN taken while RUN = 0 with RUN back long before the next boundary
+  // of the numbering in effect: shorter, longer, below the offset in
+  // effect, and twice in one stop
+  task automatic test_len_idle();
+    rate_pm = 500;
+    double_pm = 500;
+    throttle_pm = 50;
+    gap_max = 50;
+    bring_up(7, 100, 0, 0, 20, 0, 30);
+    wait_cycles(400);
+    stop_and_take(0, 0);
+    take_running(7, -1);
+    take_running(0, 200);
+    stop_and_take(1, 1);
+    take_running(0, -1);
+    take_running(0, 100);
+    stop_and_take(7, 7);
+    take_running(0, 1500);
+    stop_and_take(2, 0);
+    finish_stream();
+    $display("FIGURE %0d records more than two frames before the boundary", far_records);
+    if (far_records == 0) fail("no record lay more than two frames before the boundary");
+  endtask
+
   task automatic test_reset();
     rate_pm = 700;
     double_pm = 500;
@@ -1932,6 +2032,8 @@ module tb_abq_slot;
       "restart_floor": test_restart_floor();
       "reset": test_reset();
       "slip_mark": test_slip_mark();
+      "hold_chain": test_hold_chain();
+      "len_idle": test_len_idle();
       "random": test_random();
       "stress": test_stress();
       "recip": test_recip();

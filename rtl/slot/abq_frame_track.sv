@@ -6,7 +6,8 @@
 // per record and an idle watermark can end a frame with no records.
 // An armed offset costs three stalled cycles to find its first boundary
 // after the stream's position, the furthest of the placed records, the frame
-// start and the watermark; that boundary replaces the old one.
+// start and the watermark; that boundary replaces the old one. The mapped
+// slot is counted from a point with m = 0 that follows the stream.
 module abq_frame_track (
     input logic clk,
     input logic rst_n,
@@ -25,8 +26,10 @@ module abq_frame_track (
     input logic                                           arm_sync,
     input logic                     [abq_pkg::SLOT_W-1:0] offset_sync,
 
-    // Placed cycle
+    // Placed cycle, and the point with m = 0 and the modulus of its mapped slots
     output abq_slot_pkg::placed_cycle_t out,
+    output abq_slot_pkg::pos_t          map_zero,
+    output abq_slot_pkg::len_t          map_len,
 
     // Queue state for the merge stall
     output logic [$clog2(abq_slot_pkg::QUEUE_DEPTH+1)-1:0] queue_count,
@@ -461,6 +464,59 @@ module abq_frame_track (
     end
   end
 
+  // Mapped slot reference, a point with m = 0. A frame start, a restart of
+  // the epochs and every commit or applied offset while RUN = 0 set it again
+  // a cycle later from the frame state, after the records placed with them,
+  // and otherwise it steps a frame at a time to stay within two frames
+  // behind the stream. Where the stream lies before the start of
+  // a frame shortened while RUN = 0, the modulus is the largest LEN since
+  // the frame start instead, so that the records up to the boundary keep
+  // distinct mapped slots without a division.
+  len_t len_largest;
+  logic map_restart;
+  logic map_refresh;
+  logic map_idle;
+  logic map_far;
+  logic map_behind;
+  pos_t map_distance;
+  pos_t zero_near;
+  pos_t zero_far;
+
+  assign map_distance = stream_pos - map_zero;
+  assign map_behind = !map_distance[POS_W-1] && map_distance >= POS_W'({map_len, 1'b0});
+  assign map_far = map_idle && passed(frame_pos, stream_pos);
+  assign zero_near = next_pos - POS_W'(offset) - POS_W'(len);
+  assign zero_far = next_pos - POS_W'(offset) - POS_W'(len_largest);
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      map_zero <= '0 - POS_W'(LEN_RESET);
+      map_len <= LEN_RESET;
+      len_largest <= LEN_RESET;
+      map_restart <= 1'b0;
+      map_refresh <= 1'b0;
+      map_idle <= 1'b0;
+    end else begin
+      map_restart <= rebase;
+      map_refresh <= fire || commit_idle || apply_now;
+      map_idle <= !fire;
+      if (fire || rebase) begin
+        len_largest <= len_next;
+      end else if ((commit_idle || apply_now) && len_next > len_largest) begin
+        len_largest <= len_next;
+      end
+      if (map_restart) begin
+        map_zero <= '0 - POS_W'(len);
+        map_len  <= len;
+      end else if (map_refresh) begin
+        map_zero <= map_far ? zero_far : zero_near;
+        map_len  <= map_far ? len_largest : len;
+      end else if (map_behind) begin
+        map_zero <= map_zero + POS_W'(map_len);
+      end
+    end
+  end
+
   // Placed cycle. A frame start carries the sifting and decoy settings of
   // the frame it opens, so that the units after the slot map see the new
   // frame's mode with it. The decoy settings also change with a lone
@@ -491,21 +547,20 @@ module abq_frame_track (
     out.cfg.gate_start <= cfg.gate_start;
     out.cfg.gate_end <= cfg.gate_end;
     out.cfg.ap_window <= cfg.ap_window;
-    out.offset <= offset;
 
     out.rec[0].phase <= current.phase;
     out.rec[0].covered <= current.covered;
     out.rec[0].unlocked <= current.unlocked;
     out.rec[0].tag <= current.tag;
     out.rec[0].slot <= slot_current;
-    out.rec[0].slot_raw <= raw_current;
+    out.rec[0].pos <= current.pos;
 
     out.rec[1].phase <= second.phase;
     out.rec[1].covered <= second.covered;
     out.rec[1].unlocked <= second.unlocked;
     out.rec[1].tag <= second.tag;
     out.rec[1].slot <= slot_second;
-    out.rec[1].slot_raw <= raw_second;
+    out.rec[1].pos <= second.pos;
   end
 
   // Status

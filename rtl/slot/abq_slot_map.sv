@@ -261,6 +261,8 @@ module abq_slot_map (
   // Frames
   frame_cfg_t shadow;
   placed_cycle_t placed;
+  pos_t map_zero;
+  len_t map_len;
   logic [$clog2(QUEUE_DEPTH+1)-1:0] queue_count;
 
   // Read by the bound checker only
@@ -292,6 +294,8 @@ module abq_slot_map (
       .arm_sync      (offset.arm),
       .offset_sync   (offset.offset),
       .out           (placed),
+      .map_zero      (map_zero),
+      .map_len       (map_len),
       .queue_count   (queue_count),
       .queue_overflow(queue_overflow),
       .frame_number  (ctl.frame_number),
@@ -339,13 +343,15 @@ module abq_slot_map (
   assign lanes.ready = ready;
 
   abq_slot_out u_out (
-      .clk   (clk),
-      .rst_n (rst_n),
-      .run   (ctl.run),
-      .placed(placed),
-      .rec   (rec),
-      .bg    (bg),
-      .resid (resid)
+      .clk     (clk),
+      .rst_n   (rst_n),
+      .run     (ctl.run),
+      .placed  (placed),
+      .map_zero(map_zero),
+      .map_len (map_len),
+      .rec     (rec),
+      .bg      (bg),
+      .resid   (resid)
   );
 
 endmodule

@@ -7,6 +7,8 @@ module abq_slot_out (
     input logic run,
 
     input abq_slot_pkg::placed_cycle_t placed,
+    input abq_slot_pkg::pos_t          map_zero,
+    input abq_slot_pkg::len_t          map_len,
 
     abq_record_if.slot    rec,
     abq_bg_sample_if.slot bg,
@@ -29,22 +31,33 @@ module abq_slot_out (
     end
   endfunction
 
-  // Mapped slot m = (slot_raw + offset) mod LEN; slot_raw lies within
-  // (-LEN, 2 LEN) of the frame start, even in a held frame
-  function automatic logic [SLOT_W-1:0] mapped(
-      input pos_t slot_raw, input logic [SLOT_W-1:0] frame_offset, input len_t frame_slots);
-    logic signed [SUM_W-1:0] sum;
-    logic signed [SUM_W-1:0] len_wide;
-    sum = SUM_W'($signed(slot_raw)) + $signed(SUM_W'(frame_offset));
-    len_wide = $signed(SUM_W'(frame_slots));
-    if (sum < 0) begin
-      return SLOT_W'(sum + len_wide);
-    end else if (sum < len_wide) begin
-      return SLOT_W'(sum);
-    end else if (sum < 2 * len_wide) begin
-      return SLOT_W'(sum - len_wide);
+  // Mapped slot m = (pos - zero) mod LEN. The reference point lies at most
+  // two frames behind the stream, so a record lies less than three frames
+  // ahead of it. An uncovered record goes to the slot before the epoch it
+  // was compared with, up to about two pilot periods behind the stream, so
+  // the range below reaches three frames as well.
+  function automatic logic [SLOT_W-1:0] mapped(input pos_t pos, input pos_t zero,
+                                               input len_t frame_slots);
+    logic signed [SUM_W-1:0] distance;
+    logic signed [SUM_W-1:0] len_1;
+    logic signed [SUM_W-1:0] len_2;
+    logic signed [SUM_W-1:0] len_3;
+    distance = SUM_W'($signed(pos - zero));
+    len_1 = $signed(SUM_W'(frame_slots));
+    len_2 = $signed(SUM_W'({frame_slots, 1'b0}));
+    len_3 = len_1 + len_2;
+    if (distance < -len_2) begin
+      return SLOT_W'(distance + len_3);
+    end else if (distance < -len_1) begin
+      return SLOT_W'(distance + len_2);
+    end else if (distance < 0) begin
+      return SLOT_W'(distance + len_1);
+    end else if (distance < len_1) begin
+      return SLOT_W'(distance);
+    end else if (distance < len_2) begin
+      return SLOT_W'(distance - len_1);
     end else begin
-      return SLOT_W'(sum - 2 * len_wide);
+      return SLOT_W'(distance - len_2);
     end
   endfunction
 
@@ -56,7 +69,8 @@ module abq_slot_out (
   logic [LANES-1:0][SLOT_W-1:0] slot_mapped;
   logic [LANES-1:0] covered;
 
-  assign len = frame_len(placed.cfg.len_pilots_m1);
+  // Modulus of the mapped slots, which the bound checker reads as well
+  assign len = map_len;
   assign centre = placed.cfg.gate_start + ((placed.cfg.gate_end - placed.cfg.gate_start) >> 1);
 
   always_comb begin
@@ -73,7 +87,7 @@ module abq_slot_out (
         placed.rec[lane].slot,
         placed.frame
       );
-      slot_mapped[lane] = mapped(placed.rec[lane].slot_raw, placed.offset, len);
+      slot_mapped[lane] = mapped(placed.rec[lane].pos, map_zero, len);
       covered[lane] = placed.rec[lane].covered;
     end
 

@@ -91,7 +91,7 @@ package abq_slot_pkg;
     logic unlocked;
     det_tag_t tag;
     logic [SLOT_W-1:0] slot;
-    pos_t slot_raw;
+    pos_t pos;
   } placed_t;
 
   // One output cycle of the frame stage: detections or a frame start, and
@@ -105,7 +105,6 @@ package abq_slot_pkg;
     servo_info_t info;
     logic [FRAME_W-1:0] frame;
     frame_cfg_t cfg;
-    logic [SLOT_W-1:0] offset;
   } placed_cycle_t;
 
   function automatic len_t frame_len(input logic [PILOT_INDEX_W-1:0] len_pilots_m1);
