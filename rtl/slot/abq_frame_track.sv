@@ -5,7 +5,9 @@
 // stream positions (epoch serial, slot), so the next boundary is one compare
 // per record and an idle watermark can end a frame with no records.
 // An armed offset costs three stalled cycles to find its first boundary
-// after the last placed record; that boundary replaces the old one.
+// after the stream's position, the furthest of the placed records, the frame
+// start and the watermark; that boundary replaces the old one. The mapped
+// slot is counted from a point with m = 0 that follows the stream.
 module abq_frame_track (
     input logic clk,
     input logic rst_n,
@@ -24,8 +26,10 @@ module abq_frame_track (
     input logic                                           arm_sync,
     input logic                     [abq_pkg::SLOT_W-1:0] offset_sync,
 
-    // Placed cycle
+    // Placed cycle, and the point with m = 0 and the modulus of its mapped slots
     output abq_slot_pkg::placed_cycle_t out,
+    output abq_slot_pkg::pos_t          map_zero,
+    output abq_slot_pkg::len_t          map_len,
 
     // Queue state for the merge stall
     output logic [$clog2(abq_slot_pkg::QUEUE_DEPTH+1)-1:0] queue_count,
@@ -43,7 +47,7 @@ module abq_frame_track (
   localparam logic [PILOT_INDEX_W-1:0] LEN_PILOTS_M1_RESET = 8'hFF;
   localparam logic [MARKER_LEN_W-1:0] MARKER_LEN_RESET = 11'd1024;
   localparam len_t LEN_RESET = frame_len(LEN_PILOTS_M1_RESET);
-  localparam int unsigned TARGET_W = LEN_W + 2;
+  localparam int unsigned TARGET_W = LEN_W + 1;
 
   typedef enum logic [1:0] {
     CALC_IDLE,
@@ -86,7 +90,8 @@ module abq_frame_track (
   pos_t next_pos;
   pos_t frame_pos;
   pos_t realign_pos;
-  pos_t last_pos;
+  pos_t realign_base;
+  pos_t stream_pos;
   logic armed;
   logic [SLOT_W-1:0] armed_offset;
   logic [SLOT_W-1:0] offset;
@@ -100,8 +105,10 @@ module abq_frame_track (
   logic [SLOT_W-1:0] request_offset;
   logic [SLOT_W-1:0] calc_offset;
   len_t delta;
-  pos_t last_distance;
+  pos_t calc_base;
+  pos_t calc_distance;
   logic [TARGET_W-1:0] target;
+  logic signed [TARGET_W-1:0] target_back;
   logic stall;
   logic calc_start;
   logic calc_abort;
@@ -142,6 +149,7 @@ module abq_frame_track (
   pos_t boundary;
   logic fire;
   logic fire_by_watermark;
+  logic mark_seen;
   logic emit_current;
   logic emit_second;
   logic rebase;
@@ -159,6 +167,7 @@ module abq_frame_track (
   always_comb begin
     fire = 1'b0;
     fire_by_watermark = 1'b0;
+    mark_seen = 1'b0;
     emit_current = 1'b0;
     emit_second = 1'b0;
     pop = 1'b0;
@@ -182,8 +191,23 @@ module abq_frame_track (
     end else if (!push && in_w_valid && passed(in_w_pos, boundary)) begin
       fire = 1'b1;
       fire_by_watermark = 1'b1;
+    end else if (!push && in_w_valid) begin
+      mark_seen = 1'b1;
     end
   end
+
+  // Stream position: the furthest placed record or, while nothing is queued,
+  // the last point the watermark is more than a slot past, as for a frame
+  // start. Only a restart sets it back.
+  pos_t mark_distance;
+  logic current_ahead;
+  logic second_ahead;
+  logic mark_ahead;
+
+  assign mark_distance = in_w_pos - stream_pos;
+  assign current_ahead = passed(current.pos, stream_pos);
+  assign second_ahead  = passed(second.pos, stream_pos);
+  assign mark_ahead    = !mark_distance[POS_W-1] && mark_distance[POS_W-2:1] != '0;
 
   // Commit at a frame start, and every cycle while RUN = 0
   assign commit_idle = !run && !stall;
@@ -257,7 +281,7 @@ module abq_frame_track (
   logic [SLOT_W-1:0] offset_next;
 
   assign rebase_pos = offset_pos(offset_in_effect);
-  assign target_pos = frame_pos + POS_W'(target);
+  assign target_pos = calc_base + POS_W'(target);
 
   // While RUN = 0 an offset takes effect at once, armed or just found
   assign apply_now  = calc_now || armed && commit_idle;
@@ -289,7 +313,7 @@ module abq_frame_track (
       len <= LEN_RESET;
       next_pos <= '0;
       frame_pos <= '0 - POS_W'(LEN_RESET);
-      last_pos <= '1;
+      stream_pos <= '1;
       last_slot <= '0;
       armed <= 1'b0;
       offset <= '0;
@@ -315,7 +339,7 @@ module abq_frame_track (
         next_pos <= rebase_pos;
         frame_pos <= rebase_pos - POS_W'(len_next);
         armed <= 1'b0;
-        last_pos <= '1;
+        stream_pos <= '1;
       end else if (apply_now) begin
         next_pos <= apply_pos;
         frame_pos <= apply_pos - POS_W'(len_next);
@@ -330,9 +354,16 @@ module abq_frame_track (
       if (emit_current) begin
         half <= !pop;
         last_slot <= emit_second ? slot_second : slot_current;
-        if (!rebase) begin
-          last_pos <= emit_second ? second.pos : current.pos;
+      end
+
+      if (emit_current && !rebase) begin
+        if (emit_second && second_ahead) begin
+          stream_pos <= second.pos;
+        end else if (current_ahead) begin
+          stream_pos <= current.pos;
         end
+      end else if (mark_seen && mark_ahead) begin
+        stream_pos <= in_w_pos - 1'b1;
       end
 
       // Nothing goes out while RUN = 0, and the numbering may change at
@@ -346,6 +377,7 @@ module abq_frame_track (
   always_ff @(posedge clk) begin
     if (calc_arm) begin
       realign_pos  <= target_pos;
+      realign_base <= calc_base + POS_W'(target_back);
       armed_offset <= calc_offset;
     end
   end
@@ -370,9 +402,10 @@ module abq_frame_track (
     end
   end
 
-  // Boundary of an armed offset: the first point after the last placed
-  // record where the new numbering starts a frame, at most 3 LEN past the
-  // current frame start
+  // Boundary of an armed offset: the first point after the stream's position
+  // where the new numbering starts a frame. It is sought from a point of the
+  // numbering in effect at most a frame behind that position: the frame
+  // start, or while an offset is armed, one frame before its boundary.
   assign calc_start = calc == CALC_IDLE && request && POS_W'(request_offset) < POS_W'(len);
   assign calc_abort = calc == CALC_DELTA && POS_W'(calc_offset) >= POS_W'(len);
   assign calc_arm   = calc == CALC_APPLY && run;
@@ -391,15 +424,25 @@ module abq_frame_track (
     end
   end
 
+  pos_t reference_pos;
+  logic [SLOT_W-1:0] reference_offset;
+  logic signed [LEN_W:0] offset_from;
+  logic signed [LEN_W:0] offset_to;
   logic signed [LEN_W:0] delta_signed;
-  logic signed [TARGET_W:0] distance_last;
-  logic signed [TARGET_W:0] target_0;
-  logic signed [TARGET_W:0] target_1;
+  pos_t stream_distance;
+  pos_t frame_distance;
+  logic stream_behind;
+  logic signed [POS_W:0] delta_wide;
 
-  assign delta_signed = $signed({1'b0, LEN_W'(calc_offset)}) - $signed({1'b0, LEN_W'(offset)});
-  assign distance_last = (TARGET_W + 1)'($signed(last_distance));
-  assign target_0 = $signed({3'b0, delta});
-  assign target_1 = $signed({3'b0, delta}) + $signed({3'b0, len});
+  assign reference_pos = armed ? realign_base : frame_pos;
+  assign reference_offset = armed ? armed_offset : offset;
+  assign offset_from = $signed({1'b0, LEN_W'(reference_offset)});
+  assign offset_to = $signed({1'b0, LEN_W'(calc_offset)});
+  assign delta_signed = offset_to - offset_from;
+  assign stream_distance = stream_pos - reference_pos;
+  assign frame_distance = frame_pos - reference_pos;
+  assign stream_behind = $signed(stream_distance) < $signed(frame_distance);
+  assign delta_wide = $signed({1'b0, POS_W'(delta)});
 
   always_ff @(posedge clk) begin
     if (calc_start) begin
@@ -407,15 +450,69 @@ module abq_frame_track (
     end
     if (calc == CALC_DELTA) begin
       delta <= delta_signed < 0 ? LEN_W'(delta_signed) + len : LEN_W'(delta_signed);
-      last_distance <= last_pos - frame_pos;
+      calc_base <= reference_pos;
+      calc_distance <= stream_behind ? frame_distance : stream_distance;
     end
     if (calc == CALC_TARGET) begin
-      if (target_0 > distance_last) begin
-        target <= TARGET_W'(target_0);
-      end else if (target_1 > distance_last) begin
-        target <= TARGET_W'(target_1);
+      if (delta_wide > $signed({calc_distance[POS_W-1], calc_distance})) begin
+        target <= TARGET_W'(delta);
+        target_back <= $signed(TARGET_W'(delta)) - $signed(TARGET_W'(len));
       end else begin
-        target <= TARGET_W'(target_1) + TARGET_W'(len);
+        target <= TARGET_W'(delta) + TARGET_W'(len);
+        target_back <= $signed(TARGET_W'(delta));
+      end
+    end
+  end
+
+  // Mapped slot reference, a point with m = 0. A frame start, a restart of
+  // the epochs and every commit or applied offset while RUN = 0 set it again
+  // a cycle later from the frame state, after the records placed with them,
+  // and otherwise it steps a frame at a time to stay within two frames
+  // behind the stream. Where the stream lies before the start of
+  // a frame shortened while RUN = 0, the modulus is the largest LEN since
+  // the frame start instead, so that the records up to the boundary keep
+  // distinct mapped slots without a division.
+  len_t len_largest;
+  logic map_restart;
+  logic map_refresh;
+  logic map_idle;
+  logic map_far;
+  logic map_behind;
+  pos_t map_distance;
+  pos_t zero_near;
+  pos_t zero_far;
+
+  assign map_distance = stream_pos - map_zero;
+  assign map_behind = !map_distance[POS_W-1] && map_distance >= POS_W'({map_len, 1'b0});
+  assign map_far = map_idle && passed(frame_pos, stream_pos);
+  assign zero_near = next_pos - POS_W'(offset) - POS_W'(len);
+  assign zero_far = next_pos - POS_W'(offset) - POS_W'(len_largest);
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      map_zero <= '0 - POS_W'(LEN_RESET);
+      map_len <= LEN_RESET;
+      len_largest <= LEN_RESET;
+      map_restart <= 1'b0;
+      map_refresh <= 1'b0;
+      map_idle <= 1'b0;
+    end else begin
+      map_restart <= rebase;
+      map_refresh <= fire || commit_idle || apply_now;
+      map_idle <= !fire;
+      if (fire || rebase) begin
+        len_largest <= len_next;
+      end else if ((commit_idle || apply_now) && len_next > len_largest) begin
+        len_largest <= len_next;
+      end
+      if (map_restart) begin
+        map_zero <= '0 - POS_W'(len);
+        map_len  <= len;
+      end else if (map_refresh) begin
+        map_zero <= map_far ? zero_far : zero_near;
+        map_len  <= map_far ? len_largest : len;
+      end else if (map_behind) begin
+        map_zero <= map_zero + POS_W'(map_len);
       end
     end
   end
@@ -450,21 +547,20 @@ module abq_frame_track (
     out.cfg.gate_start <= cfg.gate_start;
     out.cfg.gate_end <= cfg.gate_end;
     out.cfg.ap_window <= cfg.ap_window;
-    out.offset <= offset;
 
     out.rec[0].phase <= current.phase;
     out.rec[0].covered <= current.covered;
     out.rec[0].unlocked <= current.unlocked;
     out.rec[0].tag <= current.tag;
     out.rec[0].slot <= slot_current;
-    out.rec[0].slot_raw <= raw_current;
+    out.rec[0].pos <= current.pos;
 
     out.rec[1].phase <= second.phase;
     out.rec[1].covered <= second.covered;
     out.rec[1].unlocked <= second.unlocked;
     out.rec[1].tag <= second.tag;
     out.rec[1].slot <= slot_second;
-    out.rec[1].slot_raw <= raw_second;
+    out.rec[1].pos <= second.pos;
   end
 
   // Status
