@@ -954,7 +954,8 @@ The mapped slot is
    m = (256 x k + slot - z) mod LEN,   0 <= m < LEN
 
 where k is the number of the epoch counted from epoch 0 and LEN = 256 x
-(FRAME_CFG.LEN_PILOTS_M1 + 1) is the frame length in slots, up to 65,536.
+(FRAME_CFG.LEN_PILOTS_M1 + 1) is the frame length in slots, up to 65,536,
+that the last frame start took.
 The origin z is 0 from epoch 0 of each epoch series on, so that m = 256
 x (k mod LEN/256) + slot, until a frame start takes a new LEN and moves
 it (see `Configuration commit`_). The slot map forms m by counting, so
@@ -1092,14 +1093,14 @@ s = 0.
 A LEN taken while RUN = 0 does the same at the next frame boundary of
 the numbering in effect, which stays where it was. If RUN rises before
 that boundary, a detection n slots before it gets s = LEN - n, or 0 when
-n is larger than LEN, and m = (d - n) mod L. L is LEN, unless the
-stream's position (see `Frame offsets`_) lay more than LEN slots before
-the boundary when RUN rose. L is then the largest LEN in effect since
-the last frame start, so that the slots up to the boundary keep distinct
-mapped slots, and m can exceed LEN - 1. For example, with d = 0, RUN = 0
-about 350 slots into a frame of 2,048 and LEN = 256 taken before RUN
-rises again, a detection 1,697 slots before the boundary gets s = 0 and
-m = 351, and one 100 slots before it gets s = 156 and m = 1,948.
+n is larger than LEN. Its mapped slot m is still that of the numbering
+in effect, with the z and the LEN that the last frame start took, so the
+detections before the boundary keep distinct mapped slots whatever the
+stream's position when RUN rose. For example, with d = 0, RUN = 0 about
+350 slots into a frame of 2,048 and LEN = 256 taken before RUN rises
+again, a detection 1,697 slots before the boundary gets s = 0 and
+m = 351, and one 100 slots before it gets s = 156 and m = 1,948. The
+frame start at the boundary then keeps m = d under the new LEN.
 
 The slot map also notes that a commit took a write. Every write to
 FRAME_CFG, GATE_CFG, AP_WINDOW, a shadowed SIFT register, DECOY_CTRL or
