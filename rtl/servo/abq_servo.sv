@@ -57,6 +57,7 @@ module abq_servo #(
   logic hold_done;
   logic [31:0] kp;
   logic [31:0] ki;
+  logic [15:0] gear_bw;
   logic signed [31:0] photon_offset;
   logic [31:0] miss_count;
   logic [31:0] outlier_count;
@@ -217,7 +218,8 @@ module abq_servo #(
       .bw_hz    (ctl.bw_hz),
       .kp       (kp),
       .ki       (ki),
-      .hold_done(hold_done)
+      .hold_done(hold_done),
+      .bandwidth(gear_bw)
   );
 
   abq_servo_photon #(
@@ -230,6 +232,7 @@ module abq_servo #(
       .enable      (loop_state == SERVO_LOCKED),
       .photon_count(ctl.photon_count),
       .photon_shift(ctl.photon_shift),
+      .bandwidth   (gear_bw),
       .period      (period_work),
       .offset      (photon_offset)
   );

@@ -15,7 +15,8 @@ module abq_servo_gain (
 
     output logic [31:0] kp,
     output logic [31:0] ki,
-    output logic        hold_done
+    output logic        hold_done,
+    output logic [15:0] bandwidth
 );
 
   localparam int unsigned BW_W = 16;
@@ -65,6 +66,7 @@ module abq_servo_gain (
   logic [31:0] kp_new;
 
   // Gear schedule
+  assign bandwidth = gear_bw;
   assign next_bw = (gear_bw >> 1) > bw_hz ? gear_bw >> 1 : bw_hz;
   assign hold_reached = hold_sum >= (gear == GEAR_PULL_IN ? PULL_IN_HOLD : STAGE_HOLD);
 
