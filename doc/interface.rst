@@ -591,10 +591,42 @@ state is not LOCKED. A reset or RESTART drops lock without a LOCK_LOST
 cause.
 
 The photon-aided correction sums PHOTON_COUNT in-gate residuals from the
-slot map and adds (sum x T_s >> 18) >> PHOTON_SHIFT to A in 16.16 fine
-units, bounded at +/-1024 u. A accumulates only while LOCKED and is
+slot map into a batch. Over the same cycles it sums the loop's bandwidth
+B in Hz once per cycle into the batch's weight W, where B is the gear's
+bandwidth (BW_HZ once the gear has stepped down). W is bounded at 2^L
+with L = min(26 + PHOTON_SHIFT - ceil(log2 PHOTON_COUNT), 28). At the
+end of each batch the correction adds
+
+   (sum x ((W x T_s) >> 24)) >>> (13 + PHOTON_SHIFT)
+
+to A, which has 24 fraction bits of a fine unit and is bounded at
++/-1024 u. The loop uses A cut to 16 fraction bits. The batch, its weight
+and A advance only while LOCKED, hold in the other states, and are
 cleared on RESTART and at a new pull-in. Keeping A apart from phi stops
 the integrator from cancelling the photon term and winding phi up.
+
+A batch thus moves A by its mean residual times (PHOTON_COUNT /
+2^PHOTON_SHIFT) x W / 2^27, and W grows with the batch's duration. A
+therefore integrates the mean residual at 2.86 x B x PHOTON_COUNT /
+2^PHOTON_SHIFT per second, whatever the detection rate, which places the
+correction's crossover at 0.455 x B x PHOTON_COUNT / 2^PHOTON_SHIFT Hz.
+With the reset PHOTON_CFG that is 0.455 B, and the light's offset from
+the gate centre decays about tenfold in every 1/B seconds. A PHOTON_SHIFT
+above log2 PHOTON_COUNT slows this in proportion. The bound on W keeps
+every step within half the batch's mean residual. With the reset
+PHOTON_CFG it applies once a batch takes longer than 2^26 / B cycles
+(175 us at B = 1000, 1.75 ms at 100 Hz), and the offset then halves about
+once per batch, so at low detection rates a smaller PHOTON_COUNT settles
+faster. The bound also limits the first step after a gap in the light.
+For every BW_HZ and detection rate the correction keeps a phase margin of
+at least 45 degrees against the loop.
+
+After lock the gear holds 4000 Hz and then 2000 Hz before it reaches a
+BW_HZ of 1000. At 128 M in-gate detections per second (a batch every
+8 us) with the reset PHOTON_CFG, the offset stays below a tenth of its
+first value from 0.2 ms after PILOT_LOCK and below a fiftieth from 1 ms.
+With the light up to 40 ps from the gate centre, the tracking figures
+therefore hold from 1 ms after PILOT_LOCK at that rate and BW_HZ.
 
 The epochs carry the last exact period and reciprocal pair, which lags
 F by one or two updates. The DCO word comes from F[63:32]. FREQ_PPB is ((SLOT_PERIOD << 32) - F) >>> 16 times R x 61035 >> 65,
@@ -619,9 +651,9 @@ epoch count starts wherever the hand-off left it. These are the
 tracking figures of the product brief. While the photon-aided
 correction runs, g lies instead on the grid on which the mean phase of
 the in-gate detections is the gate centre, because the correction moves
-the epochs there, and the figures apply once it has settled. Light
-spread evenly over the slot gives A no restoring force, and A then
-wanders by about 3.6 ps RMS per PHOTON_COUNT = 1,024 photons.
+the epochs there, and the figures apply once it has settled (see `Closed
+loop`_). Light spread evenly over the slot gives A no restoring force,
+and A then wanders by up to 1.8 ps RMS per batch of 1,024 photons.
 
 Records in HOLDOVER carry the servo-unlocked flag, although PILOT_LOCK
 stays set there, so they are outside the figures. After a dropout that
@@ -1003,7 +1035,7 @@ number. Background samples and residuals are not gated by RUN. A
 whole-slot gate (GATE_START = GATE_END) gives no residuals, so the
 photon-aided correction only runs with a gate narrower than the slot.
 We chose this because light spread over the whole slot has no phase
-mean to track, and A would random-walk by about 3.6 ps per 1,024
+mean to track, and A would random-walk by up to 1.8 ps per 1,024
 photons.
 
 Frames
