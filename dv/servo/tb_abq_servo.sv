@@ -69,6 +69,7 @@ module tb_abq_servo;
   int unsigned lock_win_u;
   int unsigned holdover;
   int unsigned photon_shift;
+  int unsigned photon_count;
   real photon_ps;
   real step_ps;
   int unsigned dropout_at_us;
@@ -127,6 +128,19 @@ module tb_abq_servo;
   logic [31:0] kp_last;
   logic [31:0] ki_last;
 
+  // Light of the photon tests: a rate of 0 sends four photons per pilot
+  // period at fixed slots; a gap stops the light, which comes back at
+  // photon_after_ps
+  real photon_rate_m;
+  real light_phase;
+  real light_spread_ps;
+  int unsigned light_gap_at_us;
+  int unsigned light_gap_us;
+  real photon_after_ps;
+  real max_photon_step_ps;
+  real photon_step_worst;
+  logic signed [31:0] photon_offset_last;
+
   // Model of the transmitter
   real slot_true;
   real pilot_true;
@@ -183,6 +197,14 @@ module tb_abq_servo;
     return real'(count) * CLOCK_PS * 1.0e-6;
   endfunction
 
+  // Light offset from the true slot grid at a time after the first pilot
+  function automatic real light_offset(input real at_us);
+    if (light_gap_us != 0 && at_us >= real'(light_gap_at_us + light_gap_us)) begin
+      return photon_after_ps;
+    end
+    return photon_ps;
+  endfunction
+
   // True time of slot 0 of pilot period k, including the phase step
   function automatic real pilot_time(input longint unsigned k);
     real t = first_pilot + real'(k) * pilot_true;
@@ -233,12 +255,28 @@ module tb_abq_servo;
       items.push_back(item);
       noise_sent++;
     end
-    if (photon_ps != 0.0) begin
+    if (photon_ps != 0.0 && photon_rate_m == 0.0) begin
       for (int photon = 0; photon < 4; photon++) begin
         int unsigned slot = 60 + photon * 32 + $urandom_range(31);
         item.t = longint'(base + real'(slot) * slot_true + photon_ps / FINE_PS
-            + 10.0 / FINE_PS * gaussian());
+            + light_spread_ps / FINE_PS * gaussian());
         item.input_id = 0;
+        items.push_back(item);
+        photons_sent++;
+      end
+    end
+    if (photon_ps != 0.0 && photon_rate_m != 0.0 && !(light_gap_us != 0
+        && at_us >= real'(light_gap_at_us) && at_us < real'(light_gap_at_us + light_gap_us))) begin
+      // Photons spread over the eight inputs, slots 1 to 254 keep them
+      // inside their pilot period
+      real expected = photon_rate_m * pilot_true * FINE_PS * 1.0e-6;
+      int unsigned photons = int'($floor(expected));
+      if (real'($urandom) / 4294967296.0 < expected - $floor(expected)) photons++;
+      for (int photon = 0; photon < int'(photons); photon++) begin
+        int unsigned slot = $urandom_range(254, 1);
+        item.t = longint'(base + (real'(slot) + light_phase) * slot_true
+            + light_offset(at_us) / FINE_PS + light_spread_ps / FINE_PS * gaussian());
+        item.input_id = photon % 8;
         items.push_back(item);
         photons_sent++;
       end
@@ -285,6 +323,7 @@ module tb_abq_servo;
   real e_u;
   longint signed k;
   real error_ps;
+  real light_ps;
   real since_lock;
   real deviation;
   int unsigned step_index;
@@ -312,12 +351,13 @@ module tb_abq_servo;
           grid_offset = k - longint'(epochs_closed);
           if (slips <= 3) $display("servo: epoch %0d skipped a pilot period", epochs_closed);
         end
-        if (error_ps - photon_ps > SLIP_PS || error_ps - photon_ps < -SLIP_PS) begin
+        light_ps = light_offset((e_u - first_pilot) * FINE_PS * 1.0e-6);
+        if (error_ps - light_ps > SLIP_PS || error_ps - light_ps < -SLIP_PS) begin
           slips++;
           if (slips <= 3) $display("servo: epoch %0d is %.1f ps off", epochs_closed, error_ps);
         end
         if (since_lock >= real'(settle_us) && step_ps == 0.0) begin
-          deviation = error_ps - photon_ps;
+          deviation = error_ps - light_ps;
           if ($test$plusargs("trace") && epochs_closed % 500 == 0) begin
             $display("servo: %.3f us epoch error %.2f ps", cycle_us(cycle) - cycle_us(START_CYCLES),
                      deviation);
@@ -406,6 +446,18 @@ module tb_abq_servo;
     end
   end
 
+  // Largest single step of the photon offset
+  real photon_step_ps;
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      photon_offset_last = '0;
+    end else begin
+      photon_step_ps = real'(u_servo.u_photon.offset - photon_offset_last) / 65536.0 * FINE_PS;
+      if (magnitude(photon_step_ps) > photon_step_worst) photon_step_worst = magnitude(photon_step_ps);
+      photon_offset_last = u_servo.u_photon.offset;
+    end
+  end
+
   // Events dropped at a full queue of the active pilot
   always @(posedge clk) begin
     if (rst_n) dropped += u_servo.u_loop.drop_count;
@@ -457,6 +509,11 @@ module tb_abq_servo;
     slot_ctl.marker_len = '0;
     slot_ctl.gate_start = 12'd3584;
     slot_ctl.gate_end = 12'd512;
+    begin
+      int unsigned gate;
+      if ($value$plusargs("gate_start=%d", gate)) slot_ctl.gate_start = 12'(gate);
+      if ($value$plusargs("gate_end=%d", gate)) slot_ctl.gate_end = 12'(gate);
+    end
     slot_ctl.ap_window = '0;
     slot_ctl.sift = '0;
     slot_ctl.config_write = 1'b0;
@@ -522,6 +579,14 @@ module tb_abq_servo;
     if (!$value$plusargs("holdover=%d", holdover)) holdover = 4096;
     if (!$value$plusargs("photon_shift=%d", photon_shift)) photon_shift = 13;
     if (!$value$plusargs("photon_ps=%f", photon_ps)) photon_ps = 0.0;
+    if (!$value$plusargs("photon_count=%d", photon_count)) photon_count = 1024;
+    if (!$value$plusargs("photon_rate_m=%f", photon_rate_m)) photon_rate_m = 0.0;
+    if (!$value$plusargs("light_phase=%f", light_phase)) light_phase = 0.0;
+    if (!$value$plusargs("light_spread_ps=%f", light_spread_ps)) light_spread_ps = 10.0;
+    if (!$value$plusargs("light_gap_at_us=%d", light_gap_at_us)) light_gap_at_us = 0;
+    if (!$value$plusargs("light_gap_us=%d", light_gap_us)) light_gap_us = 0;
+    if (!$value$plusargs("photon_after_ps=%f", photon_after_ps)) photon_after_ps = photon_ps;
+    if (!$value$plusargs("max_photon_step_ps=%f", max_photon_step_ps)) max_photon_step_ps = 0.0;
     if (!$value$plusargs("step_ps=%f", step_ps)) step_ps = 0.0;
     if (!$value$plusargs("dropout_at_us=%d", dropout_at_us)) dropout_at_us = 400;
     if (!$value$plusargs("dropout_us=%d", dropout_us)) dropout_us = 0;
@@ -591,7 +656,7 @@ module tb_abq_servo;
     servo_ctl.closed_loop = test_name != "mode";
     servo_ctl.lock_n = 8'd64;
     servo_ctl.lock_win = 16'(lock_win_u);
-    servo_ctl.photon_count = photon_ps != 0.0 ? 16'd1024 : 16'd0;
+    servo_ctl.photon_count = photon_ps != 0.0 ? 16'(photon_count) : 16'd0;
     servo_ctl.photon_shift = 8'(photon_shift);
 
     repeat (4) @(posedge clk);
@@ -771,13 +836,27 @@ module tb_abq_servo;
         offset_u = real'(u_servo.u_photon.offset) / 65536.0;
         $display("servo: photon offset %.2f ps, phi %.2f ps, residual mean %.2f",
                  offset_u * FINE_PS, phi_u * FINE_PS, residual_mean);
-        if (magnitude(offset_u * FINE_PS - photon_ps) > 5.0) fail("photon offset not taken up");
+        $display("servo: largest step of the photon offset %.2f ps", photon_step_worst);
+        if (magnitude(offset_u * FINE_PS - light_offset(real'(length_us))) > 5.0) begin
+          fail("photon offset not taken up");
+        end
+        if (max_photon_step_ps != 0.0 && photon_step_worst > max_photon_step_ps) begin
+          fail($sformatf("photon offset stepped by %.2f ps", photon_step_worst));
+        end
+        if ($test$plusargs("figures")) begin
+          if (rms > 5.0) fail($sformatf("tracking %.2f ps RMS", rms));
+          if (error_peak > 25.0) fail($sformatf("tracking %.2f ps peak", error_peak));
+          if (error_count < 100) fail("too few epochs measured");
+          if (lost_pulses != 0) fail("lock lost while tracking");
+        end
         // In steady state phi is (Kp / Ki) times the change of F, whatever A is
         phi_expected = 256.0 * 2.0 * 0.70710678 / (2.0 * 3.14159265 * real'(bw_hz) * 102.4e-9)
             * (real'(u_servo.u_loop.freq) / 18014398509481984.0 - real'(PERIOD_NOMINAL) / 4194304.0);
         $display("servo: phi %.2f ps, from the frequency %.2f ps", phi_u * FINE_PS,
                  phi_expected * FINE_PS);
-        if (magnitude(phi_u - phi_expected) * FINE_PS > 10.0)
+        // Each gear stage below 8 kHz changes Kp / Ki, so the relation only
+        // holds for a loop that has run at one bandwidth since the restart
+        if (bw_hz >= 8000 && magnitude(phi_u - phi_expected) * FINE_PS > 10.0)
           fail("phi wound up by the photon term");
         if (magnitude(freq_mean + ppm * 1000.0) > 50.0) fail("frequency biased");
       end
