@@ -624,9 +624,10 @@ at least 45 degrees against the loop.
 After lock the gear holds 4000 Hz and then 2000 Hz before it reaches a
 BW_HZ of 1000. At 128 M in-gate detections per second (a batch every
 8 us) with the reset PHOTON_CFG, the offset stays below a tenth of its
-first value from 0.2 ms after PILOT_LOCK and below a fiftieth from 1 ms.
-With the light up to 40 ps from the gate centre, the tracking figures
-therefore hold from 1 ms after PILOT_LOCK at that rate and BW_HZ.
+first value from 0.2 ms after PILOT_LOCK and below a thirtieth from
+1 ms. With the light up to 40 ps from the gate centre, the tracking
+figures therefore hold from 1 ms after PILOT_LOCK at that rate and
+BW_HZ.
 
 The epochs carry the last exact period and reciprocal pair, which lags
 F by one or two updates. The DCO word comes from F[63:32]. FREQ_PPB is ((SLOT_PERIOD << 32) - F) >>> 16 times R x 61035 >> 65,
