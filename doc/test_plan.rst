@@ -60,6 +60,16 @@ Features and tests
    * - Servo lock, tracking, holdover, coasting, photon correction
      - ``servo_*``
      - ``top_lock_*``, ``top_pilot_dropout``, ``top_tracking_poisson``
+   * - Photon-aided correction with the reset PHOTON_CFG at 128 M in-gate
+       detections/s and BW_HZ 1000 (30 ps RMS jitter, 1% missing pilots,
+       light 40 ps after the slot centre with 5 ps RMS), at 8 kHz and at
+       10 kHz with 320 M/s, at 1 M/s and BW_HZ 100, at 100 k/s with
+       batches of 64, and across a 2 ms gap after which the light comes
+       back 30 ps further off. 5 ps RMS and 25 ps peak against the light's
+       grid after the settling time the specification gives, and after
+       the gap no step of A above 16 ps, half the batch's mean residual
+     - ``servo_photon_*``
+     - ``top_p2_photon_switch``
    * - Pilot queue overflow in LOCKED: 16 bursts of 32 pilot events on
        both lanes, 400 ps behind the pilot and outside LOCK_WIN, so that
        every burst event counts one PILOT_OUTLIER whether it is queued or

@@ -172,6 +172,8 @@ a time beside other work.
 | slot-phase error after lock at the top, against the true slot grid | 5 ps RMS, 25 ps peak | 0.48 to 1.35 ps RMS, 1.29 to 3.17 ps peak | `top_lock_*` |
 | slot-phase error over 10 ms at the top, 30 ps RMS jitter, 1% missing pilots, BW 1 kHz | 5 ps RMS, 25 ps peak | 0.87 ps RMS, 3.19 ps peak | `make driver-sequence` (`top_tracking_10ms`) |
 | slot-phase error over 10 ms on the loop bench, BW 100 Hz / 1 kHz / 10 kHz | 5 ps RMS, 25 ps peak | 0.51 / 0.81 / 2.63 ps RMS, 2.98 / 2.85 / 9.95 ps peak | `servo_tracking_100`, `_1000`, `_10000` |
+| photon-aided correction on the loop bench with the reset PHOTON_CFG, light 40 ps after the slot centre (5 ps RMS), 30 ps RMS jitter, 1% missing pilots: 128 M in-gate detections/s at BW 1 kHz (+40 and -40 ps), 128 M/s at 8 kHz, 320 M/s at 10 kHz, 1 M/s at 100 Hz, 100 k/s with batches of 64 | 5 ps RMS, 25 ps peak against the light's grid from the specification's settling time | 0.71 / 0.87, 2.57, 2.99, 0.82, 1.19 ps RMS; 1.76 / 2.28, 8.15, 11.60, 1.21, 3.32 ps peak | `servo_photon_rated`, `_rated_negative`, `_8000`, `_10000`, `_low_rate`, `_low_rate_small_batch` |
+| a 2 ms gap in the light at 128 M/s, the light back 30 ps further off | no step of A above half the batch's mean residual (16 ps), A taken up | largest step 14.3 ps, A 69.97 ps against 70 | `servo_photon_light_gap` |
 | 200 us pilot dropout at the top with RUN = 1 | no slot slip, lock held | lock held (LOCK_LOSS 0), no slip, 2.11 ps RMS after it | `top_pilot_dropout` |
 | the driver sequence from cold with 2^20 calibration hits per input | passes | passes: CAL DONE at cycle 41,645,689 (model 41,645,686), lock at 1003.8 us, 8,508 records checked, 1.68 ps RMS | `make driver-sequence` (`top_driver_sequence_full`, 788 s beside the other three) |
 | acquisition hand-off on the unit, -20 / 0 / +20 ppm | | 854.9 / 853.0 / 851.5 us, frequency error -7 / +5 / +25 ppb | `acq_full_m20`, `acq_full_0`, `acq_full_p20` |
@@ -212,7 +214,7 @@ a time beside other work.
 | decoy counters left disabled (reset state) | the stream word for word as without the unit, only later by its two cycles, and every release, gate and sifting test unchanged | every other top-level test runs with the counters disabled and passes unchanged | `make test` |
 | automatic switch when pilot A drops out for good, both pilots at 30 ps RMS jitter and 1% missing, BW 1 kHz, pilot B at offsets 0, random (23.4 ns), +50.8 ns and -50.9 ns (within 1 ns of +/-T_p/2) | no slot slip, LOCK_LOSS 0, 5 ps RMS and 25 ps peak over the 1 ms either side of the switch, records equal to the model | one switch each (SWITCH_COUNT 1, the frame-start pilot bit changes once), LOCK_LOSS 0, no slip in the records; 2.36 / 2.43 / 2.10 / 0.99 ps RMS and 4.18 / 4.42 / 4.21 / 3.29 ps peak over the 2 ms around it | `top_p2_switch_auto_0`, `_random`, `_wrap_plus`, `_wrap_minus` |
 | pilot A back and qualified, then a manual switch back | as above | 2.66 and 2.73 ps RMS, 5.20 ps peak around the automatic and the manual switch, SWITCH_COUNT 2 | `top_p2_switch_back` |
-| photon-aided correction settled (light 40 ps off the gate centre), then a switch | as above | 2.53 ps RMS, 6.39 ps peak, against the light's grid | `top_p2_photon_switch` |
+| photon-aided correction settled (light 40 ps off the gate centre), then a switch | as above | 2.55 ps RMS, 5.60 ps peak, against the light's grid | `top_p2_photon_switch` |
 | a switch at the throughput load (8 x 40 Mcps, AXI accepting 60%) | as above, records equal to the model | records equal to the model, 1.63 ps RMS and 3.46 ps peak over the 31,377 records of the 0.1 ms around the switch (the CI run is that short) | `top_p2_switch_throughput` |
 | a rebase at the detection load with pilot B active at D = +40 ns, by COAST | slot numbers never decrease, frame starts only where the specification puts them, records equal to the model | passes, records after the recovery on pilot B's grid at 1.00 ps RMS, 3.48 ps peak | `top_p2_rebase_coast` |
 | a rebase with D = -40 ns by a lock loss (pilot B's path steps by 5 ns) | as above, and the tracking figures once PILOT_LOCK is set again | slot numbers and frame starts as specified, but the records come back 45 to 53 ps off the grid when PILOT_LOCK is set again (fails, see known issues) | `top_p2_rebase_lock_loss` |
