@@ -210,7 +210,12 @@ The servo loop decides each pilot once the watermark is half a period
 past its epoch, so missing pilots are found without a timer. Its
 accumulators saturate and only the epoch is modular, which makes the
 48-bit wrap ordinary. The photon term lives in its own bounded offset,
-so the integrator does not cancel it.
+so the integrator does not cancel it. Each batch of residuals is
+weighted by the gear's bandwidth summed once per cycle over the batch,
+so A moves at a rate set by the loop bandwidth whatever the detection
+rate, and no divider is needed. Two pipelined multiplies form the step
+(weight times period, then the batch sum times that scale), so a new
+batch can end in every cycle.
 
 Each pilot has its own phase detector (abq_servo_search) with its own
 queue, window centre and reach, so a switch only changes which detector
