@@ -618,8 +618,10 @@ PHOTON_CFG it applies once a batch takes longer than 2^26 / B cycles
 (175 us at B = 1000, 1.75 ms at 100 Hz), and the offset then halves about
 once per batch, so at low detection rates a smaller PHOTON_COUNT settles
 faster. The bound also limits the first step after a gap in the light.
-For every BW_HZ and detection rate the correction keeps a phase margin of
-at least 45 degrees against the loop.
+With 2^PHOTON_SHIFT at least PHOTON_COUNT the correction keeps a phase
+margin of at least 45 degrees against the loop at every BW_HZ and
+detection rate. A smaller PHOTON_SHIFT raises the gain and lowers the
+margin, to about 20 degrees at twice the reset gain.
 
 After lock the gear holds 4000 Hz and then 2000 Hz before it reaches a
 BW_HZ of 1000. At 128 M in-gate detections per second (a batch every
