@@ -1,11 +1,10 @@
 // Photon-aided offset. In-gate residuals are summed in batches of
-// PHOTON_COUNT, and each batch moves the pilot-to-photon offset A by the
-// batch sum in fine units, shifted down by PHOTON_SHIFT and weighted by
-// the loop bandwidth summed over the batch's cycles (2^-27 per Hz and
-// cycle). A then follows the mean residual at a rate set by the loop
-// bandwidth, whatever the detection rate. The weight is bounded so that a
-// batch never moves A by more than half its mean residual. A is saturated
-// at +/-OFFSET_LIMIT fine units and held while the loop is not locked, and
+// PHOTON_COUNT, and each batch moves the pilot-to-photon offset A by its
+// sum in fine units, shifted down by PHOTON_SHIFT and weighted by the loop
+// bandwidth summed over the batch's cycles, so A follows the light at a
+// rate set by the loop and not by the detection rate. The weight's bound
+// keeps every step within half the batch's mean residual. A saturates at
+// +/-OFFSET_LIMIT fine units, holds while the loop is not locked, and
 // PHOTON_COUNT = 0 turns the correction off.
 module abq_servo_photon #(
     parameter int unsigned OFFSET_LIMIT = 1024
@@ -31,7 +30,8 @@ module abq_servo_photon #(
 
   // Batch weight: the bandwidth summed once per cycle, 2^-27 of the batch
   // sum per Hz and cycle. Its bound 2^(26 + PHOTON_SHIFT - ceil(log2
-  // PHOTON_COUNT)) is half the mean residual, and it never exceeds 2^28.
+  // PHOTON_COUNT)) is half the mean residual, but never above 2^28.
+  localparam int unsigned COUNT_LOG2_W = 5;
   localparam int unsigned WEIGHT_FRAC_W = 27;
   localparam int unsigned LIMIT_LOG2_MAX = 28;
   localparam int unsigned LIMIT_LOG2_W = 9;
@@ -65,7 +65,7 @@ module abq_servo_photon #(
   logic signed [SUM_W-1:0] step_sum;
   logic batch_end;
   logic batch_valid;
-  logic [4:0] count_log2;
+  logic [COUNT_LOG2_W-1:0] count_log2;
   logic [LIMIT_LOG2_W-1:0] limit_log2;
   logic [WEIGHT_W-1:0] weight_limit;
   logic [WEIGHT_W-1:0] weight_reach;
@@ -130,9 +130,9 @@ module abq_servo_photon #(
   // caps the step after a long gap in the light.
   always_comb begin
     count_log2 = '0;
-    for (int bit_index = 0; bit_index < 16; bit_index++) begin
+    for (int bit_index = 0; bit_index < $bits(photon_count); bit_index++) begin
       if (size_less_one[bit_index]) begin
-        count_log2 = 5'(bit_index + 1);
+        count_log2 = COUNT_LOG2_W'(bit_index + 1);
       end
     end
   end
