@@ -9,9 +9,9 @@ CASES = os.path.join(os.path.dirname(os.path.abspath(__file__)), "..", "tests", 
 
 CLOCK_MHZ = 384
 START = 56000
-# Half a millisecond after PILOT_LOCK, until the specification gives the photon-aided
-# correction's settling time
-LIGHT_SETTLE_CYCLES = 192000
+# The specification's settling time of the photon-aided correction at the rated
+# rate with the reset PHOTON_CFG: 1 ms after PILOT_LOCK
+LIGHT_SETTLE_CYCLES = 384000
 
 
 def light(first, last, rate, phase, jitter_ps, dead_ns=20.0, clean=False):
