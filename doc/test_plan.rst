@@ -1079,7 +1079,9 @@ path and instance. Testbenches, bound checkers, macro models and the
 cover modules' own lines are left out. The target is 90% of lines and of
 branches, and every cover bin hit.
 
-The exclusions are in tools/coverage.vlt, each with its reason:
+Code that no stimulus can reach is left out in the RTL itself, between
+Verilator's ``coverage_off`` and ``coverage_on`` metacomments with the
+reason on the line above, so an exclusion moves with its code:
 
 .. list-table::
    :header-rows: 1

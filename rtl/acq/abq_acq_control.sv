@@ -282,7 +282,10 @@ module abq_acq_control (
             ctl.acq_phase <= result_epoch[EPOCH_FRAC_W+:32];
           end
 
+          // Never taken, because the state is reset and only given named values
+          /* verilator coverage_off */
           default: state <= ACQ_IDLE;
+          /* verilator coverage_on */
         endcase
       end
     end

@@ -149,7 +149,10 @@ module abq_fsync_corr
         SEQ_FILL:  if (fill_count == FILL_W'(WINDOW_ROWS) && fetch_pending) seq_state <= SEQ_RUN;
         SEQ_RUN:   if (issue && final_step && scan_last) seq_state <= SEQ_FLUSH;
         SEQ_FLUSH: if (done) seq_state <= SEQ_IDLE;
+        // Never taken, because the state is reset and only given named values
+        /* verilator coverage_off */
         default:   seq_state <= SEQ_IDLE;
+        /* verilator coverage_on */
       endcase
     end
   end

@@ -232,7 +232,10 @@ module abq_fsync_ctrl
             state <= ST_CLEAR;
           end
         end
+        // Never taken, because the state is reset and only given named values
+        /* verilator coverage_off */
         default: state <= ST_IDLE;
+        /* verilator coverage_on */
       endcase
     end
   end

@@ -87,11 +87,14 @@ module abq_fsync_hist
 
     // Freeze: the last word goes to the queue
     if (!accumulate && wb_valid_next) begin
+      // Pushes come only while accumulating, so the second slot is never used at the freeze
+      /* verilator coverage_off */
       if (push_count == 2'd0) begin
         push_first = '{addr: wb_addr_next, inc: wb_inc_next};
       end else begin
         push_second = '{addr: wb_addr_next, inc: wb_inc_next};
       end
+      /* verilator coverage_on */
       push_count = push_count + 2'd1;
       wb_valid_next = 1'b0;
     end

@@ -136,7 +136,10 @@ module abq_recip (
           state <= IDLE;
           done  <= 1'b1;
         end
+        // Never taken, because the state is reset and only given named values
+        /* verilator coverage_off */
         default: state <= IDLE;
+        /* verilator coverage_on */
       endcase
     end
   end

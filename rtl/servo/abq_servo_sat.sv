@@ -16,9 +16,12 @@ module abq_servo_sat #(
   logic signed [WIDTH+2:0] sum;
 
   // Operands widened by three bits, so neither the sum nor a compare can wrap
+  // SIGNED is a parameter, so each instance takes one arm of these selects for good
+  /* verilator coverage_off */
   assign value_wide = SIGNED ? {{3{value[WIDTH-1]}}, value} : {3'b000, value};
   assign low_wide = SIGNED ? {{3{low[WIDTH-1]}}, low} : {3'b000, low};
   assign high_wide = SIGNED ? {{3{high[WIDTH-1]}}, high} : {3'b000, high};
+  /* verilator coverage_on */
   assign sum = value_wide + {step[WIDTH+1], step};
 
   always_comb begin
