@@ -10,18 +10,6 @@ coverage_off -file "*/models/*"
 coverage_off -file "*verilated_std.sv"
 coverage_off -file "*/cover/abq_*_cover.sv"
 
-// Default arms of state machines whose state is reset, is only ever given
-// named values and has an arm for each of them: no stimulus reaches these
-coverage_off -file "*/rtl/acq/abq_acq_control.sv" -lines 274
-coverage_off -file "*/rtl/fsync/abq_fsync_corr.sv" -lines 152
-coverage_off -file "*/rtl/fsync/abq_fsync_ctrl.sv" -lines 229
-coverage_off -file "*/rtl/servo/abq_recip.sv" -lines 139
 
-// Records are pushed only while accumulating, so at the freeze the queue
-// has taken nothing yet this cycle, the test always passes and the second
-// slot is never used
-coverage_off -file "*/rtl/fsync/abq_fsync_hist.sv" -lines 90-93
-
-// SIGNED is a parameter, so each instance takes one arm of these selects
-// for good and neither arm counts as a branch taken
-coverage_off -file "*/rtl/servo/abq_servo_sat.sv" -lines 19-21
+// Unreachable code in the RTL is left out there, by coverage_off and
+// coverage_on metacomments with the reason above each
