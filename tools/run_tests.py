@@ -97,16 +97,46 @@ def filelist_sources(path):
     return sources
 
 
+# dv/known_failures.txt: "name: expect PATTERN: reason", PATTERN ending at the first ": "
+KNOWN_LINE = re.compile(r"([A-Za-z0-9_.-]+): expect (.+?): (\S.*)")
+
+# Lines that report a failed check: Verilator's and Poppy's $error and $fatal
+# (without Verilator's closing $stop line), and the check scripts' FAIL lines
+FAILURE_LINE = re.compile(r"^(\[\d+\] )?%(Error|Fatal)|^(ERROR|FATAL|FAIL|CHECK FAILED):")
+CLOSING_LINE = re.compile(r"Verilog \$(stop|finish)$")
+
+
 def read_known_failures(root):
-    known = {}
+    """Expected failure pattern of each listed test, and the lines that do not parse."""
+    known, problems = {}, []
     path = root / "dv" / "known_failures.txt"
-    if path.exists():
-        for raw in path.read_text().splitlines():
-            text = raw.strip()
-            if text and not text.startswith("#"):
-                name, _, reason = text.partition(":")
-                known[name.strip()] = reason.strip()
-    return known
+    if not path.exists():
+        return known, problems
+    for number, raw in enumerate(path.read_text().splitlines(), 1):
+        text = raw.strip()
+        if not text or text.startswith("#"):
+            continue
+        found = KNOWN_LINE.fullmatch(text)
+        if not found:
+            problems.append(f"dv/known_failures.txt:{number}: not 'name: expect PATTERN: reason'")
+            continue
+        try:
+            known[found.group(1)] = re.compile(found.group(2))
+        except re.error as error:
+            problems.append(f"dv/known_failures.txt:{number}: bad pattern: {error}")
+    return known, problems
+
+
+def failure_lines(out_dir):
+    lines = []
+    for name in ("sim.log", "check.log"):
+        path = Path(out_dir) / name
+        if path.exists():
+            for line in path.read_text(errors="replace").splitlines():
+                line = line.strip()
+                if FAILURE_LINE.search(line) and not CLOSING_LINE.search(line):
+                    lines.append(line)
+    return lines
 
 
 def last_testbench_line(log_text, sim):
@@ -396,7 +426,12 @@ def main():
         if test.name in names and not test.error:
             test.error = f"name also used at {names[test.name]}"
         names.setdefault(test.name, test.origin)
-    known = read_known_failures(root)
+    known, problems = read_known_failures(root)
+    if problems:
+        print("\n".join(problems))
+        (out_root / "summary.txt").write_text("0 passed, 1 failed\n")
+        print("0 passed, 1 failed")
+        return 1
     jobs = max(1, min(args.jobs, len(tests)))
     threads = max(1, args.jobs // jobs)
 
@@ -408,12 +443,19 @@ def main():
 
     def report(test, outcome):
         passed = outcome.status == "pass"
-        if test.name in known:
-            result = "XPASS" if passed else "XFAIL"
-            if passed:
-                xpassed.append(test.name)
-        else:
-            result = "PASS" if passed else "FAIL"
+        result = "PASS" if passed else "FAIL"
+        if test.name in known and passed:
+            result = "XPASS"
+            xpassed.append(test.name)
+        elif test.name in known:
+            # Only a failed check whose every failure line is the expected one is XFAIL
+            lines = failure_lines(out_root / test.name) if outcome.status == "fail" else []
+            others = [line for line in lines if not known[test.name].search(line)]
+            if lines and not others:
+                result = "XFAIL"
+            else:
+                outcome.detail += " | not the expected failure" + (
+                    f": {others[0][:160]}" if others else "")
         counts["passed" if passed else "xfail" if result == "XFAIL" else "failed"] += 1
         detail = "" if passed else f"  {outcome.status}: {outcome.detail}"
         print(f"{test.name:<{width}}  {result:<5}  {outcome.seconds:7.1f}s{detail}", flush=True)
