@@ -8,7 +8,8 @@ module abq_gls_x_check (
     input logic m_axi_awvalid,
     input logic m_axi_wvalid,
     input logic m_axi_bready,
-    input logic dco_strobe
+    input logic dco_strobe,
+    input logic [abq_pkg::NUM_DATA_INPUTS-1:0][abq_pkg::GATES_PER_CYCLE-1:0] gate_valid
 );
 
   int unsigned cycles_checked = 0;
@@ -20,10 +21,21 @@ module abq_gls_x_check (
       if (cycles_checked == 0) $display("gls: checking control outputs for X from %0t", $time);
       cycles_checked <= cycles_checked + 1;
       if ($isunknown(
-              {irq, pready, pslverr, m_axi_awvalid, m_axi_wvalid, m_axi_bready, dco_strobe}
+              {
+                irq,
+                pready,
+                pslverr,
+                m_axi_awvalid,
+                m_axi_wvalid,
+                m_axi_bready,
+                dco_strobe,
+                gate_valid
+              }
           )) begin
-        $error("gls: unknown control output after reset: irq=%b pready=%b pslverr=%b awvalid=%b wvalid=%b bready=%b dco_strobe=%b",
-               irq, pready, pslverr, m_axi_awvalid, m_axi_wvalid, m_axi_bready, dco_strobe);
+        $error(
+            "gls: unknown control output after reset: irq=%b pready=%b pslverr=%b awvalid=%b wvalid=%b bready=%b dco_strobe=%b gate_valid=%b",
+            irq, pready, pslverr, m_axi_awvalid, m_axi_wvalid, m_axi_bready, dco_strobe,
+            gate_valid);
       end
     end
   end
@@ -43,5 +55,6 @@ bind abq_top abq_gls_x_check u_gls_x_check (
     .m_axi_awvalid(m_axi_awvalid),
     .m_axi_wvalid (m_axi_wvalid),
     .m_axi_bready (m_axi_bready),
-    .dco_strobe   (dco_strobe)
+    .dco_strobe   (dco_strobe),
+    .gate_valid   (gate_valid)
 );
