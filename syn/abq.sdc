@@ -33,3 +33,14 @@ set_output_delay -clock clk -max $out_max $bus_outputs
 set_output_delay -clock clk -min $out_min $bus_outputs
 set_output_delay -clock clk -max $out_max $side_outputs
 set_output_delay -clock clk -min $out_min $side_outputs
+
+# The gate ports drive the external delay lines, which sit beside the block on
+# clk like the latches, so they get the latches' budget mirrored: a code must
+# arrive 20% of the period before the edge that takes it and hold 5% past it.
+set line_max [expr {0.20 * $clk_period}]
+set line_min [expr {-0.05 * $clk_period}]
+
+set line_outputs [get_ports {gate_valid* gate_code* gate_width*}]
+
+set_output_delay -clock clk -max $line_max $line_outputs
+set_output_delay -clock clk -min $line_min $line_outputs
