@@ -46,6 +46,31 @@ def count_drc(path):
                if re.match(r"\s*violation type", line))
 
 
+def read_constraint_gaps(path):
+    """Warnings of the check_setup that the flow runs at the floorplan, between
+    its heading and the instance count: none when every port has both delays
+    and every register and endpoint is timed."""
+    if not path.is_file():
+        raise CheckError(f"missing {path}")
+    lines = [line.rstrip() for line in path.read_text(errors="replace").splitlines()]
+    if "Floorplan check_setup" not in lines:
+        raise CheckError(f"{path}: no check_setup section")
+    start = lines.index("Floorplan check_setup") + 1
+    if start < len(lines) and re.fullmatch(r"-+", lines[start]):
+        start += 1
+    gaps = []
+    for line in lines[start:]:
+        if line.startswith("number instances in verilog is"):
+            return gaps
+        # Tagged messages come from the timing update that the check starts
+        if re.match(r"\[(INFO|WARNING) [A-Z]+-\d+\] ", line):
+            continue
+        if not re.fullmatch(r"Warning: There (is|are) \d+ .+\.", line):
+            raise CheckError(f"{path}: unparsed line in check_setup: {line}")
+        gaps.append(line.removeprefix("Warning: "))
+    raise CheckError(f"{path}: check_setup section has no end")
+
+
 def metric(path, key):
     if not path.is_file():
         raise CheckError(f"missing {path}")
@@ -69,6 +94,7 @@ def main():
         for key in needed:
             if key not in checks:
                 raise CheckError(f"6_checks.rpt has no {' '.join(key) if isinstance(key, tuple) else key}")
+        gaps = read_constraint_gaps(args.logs / "2_1_floorplan.log")
         drc = count_drc(args.reports / "5_route_drc.rpt")
         drc_metric = metric(args.logs / "5_2_route.json", "detailedroute__route__drc_errors")
         if int(drc_metric) != drc:
@@ -82,7 +108,10 @@ def main():
     unrouted = int(checks["unrouted_nets"])
     print(f"{args.name}: setup {SETUP_CORNER} {setup:.1f} ps (BC {checks[('setup', HOLD_CORNER)]:.1f}), "
           f"hold {HOLD_CORNER} {hold:.1f} ps (WC {checks[('hold', SETUP_CORNER)]:.1f}), "
-          f"DRC {drc}, unrouted {unrouted} of {int(checks['signal_nets'])} nets")
+          f"DRC {drc}, unrouted {unrouted} of {int(checks['signal_nets'])} nets, "
+          f"{len(gaps)} constraint gaps")
+    for gap in gaps:
+        print(f"{args.name}: {gap}")
 
     faults = []
     if setup < 0:
@@ -93,6 +122,8 @@ def main():
         faults.append("DRC")
     if unrouted:
         faults.append("unrouted nets")
+    if gaps:
+        faults.append("unconstrained ports or endpoints")
     if faults:
         print(f"{args.name}: FAIL: {', '.join(faults)}")
         return 1

@@ -1,4 +1,5 @@
-# Setup slack of the synthesized netlist at the slow corner, one path per endpoint
+# Setup slack of the synthesized netlist at the slow corner, one path per endpoint,
+# and the constraint gaps
 
 source $::env(SCRIPTS_DIR)/load.tcl
 load_design 1_2_yosys.v 1_synth.sdc
@@ -47,3 +48,7 @@ puts $summary "register endpoints under 0 ps: $internal_count"
 puts $summary "port endpoints under 0 ps: $port_count"
 puts $summary "endpoints listed: [llength $ends]"
 close $summary
+
+# Constraint gaps, every check (ports without both delays, unclocked registers,
+# untimed endpoints, loops), each warning with its list. Empty means none.
+check_setup -verbose > $reports/synth_timing_constraints.txt

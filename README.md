@@ -152,7 +152,10 @@ registers one to one: it proves that the layout, from any power-up
 state, acts as the RTL from some power-up state.
 syn/check_layout.py fails a unit on negative setup slack at the slow
 corner, negative hold slack at the fast corner, any router DRC, an
-unrouted net, or a report it cannot find or parse.
+unrouted net, any warning of the flow's constraint check at the
+floorplan (a port without both delays, an unclocked register or an
+untimed endpoint), or a report it cannot find or parse. `make synth`
+fails on the same warnings for the whole block.
 
 ## Measured results
 
