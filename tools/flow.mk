@@ -16,7 +16,10 @@ team-synth:
 	  { echo "error: synth_estimate_paths.txt is missing or empty"; exit 1; }
 
 # Static timing of that netlist at both corners, by the router, then every
-# endpoint that misses the register margin at the slow corner
+# endpoint that misses the register margin at the slow corner. The router's
+# check_setup writes nothing when every port has both delays and every
+# register and endpoint is timed, so any line in its report fails the target,
+# and so does a missing report.
 SYNTH_TIMING_TCL ?= $(ABQ_ROOT)/syn/synth_timing.tcl
 .PHONY: team-synth-timing do-team-synth-timing
 team-synth-report: synth-report
@@ -26,6 +29,12 @@ team-synth-report: synth-report
 	@cat $(REPORTS_DIR)/synth_timing_summary.txt
 	@echo "worst endpoints (synth_timing_ends.txt):"
 	@sed -n 2,6p $(REPORTS_DIR)/synth_timing_ends.txt
+	@test -f $(REPORTS_DIR)/synth_timing_constraints.txt || \
+	  { echo "error: synth_timing_constraints.txt is missing"; exit 1; }
+	@! test -s $(REPORTS_DIR)/synth_timing_constraints.txt || \
+	  { echo "error: constraint gaps (synth_timing_constraints.txt):"; \
+	    grep -v "^  " $(REPORTS_DIR)/synth_timing_constraints.txt; exit 1; }
+	@echo "constraints: no gap (synth_timing_constraints.txt is empty)"
 
 team-synth-timing:
 	$(UNSET_AND_MAKE) do-team-synth-timing
