@@ -180,8 +180,8 @@ a time beside other work.
 | photon-aided correction on the loop bench with the reset PHOTON_CFG, light 40 ps after the slot centre (5 ps RMS), 30 ps RMS jitter, 1% missing pilots: 128 M in-gate detections/s at BW 1 kHz (+40 and -40 ps), 128 M/s at 8 kHz, 320 M/s at 10 kHz, 1 M/s at 100 Hz, 100 k/s with batches of 64 | 5 ps RMS, 25 ps peak against the light's grid from the specification's settling time | 0.71 / 0.87, 2.57, 2.99, 0.82, 1.19 ps RMS; 1.76 / 2.28, 8.15, 11.60, 1.21, 3.32 ps peak | `servo_photon_rated`, `_rated_negative`, `_8000`, `_10000`, `_low_rate`, `_low_rate_small_batch` |
 | a 2 ms gap in the light at 128 M/s, the light back 30 ps further off | no step of A above half the batch's mean residual (16 ps), A taken up | largest step 14.3 ps, A 69.97 ps against 70 | `servo_photon_light_gap` |
 | 200 us pilot dropout at the top with RUN = 1 | no slot slip, lock held | lock held (LOCK_LOSS 0), no slip, 2.11 ps RMS after it | `top_pilot_dropout` |
-| the photon-aided correction at the reset PHOTON_CFG, 128 M in-gate detections/s with the light 40 ps after the slot centre, closed loop from the first pilot, 30 ps RMS jitter, 1% missing pilots, BW 1 kHz / 10 kHz, from 0.5 ms after lock | 5 ps RMS, 25 ps peak against the light's grid | 17.4 / 10.1 ps RMS, 26.7 / 22.8 ps peak, a sustained swing at about 5.4 / 17 kHz (fails, see known issues) | `top_photon_rated`, `top_photon_rated_bw10k` |
-| relock after a 5 ns step of the pilot's path, BW 8 kHz, 30 ps RMS jitter | LOCK_LOSS and PULL_IN, then 5 ps RMS and 25 ps peak from PILOT_LOCK on, against the moved grid | LOCK_LOSS 1 and PULL_IN as specified, PILOT_LOCK back 147.4 us after the step with records up to 32.6 ps off the moved grid, 6.15 ps RMS over the relocked run (fails, see known issues) | `top_relock_step` |
+| the photon-aided correction at the reset PHOTON_CFG, 128 M in-gate detections/s with the light 40 ps after the slot centre, closed loop from the first pilot, 30 ps RMS jitter, 1% missing pilots, BW 1 kHz / 10 kHz, from 1 ms after lock (the specification's settling time) | 5 ps RMS, 25 ps peak against the light's grid | 0.84 / 3.61 ps RMS, 2.05 / 10.41 ps peak over 92,495 / 93,485 records, LOCK_LOSS 0 | `top_photon_rated`, `top_photon_rated_bw10k` |
+| relock after a 5 ns step of the pilot's path, BW 8 kHz, 30 ps RMS jitter | LOCK_LOSS and PULL_IN, then 5 ps RMS and 25 ps peak from PILOT_LOCK on, against the moved grid | LOCK_LOSS 1 and PULL_IN as specified, PILOT_LOCK back 271.4 us after the step, 2.32 ps RMS and 6.04 ps peak over the relocked run (2.49 / 6.64 ps before the step) | `top_relock_step` |
 | the driver sequence from cold with 2^20 calibration hits per input | passes | passes: CAL DONE at cycle 41,645,689 (model 41,645,686), lock at 1003.8 us, 8,508 records checked, 1.68 ps RMS | `make driver-sequence` (`top_driver_sequence_full`, 788 s beside the other three) |
 | acquisition hand-off on the unit, -20 / 0 / +20 ppm | | 854.9 / 853.0 / 851.5 us, frequency error -7 / +5 / +25 ppb | `acq_full_m20`, `acq_full_0`, `acq_full_p20` |
 | acquired frequency against the specification's accuracy, DWELL_US 10 / 25 / 100 | every draw within the stated bound (1,700 / 600 / 100 ppb) | 326 to 373 / 104 to 133 / 26.9 ppb RMS over 40 to 100 draws each, largest 1,085 / 354 / 57.5 ppb | `acq_spread_*` |
@@ -551,17 +551,9 @@ an inverted output, and setup slack fell in most units (abq_dma from
   bound.
 - Verilator counts no line inside a function that leaves by `return`, so
   a few such lines stay counted as misses (doc/test_plan.rst lists them).
-- `top_photon_rated`, `top_photon_rated_bw10k` and `top_relock_step`
-  fail (listed in dv/known_failures.txt). With PHOTON_CFG at reset and
-  the light at the rated rate, A takes the whole mean of a batch of
-  1,024 residuals every 8 us, and the correction and the loop ring at a
-  few kHz. A 5 ns step of the pilot's path shows with one pilot what
-  `top_p2_rebase_lock_loss` shows with pilot B. The photon tests hold
-  the records to the light's grid from 0.5 ms after lock, a case setting
-  (`light_settle_cycles`) that stands in until the specification gives
-  the correction's settling time. The relock test polls PILOT_LOCK for
-  up to 650 us after the step, which is the run's length and not a
-  bound of the specification.
+- The relock test polls PILOT_LOCK for up to 650 us after the step,
+  which is the run's length and not a bound of the specification, which
+  gives none.
 - A phase step of the pilot path loses lock into PULL_IN only when
   LOCK_N consecutive pilots come outside LOCK_WIN. A pilot missing among
   them enters HOLDOVER, where the stepped pilots count as misses, so the
