@@ -322,9 +322,14 @@ module tb_abq_slot;
   longint offset_ref;
   longint next_boundary;
   longint frame_begin;
+  // Frames start d slots past slot_zero, modulo the LEN in effect. The
+  // mapped slot counts from a point and modulus of its own, which only a
+  // frame start moves. Until the first frame start after a reset or a
+  // restart the point is 0 and the modulus is the LEN in effect.
   longint slot_zero;
+  longint map_zero_ref;
   longint map_len_ref;
-  longint len_largest_ref;
+  logic map_fresh_ref;
   longint last_position;
   longint mark_position;
   longint last_slot;
@@ -349,6 +354,7 @@ module tb_abq_slot;
     gate_end_work = gate_end_reg;
     ap_work = ap_reg;
     decoy_work = decoy_reg;
+    if (map_fresh_ref) map_len_ref = len_work;
 
     commit_sift();
   endfunction
@@ -424,8 +430,9 @@ module tb_abq_slot;
     next_boundary = 0;
     frame_begin = -65536;
     slot_zero = 0;
+    map_zero_ref = 0;
     map_len_ref = 65536;
-    len_largest_ref = 65536;
+    map_fresh_ref = 1'b1;
     last_position = -1;
     mark_position = -1;
     last_slot = 0;
@@ -461,8 +468,9 @@ module tb_abq_slot;
     frame_begin = at;
     next_boundary = at + len_work;
     slot_zero = at - offset_ref;
+    map_zero_ref = slot_zero;
     map_len_ref = len_work;
-    len_largest_ref = len_work;
+    map_fresh_ref = 1'b0;
     last_slot = 0;
     if (run_ref) begin
       item.frame_start = 1'b1;
@@ -504,7 +512,7 @@ module tb_abq_slot;
       item.word0 = pack_detection(INPUT_W'(e.input_id), flags, PHASE_W'(phase), SLOT_W'(slot),
                                   FRAME_W'(frame_ref));
       item.word1 = '0;
-      item.mapped = SLOT_W'(modulo(position - slot_zero, map_len_ref));
+      item.mapped = SLOT_W'(modulo(position - map_zero_ref, map_len_ref));
       item.covered = covered;
       item.sift = sift_work;
       item.decoy = decoy_work;
@@ -584,8 +592,9 @@ module tb_abq_slot;
     next_boundary = offset_ref;
     frame_begin = offset_ref - len_work;
     slot_zero = 0;
+    map_zero_ref = 0;
     map_len_ref = len_work;
-    len_largest_ref = len_work;
+    map_fresh_ref = 1'b1;
     last_position = -1;
     mark_position = -1;
     e0_known = 1'b0;
@@ -609,12 +618,6 @@ module tb_abq_slot;
     if (offset_ref >= len_work) offset_ref = 0;
     frame_begin = next_boundary - len_work;
     slot_zero   = next_boundary - offset_ref;
-    if (len_work > len_largest_ref) len_largest_ref = len_work;
-  endfunction
-
-  // Modulus of the mapped slots from a rise of RUN to the next frame start
-  function automatic void model_run_rise();
-    map_len_ref = stream_position(1'b0) < frame_begin ? len_largest_ref : len_work;
   endfunction
 
   // ---------------------------------------------------------------------
@@ -1155,7 +1158,6 @@ module tb_abq_slot;
     @(negedge clk);
     run_reg = value;
     run_ref = value;
-    if (value) model_run_rise();
     if (value && lone_expected > lone_seen && cycle == lone_cycle + 1) begin
       lone_expected--;
       lone_dropped++;
@@ -1889,6 +1891,60 @@ module tb_abq_slot;
     if (far_records == 0) fail("no record lay more than two frames before the boundary");
   endtask
 
+  // A LEN taken while RUN = 0, part-way into a frame of offset d, and RUN
+  // back 30 cycles later: +len_m1 and +new_m1 give the two lengths,
+  // +second_m1 a second write in the same stop, +stop the slots into the
+  // frame. Detections sit on both sides of the points where s leaves 0 and
+  // where the old frame ends.
+  task automatic test_len_change();
+    int unsigned old_m1;
+    int unsigned new_m1;
+    int unsigned second_m1;
+    int unsigned frame_offset;
+    int unsigned stop;
+    longint unsigned frame;
+    longint old_boundary;
+    if (!$value$plusargs("len_m1=%d", old_m1)) old_m1 = 7;
+    if (!$value$plusargs("new_m1=%d", new_m1)) new_m1 = 0;
+    if (!$value$plusargs("second_m1=%d", second_m1)) second_m1 = new_m1;
+    if (!$value$plusargs("offset=%d", frame_offset)) frame_offset = 0;
+    if (!$value$plusargs("stop=%d", stop)) stop = 350;
+    rate_pm = 500;
+    double_pm = 600;
+    throttle_pm = 50;
+    gap_max = 50;
+    bring_up(old_m1, 100, 0, 0, 20, frame_offset, 30);
+    repeat (2) begin
+      frame = frame_ref;
+      while (frame_ref == frame) @(posedge clk);
+    end
+    wait_cycles(frame_cycles(real'(stop) / real'(len_work)));
+    pause();
+    set_run(1'b0);
+    resume();
+    wait_cycles(30);
+    pause();
+    write_config(new_m1, 100, 0, 0, 20);
+    if (second_m1 != new_m1) begin
+      wait_cycles(3);
+      write_config(second_m1, 100, 0, 0, 20);
+    end
+    old_boundary = next_boundary;
+    inject_around(old_boundary - len_work);
+    inject_around(old_boundary - 250);
+    inject_around(old_boundary - 100);
+    inject_around(old_boundary - 1);
+    inject_around(old_boundary);
+    resume();
+    wait_cycles(30);
+    pause();
+    set_run(1'b1);
+    resume();
+    wait_cycles(frame_cycles(6.0));
+    finish_stream();
+    if (frame_ref < frame + 3) fail("the new LEN never took a frame");
+  endtask
+
   task automatic test_reset();
     int unsigned reset_cycles;
     if (!$value$plusargs("reset_cycles=%d", reset_cycles)) reset_cycles = 3;
@@ -2063,6 +2119,7 @@ module tb_abq_slot;
       "slip_mark": test_slip_mark();
       "hold_chain": test_hold_chain();
       "len_idle": test_len_idle();
+      "len_change": test_len_change();
       "random": test_random();
       "stress": test_stress();
       "recip": test_recip();

@@ -464,53 +464,39 @@ module abq_frame_track (
     end
   end
 
-  // Mapped slot reference, a point with m = 0. A frame start, a restart of
-  // the epochs and every commit or applied offset while RUN = 0 set it again
-  // a cycle later from the frame state, after the records placed with them,
-  // and otherwise it steps a frame at a time to stay within two frames
-  // behind the stream. Where the stream lies before the start of
-  // a frame shortened while RUN = 0, the modulus is the largest LEN since
-  // the frame start instead, so that the records up to the boundary keep
-  // distinct mapped slots without a division.
-  len_t len_largest;
+  // Mapped slot reference, a point with m = 0, and the modulus of m. Only a
+  // frame start moves them, a cycle later from the frame state and after the
+  // records placed before it, so the records up to the boundary of a LEN
+  // taken while RUN = 0 keep the old numbering. Until the first frame start
+  // after a reset or a restart of the epochs the origin is 0 and the modulus
+  // follows the LEN in effect. In between, the point steps a frame at a time
+  // to stay within two frames behind the stream.
+  logic map_fresh;
   logic map_restart;
   logic map_refresh;
-  logic map_idle;
-  logic map_far;
   logic map_behind;
   pos_t map_distance;
-  pos_t zero_near;
-  pos_t zero_far;
 
   assign map_distance = stream_pos - map_zero;
   assign map_behind = !map_distance[POS_W-1] && map_distance >= POS_W'({map_len, 1'b0});
-  assign map_far = map_idle && passed(frame_pos, stream_pos);
-  assign zero_near = next_pos - POS_W'(offset) - POS_W'(len);
-  assign zero_far = next_pos - POS_W'(offset) - POS_W'(len_largest);
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       map_zero <= '0 - POS_W'(LEN_RESET);
       map_len <= LEN_RESET;
-      len_largest <= LEN_RESET;
+      map_fresh <= 1'b1;
       map_restart <= 1'b0;
       map_refresh <= 1'b0;
-      map_idle <= 1'b0;
     end else begin
-      map_restart <= rebase;
-      map_refresh <= fire || commit_idle || apply_now;
-      map_idle <= !fire;
-      if (fire || rebase) begin
-        len_largest <= len_next;
-      end else if ((commit_idle || apply_now) && len_next > len_largest) begin
-        len_largest <= len_next;
-      end
-      if (map_restart) begin
+      map_fresh <= rebase || map_fresh && !fire;
+      map_restart <= rebase || map_fresh && commit_idle;
+      map_refresh <= fire;
+      if (map_refresh) begin
+        map_zero <= next_pos - POS_W'(offset) - POS_W'(len);
+        map_len  <= len;
+      end else if (map_restart) begin
         map_zero <= '0 - POS_W'(len);
         map_len  <= len;
-      end else if (map_refresh) begin
-        map_zero <= map_far ? zero_far : zero_near;
-        map_len  <= map_far ? len_largest : len;
       end else if (map_behind) begin
         map_zero <= map_zero + POS_W'(map_len);
       end
