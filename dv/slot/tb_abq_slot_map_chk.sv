@@ -18,7 +18,7 @@ module tb_abq_slot_map_chk;
   logic [LANES-1:0][SLOT_W-1:0] rec_mapped_slot;
   logic rec_frame_start;
   logic rec_run;
-  abq_slot_pkg::len_t out_len;
+  abq_slot_pkg::len_t placed_len;
   logic [FRAME_W-1:0] frame_number;
 
   abq_slot_map_chk u_chk (
@@ -38,7 +38,7 @@ module tb_abq_slot_map_chk;
       .rec_decoy_cfg  (DECOY_CFG_RESET),
       .ctl_decoy      (DECOY_CFG_RESET),
       .ctl_decoy_write(1'b0),
-      .out_len        (out_len),
+      .placed_len     (placed_len),
       .frame_number   (frame_number),
       .queue_overflow (1'b0),
       .select_valid   ('0),
@@ -108,23 +108,23 @@ module tb_abq_slot_map_chk;
   // A LEN taken while RUN = 0, stop slots into a frame of the old LEN. The
   // numbering keeps its next boundary, and RUN rises 60 slots later: a
   // detection n slots before that boundary gets s = LEN - n, or 0 when n is
-  // larger than LEN. With offset 0 its mapped slot is map_len - n, where
-  // map_len is the LEN it is mapped under, the old or the new one.
+  // larger than LEN. With offset 0 its mapped slot is that of the old
+  // numbering, old_len - n.
   task automatic len_at_run_low(input int unsigned old_len, input int unsigned new_len,
-                                input int unsigned stop, input int unsigned map_len);
+                                input int unsigned stop);
     frame(old_len, 0, 37);
     for (int unsigned slot = 0; slot < stop; slot += 37) detection(slot, slot);
     set_run(1'b0);
     quiet(30);
-    out_len = abq_slot_pkg::len_t'(new_len);
+    placed_len = abq_slot_pkg::len_t'(new_len);
     quiet(30);
     set_run(1'b1);
     for (int unsigned slot = stop + 60; slot < old_len - 1; slot += 13) begin
       int unsigned distance;
       distance = old_len - slot;
-      detection(distance > new_len ? 0 : new_len - distance, map_len - distance);
+      detection(distance > new_len ? 0 : new_len - distance, old_len - distance);
     end
-    boundary(new_len - 1, map_len - 1);
+    boundary(new_len - 1, old_len - 1);
     for (int unsigned count = 0; count < 4; count++) frame(new_len, 5, 11);
   endtask
 
@@ -135,7 +135,7 @@ module tb_abq_slot_map_chk;
     rec_word = '0;
     rec_mapped_slot = '0;
     rec_frame_start = 1'b0;
-    out_len = abq_slot_pkg::len_t'(OLD_LEN);
+    placed_len = abq_slot_pkg::len_t'(OLD_LEN);
     frame_number = '0;
     quiet(4);
     rst_n = 1'b1;
@@ -143,9 +143,9 @@ module tb_abq_slot_map_chk;
     set_run(1'b1);
     frame(OLD_LEN, 3, 29);
 
-    // Shorter, mapped under the old LEN, then longer, mapped under the new one
-    len_at_run_low(OLD_LEN, NEW_LEN, 350, OLD_LEN);
-    len_at_run_low(NEW_LEN, OLD_LEN, 100, OLD_LEN);
+    // Shorter, then longer, both mapped under the old LEN
+    len_at_run_low(OLD_LEN, NEW_LEN, 350);
+    len_at_run_low(NEW_LEN, OLD_LEN, 100);
     quiet(8);
     $display("TEST PASSED");
     $finish;

@@ -18,7 +18,7 @@ module abq_slot_map_chk (
     input abq_pkg::decoy_cfg_t rec_decoy_cfg,
     input abq_pkg::decoy_cfg_t ctl_decoy,
     input logic ctl_decoy_write,
-    input abq_slot_pkg::len_t out_len,
+    input abq_slot_pkg::len_t placed_len,
     input logic [abq_pkg::FRAME_W-1:0] frame_number,
     input logic queue_overflow,
 
@@ -62,21 +62,30 @@ module abq_slot_map_chk (
       rec_word[1][REC_FLAGS_LSB+FRAME_FLAG_SECOND])
   else $error("slot map: frame-start words not paired on lanes 0 and 1");
 
-  // A LEN taken while RUN = 0 leaves the numbering in effect where it was
-  // until its next frame boundary, and the detections before it may be
-  // mapped under the old LEN, so until then a mapped slot may lie below
-  // either LEN. Every frame boundary moves the frame number.
+  // Mapped slots count modulo the LEN that the last frame start took, also
+  // before the boundary of a LEN taken while RUN = 0. That LEN reaches the
+  // placed cycle the cycle after the frame number moves. Until the first
+  // frame start after a reset or an epoch restart they count modulo the LEN
+  // in effect, so there the larger of the two bounds them.
   logic [FRAME_W-1:0] frame_seen;
+  logic frame_moved;
+  logic numbering_fresh;
   abq_slot_pkg::len_t numbering_len_last;
   abq_slot_pkg::len_t numbering_len;
   abq_slot_pkg::len_t mapping_len;
 
-  assign numbering_len = !out_of_reset || frame_number != frame_seen ? out_len : numbering_len_last;
-  assign mapping_len = numbering_len > out_len ? numbering_len : out_len;
+  assign numbering_len = !out_of_reset || frame_moved ? placed_len : numbering_len_last;
+  assign mapping_len = numbering_fresh && placed_len > numbering_len ? placed_len : numbering_len;
 
   always_ff @(posedge clk) begin
     frame_seen <= frame_number;
+    frame_moved <= out_of_reset && frame_number != frame_seen;
     numbering_len_last <= numbering_len;
+    if (!rst_n || epoch_restart) begin
+      numbering_fresh <= 1'b1;
+    end else if (frame_moved) begin
+      numbering_fresh <= 1'b0;
+    end
   end
 
   for (genvar lane = 0; lane < LANES; lane++) begin : g_lane
@@ -283,7 +292,7 @@ bind abq_slot_map abq_slot_map_chk u_slot_map_chk (
     .rec_decoy_cfg  (rec.decoy_cfg),
     .ctl_decoy      (ctl.decoy),
     .ctl_decoy_write(ctl.decoy_write),
-    .out_len        (u_out.len),
+    .placed_len     (placed_len),
     .frame_number   (ctl.frame_number),
     .queue_overflow (queue_overflow),
     .select_valid   (det_valid[DELAY-1]),

@@ -268,7 +268,10 @@ module abq_slot_map (
   // Read by the bound checker only
   /* verilator lint_off UNUSEDSIGNAL */
   logic queue_overflow;
+  len_t placed_len;
   /* verilator lint_on UNUSEDSIGNAL */
+
+  assign placed_len = frame_len(placed.cfg.len_pilots_m1);
 
   assign shadow = '{
           len_pilots_m1: ctl.len_pilots_m1,

@@ -61,7 +61,6 @@ module abq_slot_out (
     end
   endfunction
 
-  len_t len;
   logic [PHASE_W-1:0] centre;
   logic [LANES-1:0] in_gate;
   record_flags_t [LANES-1:0] flags;
@@ -69,8 +68,6 @@ module abq_slot_out (
   logic [LANES-1:0][SLOT_W-1:0] slot_mapped;
   logic [LANES-1:0] covered;
 
-  // Modulus of the mapped slots, which the bound checker reads as well
-  assign len = map_len;
   assign centre = placed.cfg.gate_start + ((placed.cfg.gate_end - placed.cfg.gate_start) >> 1);
 
   always_comb begin
@@ -87,7 +84,7 @@ module abq_slot_out (
         placed.rec[lane].slot,
         placed.frame
       );
-      slot_mapped[lane] = mapped(placed.rec[lane].pos, map_zero, len);
+      slot_mapped[lane] = mapped(placed.rec[lane].pos, map_zero, map_len);
       covered[lane] = placed.rec[lane].covered;
     end
 
