@@ -894,9 +894,17 @@ the counters on. The model starts a whole frame of the new LEN at the
 committing frame start, with m = d there, and not at the next m = d
 counted from epoch 0, so the half, offset and drop variants each commit
 at a point where the two differ. A LEN taken while RUN = 0 after epoch 0
-is not modelled at the top level. Only the slot map's own bench checks
-that rule, in ``slot_run``, which takes two LEN writes while RUN = 0 and
-raises RUN right after the second. Frame sync's model holds one FRAME_CFG per case, so
+is modelled at the top level in ``top_len_run0`` only. The slot map's own
+bench checks that rule in ``slot_run``, which takes two LEN writes while
+RUN = 0 and raises RUN right after the second, and in the ``slot_len_*``
+tests, where RUN rises well before the old boundary. They take a shorter
+LEN (``slot_len_run0``, ``slot_len_idle``), a longer one at offset 100
+(``slot_len_grow``), one that drops offset 1,000 to 0
+(``slot_len_offset_drop``) and two writes in one stop
+(``slot_len_twice``). In ``slot_len_grow_arm`` an offset applied while
+RUN = 0 after a longer LEN moves the boundary 1,310 slots ahead of the
+stream, so the detections before it count modulo the old LEN of 256 and
+their mapped slots repeat. Frame sync's model holds one FRAME_CFG per case, so
 ``top_decoy_fsync_commit`` commits FRAME_CFG with its own value instead.
 
 Cover points

@@ -1894,14 +1894,15 @@ module tb_abq_slot;
   // A LEN taken while RUN = 0, part-way into a frame of offset d, and RUN
   // back 30 cycles later: +len_m1 and +new_m1 give the two lengths,
   // +second_m1 a second write in the same stop, +stop the slots into the
-  // frame. Detections sit on both sides of the points where s leaves 0 and
-  // where the old frame ends.
+  // frame and +arm an offset armed after the writes. Detections sit on both
+  // sides of the points where s leaves 0 and where the old frame ends.
   task automatic test_len_change();
     int unsigned old_m1;
     int unsigned new_m1;
     int unsigned second_m1;
     int unsigned frame_offset;
     int unsigned stop;
+    int unsigned new_offset;
     longint unsigned frame;
     longint old_boundary;
     if (!$value$plusargs("len_m1=%d", old_m1)) old_m1 = 7;
@@ -1929,6 +1930,7 @@ module tb_abq_slot;
       wait_cycles(3);
       write_config(second_m1, 100, 0, 0, 20);
     end
+    if ($value$plusargs("arm=%d", new_offset)) arm(new_offset, 1'b0);
     old_boundary = next_boundary;
     inject_around(old_boundary - len_work);
     inject_around(old_boundary - 250);
@@ -1939,6 +1941,8 @@ module tb_abq_slot;
     wait_cycles(30);
     pause();
     set_run(1'b1);
+    $display("FIGURE RUN rose %0d slots before the next frame start, m modulo %0d, s modulo %0d",
+             boundary() - stream_position(1'b0), map_len_ref, len_work);
     resume();
     wait_cycles(frame_cycles(6.0));
     finish_stream();
