@@ -993,8 +993,9 @@ where k is the number of the epoch counted from epoch 0 and LEN = 256 x
 that the last frame start took.
 The origin z is 0 from epoch 0 of each epoch series on, so that m = 256
 x (k mod LEN/256) + slot, until a frame start takes a new LEN and moves
-it (see `Configuration commit`_). The slot map forms m by counting, so
-LEN/256 need not be a power of two.
+it (see `Configuration commit`_). Until the first frame start after a
+reset or an epoch restart, z is 0 and m counts modulo the LEN in effect.
+The slot map forms m by counting, so LEN/256 need not be a power of two.
 
 An event that no epoch covers is mapped just before the first epoch it
 can see. That is an event before epoch 0, or one whose dt does not fit
@@ -1129,9 +1130,10 @@ A LEN taken while RUN = 0 does the same at the next frame boundary of
 the numbering in effect, which stays where it was. If RUN rises before
 that boundary, a detection n slots before it gets s = LEN - n, or 0 when
 n is larger than LEN. Its mapped slot m is still that of the numbering
-in effect, with the z and the LEN that the last frame start took, so the
-detections before the boundary keep distinct mapped slots whatever the
-stream's position when RUN rose. For example, with d = 0, RUN = 0 about
+in effect, with the z and the LEN that the last frame start took,
+whatever the stream's position when RUN rose. Where an offset applied
+while RUN = 0 after a longer LEN moves the boundary more than the old LEN
+ahead, m therefore repeats modulo the old LEN before it. For example, with d = 0, RUN = 0 about
 350 slots into a frame of 2,048 and LEN = 256 taken before RUN rises
 again, a detection 1,697 slots before the boundary gets s = 0 and
 m = 351, and one 100 slots before it gets s = 156 and m = 1,948. The
