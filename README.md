@@ -156,7 +156,13 @@ corner, negative hold slack at the fast corner, any router DRC, an
 unrouted net, any warning of the flow's constraint check at the
 floorplan (a port without both delays, an unclocked register or an
 untimed endpoint), or a report it cannot find or parse. `make synth`
-fails on the same warnings for the whole block.
+fails on the same warnings for the whole block. At the block's ports
+(syn/abq.sdc) the gate outputs (`gate_valid`, `gate_code`,
+`gate_width`) get the delay-line latches' budget mirrored, since the
+lines take them on `clk` beside the block: due 20% of the period before
+the edge and held 5% after it. That hold budget is timed only in a
+layout of the whole block, which has not been run, so the unit layouts
+do not show the hold buffers it will need on those 336 outputs.
 
 ## Measured results
 
