@@ -226,17 +226,20 @@ class Numbering:
         """LEN taken while RUN = 0 with the slot map at absolute slot `position`. The numbering
         in effect runs on to its next boundary B, where a whole frame of the new LEN starts as
         at commit_length. Before B a detection n slots short of it stays in the old frame with
-        s = LEN - n, or 0 when n is larger than LEN, and m already counts modulo the new LEN
-        from B."""
+        s = LEN - n, or 0 when n is larger than LEN, and keeps the m of the numbering in
+        effect, with the z and the LEN that the last frame start took."""
         regime = self.regimes[-1]
         if regime["hold"] is not None:
             raise CaseError("LEN taken at RUN = 0 while an offset is armed")
+        if regime.get("opens") and regime["start"] > position:
+            raise CaseError("a second LEN taken at RUN = 0 before the boundary of the first")
         boundary = self.next_boundary(position + 1, regime["offset"])
         frame = int(self._regime_frame(regime, np.array([boundary - 1]))[0])
         offset = regime["offset"] if regime["offset"] < length else 0
         self.regimes.append({"start": position + 1, "offset": offset, "frame0": frame,
                              "hold": None, "realign": False, "length": length,
-                             "zero": boundary - offset, "lead": boundary})
+                             "zero": boundary - offset, "lead": boundary,
+                             "map_length": regime["length"], "map_zero": regime["zero"]})
         self.regimes.append({"start": boundary, "offset": offset, "frame0": frame + 1,
                              "hold": None, "realign": False, "opens": True, "length": length,
                              "zero": boundary - offset})
@@ -249,8 +252,10 @@ class Numbering:
     def mapped(self, slots):
         """Mapped slot m of each absolute slot."""
         index = self._regime_index(slots)
-        lengths = np.array([r["length"] for r in self.regimes], dtype=np.int64)[index]
-        zeros = np.array([r["zero"] for r in self.regimes], dtype=np.int64)[index]
+        lengths = np.array([r.get("map_length", r["length"]) for r in self.regimes],
+                           dtype=np.int64)[index]
+        zeros = np.array([r.get("map_zero", r["zero"]) for r in self.regimes],
+                         dtype=np.int64)[index]
         return (np.asarray(slots, dtype=np.int64) - zeros) % lengths
 
     def arm(self, slot, offset):
