@@ -679,11 +679,13 @@ def build(case, delays, hits, script):
 
     # LEN written at RUN = 0 after epoch 0. The slot map takes it at once at its place in the
     # stream, which trails the count by the watermark's lag, a few cycles at light traffic.
+    # A case whose frames are too short for that bound gives a tighter one of its own.
+    stream_lag = int(case.get("stream_lag_cycles", STREAM_LAG_LIGHT))
     for low, high, value, _ in stopped_writes:
         if epochs is None:
             raise CaseError("LEN written at RUN = 0 with no epoch yet is not modelled")
         window = [int(epochs.map(np.array([int(counts.count(c)) * FINE]))[0][0])
-                  for c in (low - STREAM_LAG_LIGHT, high + 4)]
+                  for c in (low - stream_lag, high + 4)]
         regime = numbering.regimes[-1]
         if numbering.next_boundary(window[0] + 1, regime["offset"]) != \
                 numbering.next_boundary(window[1] + 1, regime["offset"]):
