@@ -582,7 +582,10 @@ pull-in only when 5/(zeta wn) is shorter than three windows (79 us),
 which is for BW_HZ above about 14 kHz. A window's mean carries the pilot jitter divided by
 16, 1.9 ps RMS at 30 ps of jitter, so the reset limit of 12 u (7.6 ps)
 lies four of those away. SETTLE_LIMIT must grow with the jitter, or lock
-waits for windows that pass only by chance.
+waits for windows that pass only by chance. Firmware that writes
+LOCK_CFG as a whole word must therefore carry SETTLE_LIMIT along: a
+value of 0 passes only windows whose mean is exactly 0, and lock then
+practically never comes.
 
 .. list-table::
    :header-rows: 1
