@@ -280,7 +280,7 @@ machine, so the run times are rough.
 | abq_sift | 8,294 | +728.1 ps | +21.4 ps | 0, 0 | 339 s | proved (11 s) |
 | abq_csr | 16,293 | +441.0 ps | +17.7 ps | 0, 0 | 85 s | proved (11 s) |
 | abq_decoy | 18,655 | +286.5 ps | +16.4 ps | 0, 0 | 202 s | proved (8 s) |
-| abq_slot_map | 21,890 | +488.7 ps | +13.5 ps | 0, 0 | 83 s | SLOTEQ |
+| abq_slot_map | 21,890 | +488.7 ps | +13.5 ps | 0, 0 | 83 s | proved (18 s) |
 | abq_dma | 22,511 | +48.2 ps | +20.4 ps | 0, 0 | 603 s | proved (89 s) |
 | abq_servo | 42,567 | +26.9 ps | +22.4 ps | 0, 0 | 100 s | proved (30 s) |
 | abq_stats | 66,085 | +739.7 ps | +10.4 ps | 0, 0 | 483 s | proved (77 s) |
