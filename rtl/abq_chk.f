@@ -1,3 +1,4 @@
+chk/abq_chk_reset.sv
 chk/abq_csr_chk.sv
 chk/abq_dma_chk.sv
 chk/abq_merge_chk.sv

@@ -18,6 +18,7 @@
 ../../rtl/acq/abq_acq_solve.sv
 ../../rtl/acq/abq_acq_control.sv
 ../../rtl/acq/abq_pilot_acq.sv
+../../rtl/chk/abq_chk_reset.sv
 ../../rtl/chk/abq_acq_hist_chk.sv
 ../../rtl/chk/abq_pilot_acq_chk.sv
 tb_abq_pilot_acq.sv

@@ -20,6 +20,7 @@
 ../../rtl/csr/abq_csr_sift.sv
 ../../rtl/csr/abq_csr_decoy.sv
 ../../rtl/csr/abq_csr.sv
+../../rtl/chk/abq_chk_reset.sv
 ../../rtl/chk/abq_csr_chk.sv
 tb_abq_csr_if.sv
 tb_abq_csr.sv

@@ -12,6 +12,7 @@
 ../../rtl/fsync/abq_fsync_track.sv
 ../../rtl/fsync/abq_fsync_ctrl.sv
 ../../rtl/fsync/abq_frame_sync.sv
+../../rtl/chk/abq_chk_reset.sv
 ../../rtl/chk/abq_frame_sync_chk.sv
 tb_abq_fsync.sv
 ../cover/abq_fsync_cover.sv

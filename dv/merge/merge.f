@@ -6,6 +6,7 @@
 ../../rtl/merge/abq_merge_order.sv
 ../../rtl/merge/abq_merge_select.sv
 ../../rtl/merge/abq_merge.sv
+../../rtl/chk/abq_chk_reset.sv
 ../../rtl/chk/abq_merge_chk.sv
 tb_abq_merge.sv
 ../cover/abq_merge_cover.sv

@@ -29,6 +29,7 @@
 ../../rtl/slot/abq_frame_track.sv
 ../../rtl/slot/abq_slot_out.sv
 ../../rtl/slot/abq_slot_map.sv
+../../rtl/chk/abq_chk_reset.sv
 ../../rtl/chk/abq_servo_chk.sv
 ../../rtl/chk/abq_servo_loop_chk.sv
 ../../rtl/chk/abq_servo_search_chk.sv

@@ -25,6 +25,7 @@
 ../../rtl/merge/abq_merge_select.sv
 ../../rtl/merge/abq_merge.sv
 ../../rtl/csr/abq_csr_tdc.sv
+../../rtl/chk/abq_chk_reset.sv
 ../../rtl/chk/abq_timebase_chk.sv
 ../../rtl/chk/abq_tdc_fe_chk.sv
 ../../rtl/chk/abq_tdc_cal_chk.sv

@@ -22,17 +22,14 @@ module abq_acq_hist_chk #(
     input logic [HYPOTHESES-1:0][BIN_W-1:0] update_addr
 );
 
-  // Properties that look back or ahead start one cycle after a reset,
-  // because after a one-cycle reset $past() still returns the value from
-  // before it
-  logic last_rst_n;
+  // Properties that look back or ahead start one cycle after a reset
   logic out_of_reset;
 
-  always_ff @(posedge clk) begin
-    last_rst_n <= rst_n;
-  end
-
-  assign out_of_reset = rst_n && last_rst_n;
+  abq_chk_reset u_reset (
+      .clk         (clk),
+      .rst_n       (rst_n),
+      .out_of_reset(out_of_reset)
+  );
 
   assert property (@(posedge clk) disable iff (!rst_n) bin_valid && !flush |-> queue_push)
   else $error("acq hist: pilot bins dropped at a full queue");

@@ -69,17 +69,14 @@ module abq_frame_sync_chk (
   localparam int unsigned SCAN_CYCLES = 4096 * 65 + 64;
   localparam int unsigned BUSY_BOUND = CLEAR_CYCLES + DRAIN_CYCLES + SCAN_CYCLES + 8;
 
-  // Properties that look back or ahead start one cycle after a reset,
-  // because after a one-cycle reset $past() still returns the value from
-  // before it
-  logic last_rst_n;
+  // Properties that look back or ahead start one cycle after a reset
   logic out_of_reset;
 
-  always_ff @(posedge clk) begin
-    last_rst_n <= rst_n;
-  end
-
-  assign out_of_reset = rst_n && last_rst_n;
+  abq_chk_reset u_reset (
+      .clk         (clk),
+      .rst_n       (rst_n),
+      .out_of_reset(out_of_reset)
+  );
 
   // Settings of the acquisition, taken at its clear. A change of LEN starts
   // a new one, and until its clear the offsets found under the old LEN are

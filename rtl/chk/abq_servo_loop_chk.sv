@@ -36,17 +36,14 @@ module abq_servo_loop_chk #(
   logic running;
   assign running = state != SERVO_IDLE;
 
-  // Properties that look back or ahead start one cycle after a reset,
-  // because after a one-cycle reset $past() still returns the value from
-  // before it
-  logic last_rst_n;
+  // Properties that look back or ahead start one cycle after a reset
   logic out_of_reset;
 
-  always_ff @(posedge clk) begin
-    last_rst_n <= rst_n;
-  end
-
-  assign out_of_reset = rst_n && last_rst_n;
+  abq_chk_reset u_reset (
+      .clk         (clk),
+      .rst_n       (rst_n),
+      .out_of_reset(out_of_reset)
+  );
 
   // Saturating steps where they are applied, as the proof of abq_servo_sat
   // states them for any step: from a value inside ordered limits the next

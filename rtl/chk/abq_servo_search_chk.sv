@@ -19,17 +19,14 @@ module abq_servo_search_chk #(
     input logic                clear
 );
 
-  // Properties that look back or ahead start one cycle after a reset,
-  // because after a one-cycle reset $past() still returns the value from
-  // before it
-  logic last_rst_n;
+  // Properties that look back or ahead start one cycle after a reset
   logic out_of_reset;
 
-  always_ff @(posedge clk) begin
-    last_rst_n <= rst_n;
-  end
-
-  assign out_of_reset = rst_n && last_rst_n;
+  abq_chk_reset u_reset (
+      .clk         (clk),
+      .rst_n       (rst_n),
+      .out_of_reset(out_of_reset)
+  );
 
   assert property (@(posedge clk) disable iff (!rst_n) queue_count <= PTR_W'(QUEUE_DEPTH))
   else $error("servo search: pilot queue holds %0d", queue_count);

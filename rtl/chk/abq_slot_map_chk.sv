@@ -35,17 +35,14 @@ module abq_slot_map_chk (
 );
   import abq_pkg::*;
 
-  // Properties that look back or ahead start one cycle after a reset,
-  // because after a one-cycle reset $past() still returns the value from
-  // before it
-  logic last_rst_n;
+  // Properties that look back or ahead start one cycle after a reset
   logic out_of_reset;
 
-  always_ff @(posedge clk) begin
-    last_rst_n <= rst_n;
-  end
-
-  assign out_of_reset = rst_n && last_rst_n;
+  abq_chk_reset u_reset (
+      .clk         (clk),
+      .rst_n       (rst_n),
+      .out_of_reset(out_of_reset)
+  );
 
   // Merge hold is one cycle at a time
   assert property (@(posedge clk) disable iff (!rst_n) out_of_reset && !ready |=> ready)
