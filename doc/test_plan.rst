@@ -71,7 +71,8 @@ Features and tests
        detection rate: closed loop from the first pilot at BW_HZ 1000
        and 10,000, light 40 ps after the slot centre with 5 ps RMS spread
        at 128 M in-gate detections/s, every record not flagged unlocked
-       held to the light's grid from 0.5 ms after lock
+       held to the light's grid from 1 ms after lock, the settling
+       time the specification gives
      - none
      - ``top_photon_rated``, ``top_photon_rated_bw10k``
    * - Relock after a 5 ns step of the pilot's path at BW_HZ 8,000:
@@ -117,6 +118,32 @@ Features and tests
    * - Slot map, frame numbering, offsets and realignment
      - ``slot_*``
      - ``top_offsets_*``, ``top_offset_realign``, ``top_fs_straddle``
+   * - A +1 or +2 slip armed after a frame start that the watermark
+       placed: the frame runs on from the stream's position and repeats
+       its last slot, whether or not a detection came in its first slots
+     - ``slot_slip_mark``, ``slot_hold_chain``
+     - ``top_slip_sparse_plus1``, ``top_slip_sparse_plus2``,
+       ``top_slip_dense_plus2``, ``top_frame_sync*``
+   * - A LEN taken while RUN = 0 and RUN raised before the old
+       numbering's boundary: s as specified, and the mapped slot of the
+       last frame start's numbering for detections near and far from the
+       boundary, a shorter and a longer LEN, an offset that becomes 0
+       and several writes in one stop
+     - ``slot_len_idle``, ``slot_len_idle_2``, ``slot_len_run0``,
+       ``slot_len_grow``, ``slot_len_grow_arm``, ``slot_len_offset_drop``,
+       ``slot_len_twice``, ``slot_map_chk_len_run0``
+     - ``top_len_run0``, ``top_len_run0_grow``, ``top_len_run0_offset``
+   * - Bound checkers on legal input: a reset of exactly one cycle in
+       mid-traffic with an access in the first cycle after it, a
+       backward time-base load, and ACCUMULATE or LEN changed after a
+       lock at an acquisition's last scan
+     - ``slot_reset_one_cycle``, ``servo_reset_one_cycle``,
+       ``fsync_reset_one_cycle``, ``dma_reset_one_cycle``,
+       ``merge_load_backward``, ``fsync_accumulate_change``,
+       ``fsync_len_at_lock``
+     - ``chk_reset_one_cycle``, ``top_reset_one_cycle``,
+       ``top_reset_one_cycle_loop``, ``top_tb_load_backward``,
+       ``top_fsync_accumulate_change``
    * - Pilot B as input 9: its front end, tables and window, CH_MASK bit 8
        selecting both pilots, merge, no record, sample or residual, and
        STATS_PILOT0..1 with the snapshot
