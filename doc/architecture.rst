@@ -157,7 +157,15 @@ The slot map owns the frame counter. It places frame-start records by
 the first record of a new frame, or by the watermark when no record
 comes, so a frame start always lies between the last record of its old
 frame and the first record of its new one. New offsets are armed and
-applied at their own slot 0 with a realignment record. Shadowed
+applied at their own slot 0 with a realignment record. The frame stage
+keeps the stream's position, the furthest of its last record, its last
+frame start and the last point the watermark has passed, and an armed
+offset takes the first slot 0 after it. A frame start placed by the
+watermark therefore counts as passed, and the realignment does not
+depend on whether a detection came in the first slots of a frame. The
+point where m = 0 and the modulus of m move only at a frame start, so
+the detections that a LEN taken while RUN = 0 leaves before the old
+numbering's boundary keep that numbering's mapped slot. Shadowed
 configuration is committed at the same point, so every record of a
 frame sees one configuration.
 
