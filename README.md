@@ -238,7 +238,7 @@ a time beside other work.
 | 10 ms of tracking at SWITCH_MISSES 4, both pilots at 30 ps RMS jitter and 1% missing, BW 1 kHz, PROTECT and AUTO set | 5 ps RMS, 25 ps peak; the switch count reported | 0 switches (SWITCH_COUNT 0), LOCK_LOSS 0, 0.85 ps RMS and 2.86 ps peak over 165,434 records | `make driver-sequence` (`top_p2_switch_misses_10ms`, 393 s) |
 | records at 320 M detections/s for 2 ms with both pilots present, AXI accepting 60%, B up to 1 us, 2 us stalls | none lost, duplicated or reordered | 639,949 detections and 77 frame starts equal to the model, no drop marker | `make driver-sequence` (`top_p2_throughput`, 82 s) |
 | with PILOT_SEL at reset (and pilot B off) | every earlier test unchanged | every earlier test passes unchanged | `make test` |
-| synthesis at 384 MHz, slow corner, 15% (390.6 ps) held back on every path | every register path keeps 390 ps, every port meets its budget | 782,432 cells; by the synthesis estimate one port path, `rst_n` to `pslverr`, misses by 46.1 ps, and one register path in the gate generator's start, by 27.4 ps (misses, see known issues); frame sync's correlator no longer misses; by the router's timing of the same netlist every register and port endpoint keeps the margin (worst +244.2 ps) | `make synth` (233 s) |
+| synthesis at 384 MHz, slow corner, 15% (390.6 ps) held back on every path | every register path keeps 390 ps, every port meets its budget | 789,485 cells; by the synthesis estimate one register path in the gate generator's walker (`time_q[0]` to `time_q[45]`) misses by 4.6 ps (a miss, see known issues) and the worst port path, `rst_n` to `m_axi_awvalid`, keeps +2.8 ps; by the router's timing of the same netlist every register and port endpoint keeps the margin (worst +297.2 ps); no constraint gap | `make synth` (69 s) |
 | gate-level test of the synthesized block, from X | passes, control outputs known after reset | `top_smoke` passes, no X on the control outputs | `make gls` (on the netlist of `make synth`) |
 | layout at 384 MHz, unit by unit, slow and fast corners | every net routed, no DRC, no negative setup or hold slack | all fourteen units meet: every net routed, no DRC, no constraint gap in the three units laid out again (abq_csr, abq_slot_map, abq_servo), worst setup +26.9 ps (abq_servo), worst hold +10.4 ps (abq_stats) | `make pnr` (table below) |
 | each routed unit equal to its RTL | every unit proved | all fourteen proved, abq_gate_gen whole in 864 s | `make equiv` (table below) |
@@ -342,30 +342,22 @@ an inverted output, and setup slack fell in most units (abq_dma from
 ## Known issues
 
 - `make synth` misses the 15% margin by its synthesis estimate (listed
-  as a miss after two runs) on two paths: the port path from `rst_n` to
-  `pslverr` by 46.1 ps, and a register path in the gate generator's
-  start (`left_e` to `start_time`) by 27.4 ps. The router's timing of
-  the same netlist keeps the margin on every endpoint (worst +244.2 ps),
-  and every unit's own layout meets. The run before, on the same RTL but
-  for the second pilot, gave 740,049 cells, `rst_n` to `m_axi_bready`
-  by 102.1 ps and the gate path by 0.4 ps. Frame sync's correlator,
-  which missed by 19.8 to 140.3 ps in earlier runs, misses in neither:
-  its lane accumulators now add two 14-bit halves side by side, the high
-  half summed for both carries of the low one. The estimate moves by
-  tens of picoseconds between runs of nearly the same RTL, and the gate
-  path lies in a unit this work did not change. The `rst_n` paths come
-  from the outputs that the reset gates in the same cycle
-  (`m_axi_awvalid`, `m_axi_wvalid`, `m_axi_bready`, `pslverr`,
-  `pready`). They cannot be shortened in the RTL. A synchronous reset
-  changes no flop until the edge that ends its first cycle, so in that
-  cycle only the `rst_n` port knows of the reset, and the AND must stay
-  at the port. A registered copy of the reset would show the old state
-  in the first cycle after a one-cycle reset, which the specification
-  excludes. Keeping the flops' complements made the unit's estimate
-  worse (+144.6 ps to +72.8 ps), because synthesis then built a 146-sink
-  branch of the reset for the gate (doc/architecture.rst). The delay
-  comes from how synthesis buffers `rst_n`, which is a synthesis
-  setting, not RTL.
+  as a miss after two runs). The last run misses by 4.6 ps on one
+  register path in the gate generator's walker (`time_q[0]` to
+  `time_q[45]`, input 2), a unit this work did not change, and the port
+  paths from `rst_n` meet (`m_axi_awvalid` +2.8 ps). The run before
+  missed by 46.1 ps from `rst_n` to `pslverr` and by 27.4 ps in the gate
+  generator's start, so the estimate moves by tens of picoseconds
+  between runs of nearly the same RTL. The router's timing of the same
+  netlist keeps the margin on every endpoint (worst +297.2 ps), and
+  every unit's own layout meets. The `rst_n` port paths come from the
+  outputs that the reset gates in the same cycle (`m_axi_awvalid`,
+  `m_axi_wvalid`, `m_axi_bready`, `pslverr`, `pready`). They cannot be
+  shortened in the RTL: a synchronous reset changes no flop until the
+  edge that ends its first cycle, so in that cycle only the `rst_n`
+  port knows of the reset, and a registered copy would show the old
+  state in the first cycle after a one-cycle reset, which the
+  specification excludes.
 - abq_frame_sync's layout keeps +70.1 ps of setup slack, on the path
   from the slot map's OFFSET_ACTIVE input to the offset that a slip
   arms. About 600 ps of that path are hold buffers, which the router
