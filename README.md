@@ -239,7 +239,7 @@ a time beside other work.
 | records at 320 M detections/s for 2 ms with both pilots present, AXI accepting 60%, B up to 1 us, 2 us stalls | none lost, duplicated or reordered | 639,949 detections and 77 frame starts equal to the model, no drop marker | `make driver-sequence` (`top_p2_throughput`, 82 s) |
 | with PILOT_SEL at reset (and pilot B off) | every earlier test unchanged | every earlier test passes unchanged | `make test` |
 | synthesis at 384 MHz, slow corner, 15% (390.6 ps) held back on every path | every register path keeps 390 ps, every port meets its budget | 789,485 cells; by the synthesis estimate one register path in the gate generator's walker (`time_q[0]` to `time_q[45]`) misses by 4.6 ps (a miss, see known issues) and the worst port path, `rst_n` to `m_axi_awvalid`, keeps +2.8 ps; by the router's timing of the same netlist every register and port endpoint keeps the margin (worst +297.2 ps); no constraint gap | `make synth` (69 s) |
-| gate-level test of the synthesized block, from X | passes, control outputs known after reset | `top_smoke` passes, no X on the control outputs | `make gls` (on the netlist of `make synth`) |
+| gate-level test of the synthesized block, from X | passes, control outputs known after reset | `top_smoke` passes, no X on the control outputs, `gate_valid` among them | `make gls` (238 s, on the netlist of `make synth` above) |
 | layout at 384 MHz, unit by unit, slow and fast corners | every net routed, no DRC, no negative setup or hold slack | all fourteen units meet: every net routed, no DRC, no constraint gap in the three units laid out again (abq_csr, abq_slot_map, abq_servo), worst setup +26.9 ps (abq_servo), worst hold +10.4 ps (abq_stats) | `make pnr` (table below) |
 | each routed unit equal to its RTL | every unit proved | all fourteen proved, abq_gate_gen whole in 864 s | `make equiv` (table below) |
 | proofs (merge order, no loss or duplicate; the ring never writes past the host read pointer; one whole table per event; frame-sync progress; saturation; no gate emitted twice or three in a cycle; sifting loses, duplicates and reorders no event and its queue never overflows; the decoy counters count every record and group once in its frame and a window takes whole frames only; the loop takes one pilot outcome per period, from the active pilot only, and switches only at a decision and only to a qualified standby) | decided | all nine pass: the ring by k-induction of depth 1 over the admission, AXI and report units (unbounded), merge by k-induction (36-bit times), tables unbounded, progress by k-induction of depth 4 at full size, saturation by k-induction of depth 4, the gate walker and output stage by k-induction of depth 6, the sifting group stage, packer and queue at full size by k-induction of depth 8 (the first 65,533 kept records) and PDR (the queue, unbounded), the decoy counters at small size by bounded checks of 16 cycles (counting) and 13 cycles (the judge), the second pilot's switch and standby at full width by k-induction of depth 6 and the loop's one outcome per period by k-induction of depth 20, with the loop's arithmetic and queues cut to free values | `make formal` |
