@@ -170,8 +170,11 @@ Figures from `make test` are printed in each test's log under
 build/test/ (FIGURE lines, or check.log for top-level tests). The four
 earlier runs of `make driver-sequence` were last run on the tree before
 the second pilot and the review fixes, where they gave the figures
-below; its three second-pilot runs were run on the final RTL, three at
-a time beside other work.
+below; its three second-pilot runs were run, three at a time beside
+other work, on the RTL before the settled-lock rule, the photon
+correction's bandwidth weight and the slot map's stream position. None
+of the seven has been run since those changes, which move the lock
+time and the photon correction's settling.
 
 | Figure | Target | Measured | Where |
 |---|---|---|---|
