@@ -247,7 +247,7 @@ time and the photon correction's settling.
 | each routed unit equal to its RTL | every unit proved | all fourteen proved, abq_gate_gen whole in 864 s | `make equiv` (table below) |
 | proofs (merge order, no loss or duplicate; the ring never writes past the host read pointer; one whole table per event; frame-sync progress; saturation; no gate emitted twice or three in a cycle; sifting loses, duplicates and reorders no event and its queue never overflows; the decoy counters count every record and group once in its frame and a window takes whole frames only; the loop takes one pilot outcome per period, from the active pilot only, and switches only at a decision and only to a qualified standby) | decided | all nine pass: the ring by k-induction of depth 1 over the admission, AXI and report units (unbounded), merge by k-induction (36-bit times), tables unbounded, progress by k-induction of depth 4 at full size, saturation by k-induction of depth 4, the gate walker and output stage by k-induction of depth 6, the sifting group stage, packer and queue at full size by k-induction of depth 8 (the first 65,533 kept records) and PDR (the queue, unbounded), the decoy counters at small size by bounded checks of 16 cycles (counting) and 13 cycles (the judge), the second pilot's switch and standby at full width by k-induction of depth 6 and the loop's one outcome per period by k-induction of depth 20, with the loop's arithmetic and queues cut to free values | `make formal` |
 | line and branch coverage of the RTL, and the cover points | 90% each, every cover point hit | 98.1% of lines (1617/1649), 97.8% of branches (2033/2078) and 213 of 216 cover bins over the last dry run's tests; the three missing bins are hit by servo bench tests added since (see known issues) | `make coverage` |
-| mutants (deliberate test bugs) | 30, every one killed or at most two proved equivalent; each later feature's own drawn in addition | 57 rows: the 30 of release 1.0 (28 killed, 2 proved equivalent by Yosys and waived), 8 in the gate generator, all killed, 6 in the sifting unit, 5 killed and 1 proved equivalent and waived, 6 in the decoy counters, 5 killed and 1 proved equivalent and waived (see known issues), 6 for the second pilot (two each in the acquisition, the calibration's histograms and the servo), all killed, and 1 that drops the servo's settle condition from the lock rule, killed (m012, m056 and m058 rerun on their own) | `make mutants` |
+| mutants (deliberate test bugs) | 30, every one killed or at most two proved equivalent; each later feature's own drawn in addition | 59 rows: the 30 of release 1.0 (28 killed, 2 proved equivalent by Yosys and waived), 8 in the gate generator, all killed, 6 in the sifting unit, 5 killed and 1 proved equivalent and waived, 6 in the decoy counters, 5 killed and 1 proved equivalent and waived (see known issues), 6 for the second pilot (two each in the acquisition, the calibration's histograms and the servo), all killed, and 3 for the servo's lock rule and photon weight (the settle condition, the weight's bound and its bandwidth sum), all killed. m011 is caught by `top_smoke` (see known issues) | `make mutants` (55 killed and 4 waived over the last .ci/run and the rerun of m011) |
 
 Layout figures, from `make pnr` (one `make pnr-unit UNIT=<unit>` each,
 ASAP7 at 384 MHz, setup at the slow corner WC and hold at the fast
@@ -573,6 +573,13 @@ an inverted output, and setup slack fell in most units (abq_dma from
   RMS of pilot jitter a window passes the reset SETTLE_LIMIT of 7.6 ps
   with four standard deviations to spare, but far noisier pilots need a
   larger limit.
+- Mutant m011 (the epoch generator advances only at the first epoch)
+  survives `slot_stress`, the test its row named. There it showed only
+  as a wrong mapped slot, and the slot map now forms the mapped slot
+  from stream positions and the frame start's origin, so every record of
+  that short run comes out as the model predicts. Its row now names
+  `top_smoke`, which fails on it. No slot bench test runs long enough in
+  open loop to see the epochs stop.
 - `dma_reset_one_cycle` fails in Verilator only (listed in
   dv/known_failures.txt): about 5,800 records sent after the reset are
   counted as ring drops, with no drop marker and none written to the
