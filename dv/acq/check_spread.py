@@ -8,6 +8,10 @@ import statistics
 import sys
 from pathlib import Path
 
+sys.path.insert(0, str(Path(__file__).resolve().parents[1] / "model"))
+
+from bench_file import read_bench_file  # noqa: E402
+
 # Chance that a design with exactly the stated RMS fails the RMS check
 RMS_RISK = 0.001
 
@@ -46,15 +50,10 @@ def main():
     parser.add_argument("--out", required=True, type=Path, help="test folder")
     args = parser.parse_args()
 
-    path = args.out / "spread.txt"
-    if not path.is_file():
-        print(f"FAIL: {path.name} is missing")
+    spread = read_bench_file(args.out, "spread.txt", read_spread)
+    if spread is None:
         return 1
-    try:
-        stated, draws = read_spread(path)
-    except ValueError as error:
-        print(f"FAIL: {error}")
-        return 1
+    stated, draws = spread
 
     expected = int(stated["draws"])
     if len(draws) != expected or expected < 2 or stated["rms_ppb"] <= 0.0:

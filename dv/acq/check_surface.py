@@ -8,6 +8,10 @@ from pathlib import Path
 import numpy as np
 from scipy import signal
 
+sys.path.insert(0, str(Path(__file__).resolve().parents[1] / "model"))
+
+from bench_file import read_bench_file  # noqa: E402
+
 BINS = 2048
 TAPS = 16
 PREROLL = TAPS - 1
@@ -42,14 +46,8 @@ def main():
     parser.add_argument("--out", required=True, type=Path, help="test folder")
     args = parser.parse_args()
 
-    path = args.out / "surface.txt"
-    if not path.is_file():
-        print(f"FAIL: {path.name} is missing")
-        return 1
-    try:
-        rounds = read_rounds(path)
-    except ValueError as error:
-        print(f"FAIL: {error}")
+    rounds = read_bench_file(args.out, "surface.txt", read_rounds)
+    if rounds is None:
         return 1
     if not rounds:
         print("FAIL: no rounds in the surface file")

@@ -1830,13 +1830,8 @@ module tb_abq_slot;
     if (realigns_seen != 1) fail($sformatf("%0d realignments, expected 1", realigns_seen));
   endtask
 
-  // Stop about 350 slots into a frame, or half-way into a short one, take
-  // a LEN 30 cycles later and run again 30 cycles after that
-  task automatic stop_and_take(input int unsigned len_first, input int unsigned len_second);
-    longint unsigned frame;
-    frame = frame_ref;
-    while (frame_ref == frame) @(posedge clk);
-    wait_cycles(frame_cycles(real'(len_work < 700 ? len_work / 2 : 350) / real'(len_work)));
+  // RUN = 0, then one or two LEN writes 30 cycles later, left paused
+  task automatic stop_and_write(input int unsigned len_first, input int unsigned len_second);
     pause();
     set_run(1'b0);
     resume();
@@ -1847,6 +1842,16 @@ module tb_abq_slot;
       wait_cycles(3);
       write_config(len_second, 100, 0, 0, 20);
     end
+  endtask
+
+  // Stop about 350 slots into a frame, or half-way into a short one, take
+  // a LEN 30 cycles later and run again 30 cycles after that
+  task automatic stop_and_take(input int unsigned len_first, input int unsigned len_second);
+    longint unsigned frame;
+    frame = frame_ref;
+    while (frame_ref == frame) @(posedge clk);
+    wait_cycles(frame_cycles(real'(len_work < 700 ? len_work / 2 : 350) / real'(len_work)));
+    stop_and_write(len_first, len_second);
     resume();
     wait_cycles(30);
     pause();
@@ -1920,16 +1925,7 @@ module tb_abq_slot;
       while (frame_ref == frame) @(posedge clk);
     end
     wait_cycles(frame_cycles(real'(stop) / real'(len_work)));
-    pause();
-    set_run(1'b0);
-    resume();
-    wait_cycles(30);
-    pause();
-    write_config(new_m1, 100, 0, 0, 20);
-    if (second_m1 != new_m1) begin
-      wait_cycles(3);
-      write_config(second_m1, 100, 0, 0, 20);
-    end
+    stop_and_write(new_m1, second_m1);
     if ($value$plusargs("arm=%d", new_offset)) arm(new_offset, 1'b0);
     old_boundary = next_boundary;
     inject_around(old_boundary - len_work);

@@ -9,6 +9,7 @@ import numpy as np
 
 sys.path.insert(0, str(Path(__file__).resolve().parents[1] / "model"))
 
+from bench_file import read_bench_file  # noqa: E402
 from datapath import code_density_table  # noqa: E402
 from inl import line_figures  # noqa: E402
 from stimulus import TAPS  # noqa: E402
@@ -39,14 +40,8 @@ def main():
     parser.add_argument("--out", required=True, type=Path, help="test folder")
     args = parser.parse_args()
 
-    path = args.out / "tables.txt"
-    if not path.is_file():
-        print(f"FAIL: {path.name} is missing")
-        return 1
-    try:
-        inputs = read_inputs(path)
-    except ValueError as error:
-        print(f"FAIL: {error}")
+    inputs = read_bench_file(args.out, "tables.txt", read_inputs)
+    if inputs is None:
         return 1
     if not inputs:
         print("FAIL: no tables in the file")
