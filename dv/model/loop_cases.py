@@ -2,10 +2,8 @@
 """Writes the closed-loop tracking cases photon_rated*.json and relock_step.json."""
 
 import argparse
-import json
-import os
 
-CASES = os.path.join(os.path.dirname(os.path.abspath(__file__)), "..", "tests", "cases")
+from pilot2_cases import write
 
 CLOCK_MHZ = 384
 START = 56000
@@ -113,13 +111,6 @@ def relock_step(seed):
         ["poll_until", "LOCK_STAT", "0x1", "0x1", relock_by, "relock"],
     ] + closing(end)
     return case
-
-
-def write(name, case):
-    path = os.path.join(CASES, name + ".json")
-    with open(path, "w") as handle:
-        json.dump(case, handle, indent=1)
-        handle.write("\n")
 
 
 def main():
