@@ -133,7 +133,9 @@ make gls                        # top_smoke on the synthesized block, from X
 ```
 
 `make test TESTS=<pattern>` runs a subset, and `SIM=verilator` runs the
-same tests in Verilator. [tools/README.rst](tools/README.rst) says which
+same tests in Verilator. A test listed in dv/known_failures.txt reports
+XFAIL only when every failure line of its logs matches the failure its
+entry states, and FAIL otherwise. [tools/README.rst](tools/README.rst) says which
 tool runs each step and its version. [doc/test_plan.rst](doc/test_plan.rst)
 lists the tests, cover points and proofs. Test inputs that the project
 writes are in dv/tests/cases/, the reference model is dv/model/, and the
@@ -247,7 +249,7 @@ time and the photon correction's settling.
 | each routed unit equal to its RTL | every unit proved | all fourteen proved, abq_gate_gen whole in 864 s | `make equiv` (table below) |
 | proofs (merge order, no loss or duplicate; the ring never writes past the host read pointer; one whole table per event; frame-sync progress; saturation; no gate emitted twice or three in a cycle; sifting loses, duplicates and reorders no event and its queue never overflows; the decoy counters count every record and group once in its frame and a window takes whole frames only; the loop takes one pilot outcome per period, from the active pilot only, and switches only at a decision and only to a qualified standby) | decided | all nine pass: the ring by k-induction of depth 1 over the admission, AXI and report units (unbounded), merge by k-induction (36-bit times), tables unbounded, progress by k-induction of depth 4 at full size, saturation by k-induction of depth 4, the gate walker and output stage by k-induction of depth 6, the sifting group stage, packer and queue at full size by k-induction of depth 8 (the first 65,533 kept records) and PDR (the queue, unbounded), the decoy counters at small size by bounded checks of 16 cycles (counting) and 13 cycles (the judge), the second pilot's switch and standby at full width by k-induction of depth 6 and the loop's one outcome per period by k-induction of depth 20, with the loop's arithmetic and queues cut to free values | `make formal` |
 | line and branch coverage of the RTL, and the cover points | 90% each, every cover point hit | 98.1% of lines (1644/1676), 97.9% of branches (2077/2122) and 216 of 216 cover bins, with the unreachable default arms marked in the RTL by metacomments instead of by line number | `make coverage` (in the last .ci/run) |
-| mutants (deliberate test bugs) | 30, every one killed or at most two proved equivalent; each later feature's own drawn in addition | 59 rows: the 30 of release 1.0 (28 killed, 2 proved equivalent by Yosys and waived), 8 in the gate generator, all killed, 6 in the sifting unit, 5 killed and 1 proved equivalent and waived, 6 in the decoy counters, 5 killed and 1 proved equivalent and waived (see known issues), 6 for the second pilot (two each in the acquisition, the calibration's histograms and the servo), all killed, and 3 for the servo's lock rule and photon weight (the settle condition, the weight's bound and its bandwidth sum), all killed. m011 is caught by `top_smoke` (see known issues) | `make mutants` (55 killed and 4 waived over the last .ci/run and the rerun of m011) |
+| mutants (deliberate test bugs) | 30, every one killed or at most two proved equivalent; each later feature's own drawn in addition | 59 rows: the 30 of release 1.0 (28 killed, 2 proved equivalent by Yosys and waived), 8 in the gate generator, all killed, 6 in the sifting unit, 5 killed and 1 proved equivalent and waived, 6 in the decoy counters, 5 killed and 1 proved equivalent and waived (see known issues), 6 for the second pilot (two each in the acquisition, the calibration's histograms and the servo), all killed, and 3 for the servo's lock rule and photon weight (the settle condition, the weight's bound and its bandwidth sum), all killed. m011 is caught by `top_smoke` (see known issues) | `make mutants` (55 killed and 4 waived in the last .ci/run) |
 
 Layout figures, from `make pnr` (one `make pnr-unit UNIT=<unit>` each,
 ASAP7 at 384 MHz, setup at the slow corner WC and hold at the fast
@@ -476,13 +478,12 @@ an inverted output, and setup slack fell in most units (abq_dma from
   what the cut leaves out (the 48 and 60-bit wraps, times 2^34 u or more
   apart, time-base loads, ready low two cycles running, mid-run resets).
   It takes about 9 minutes of CI's run.
-- The first dry run of .ci/run on this tree, from a fresh clone with an empty HOME and
-  CI=true on 8 cores, took 25.6 minutes (1,534 s): lint, elab and all
-  nine proofs clean, `make test` 514 passed, `make coverage` 512 passed
-  and 2 known failures in Verilator, and `make mutants` 54 killed, 4
-  waived and m011 survived (see above), after which m011's row was
-  changed and rerun alone (killed). A machine of 2 cores would take
-  several times as long.
+- The last dry run of .ci/run, from a fresh clone with an empty HOME and
+  CI=true on 8 cores, took 23.4 minutes (1,402 s) and passed: lint,
+  elab and all nine proofs clean, `make test` 514 passed, `make
+  coverage` 512 passed and 2 known failures in Verilator, and `make
+  mutants` 55 killed and 4 waived. It ran on the final tree but for the
+  README. A machine of 2 cores would take several times as long.
 - The stats residual histograms take one bin per cycle for each input,
   so an input loses updates only where its cycles with two records on
   two bins outnumber its cycles with none by 31 (counted in
