@@ -11,6 +11,7 @@
 ../../rtl/dma/abq_dma_axi.sv
 ../../rtl/dma/abq_dma_report.sv
 ../../rtl/dma/abq_dma.sv
+../../rtl/chk/abq_chk_reset.sv
 ../../rtl/chk/abq_dma_chk.sv
 tb_abq_dma_mem.sv
 tb_abq_dma.sv

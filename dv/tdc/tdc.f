@@ -18,6 +18,7 @@
 ../../rtl/tdc/abq_tdc_hist.sv
 ../../rtl/tdc/abq_tdc_build_ctl.sv
 ../../rtl/tdc/abq_tdc_cal.sv
+../../rtl/chk/abq_chk_reset.sv
 ../../rtl/chk/abq_timebase_chk.sv
 ../../rtl/chk/abq_tdc_fe_chk.sv
 ../../rtl/chk/abq_tdc_cal_chk.sv

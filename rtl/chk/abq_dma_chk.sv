@@ -106,7 +106,6 @@ module abq_dma_chk #(
   logic [39:0] last_base;
   logic [31:0] last_size;
   logic [31:0] last_wr;
-  logic last_rst_n;
   logic out_of_reset;
   logic [2:0] config_age;
   logic config_settled;
@@ -118,10 +117,12 @@ module abq_dma_chk #(
     return longint'(((value % size_signed) + size_signed) % size_signed);
   endfunction
 
-  // Properties that look back or ahead start one cycle after a reset,
-  // because after a one-cycle reset $past() still returns the value from
-  // before it
-  assign out_of_reset = rst_n && last_rst_n;
+  // Properties that look back or ahead start one cycle after a reset
+  abq_chk_reset u_reset (
+      .clk         (clk),
+      .rst_n       (rst_n),
+      .out_of_reset(out_of_reset)
+  );
 
   // A new ring is taken a few cycles after it is written, with every position back at 0
   assign config_settled = &config_age && ring_base == last_base && ring_size == last_size;
@@ -134,7 +135,6 @@ module abq_dma_chk #(
     last_base <= ring_base;
     last_size <= ring_size;
     last_wr <= ring_wr;
-    last_rst_n <= rst_n;
     if (!rst_n || ring_base != last_base || ring_size != last_size) config_age <= '0;
     else if (!(&config_age)) config_age <= config_age + 1'b1;
     if (!rst_n || ring_base != last_base || ring_size != last_size) begin

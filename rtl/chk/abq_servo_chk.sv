@@ -47,21 +47,24 @@ module abq_servo_chk (
   localparam int unsigned WIDE_W = 2 * RECIP_W + 1;
   localparam logic [WIDE_W-1:0] TWO_63 = WIDE_W'(1) << 63;
 
-  // Properties that look back or ahead start one cycle after a reset,
-  // because after a one-cycle reset $past() still returns the value from
-  // before it; those that look two cycles back start a cycle later
-  logic last_rst_n;
-  logic earlier_rst_n;
+  // Properties that look back or ahead start one cycle after a reset, and
+  // those that look two cycles back a cycle later
   logic out_of_reset;
   logic out_of_reset_two;
 
-  always_ff @(posedge clk) begin
-    last_rst_n <= rst_n;
-    earlier_rst_n <= last_rst_n;
-  end
+  abq_chk_reset u_reset (
+      .clk         (clk),
+      .rst_n       (rst_n),
+      .out_of_reset(out_of_reset)
+  );
 
-  assign out_of_reset = rst_n && last_rst_n;
-  assign out_of_reset_two = out_of_reset && earlier_rst_n;
+  abq_chk_reset #(
+      .CYCLES(2)
+  ) u_reset_two (
+      .clk         (clk),
+      .rst_n       (rst_n),
+      .out_of_reset(out_of_reset_two)
+  );
 
   // R = floor(2^63 / period), or all ones where that needs 33 bits
   function automatic logic recip_exact(input logic [PERIOD_W-1:0] period,

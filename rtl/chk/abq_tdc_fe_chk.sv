@@ -16,19 +16,24 @@ module abq_tdc_fe_chk #(
 );
   import abq_pkg::*;
 
-  // Properties that look back start once the pipeline has run since a reset,
-  // because after a one-cycle reset $past() still returns the value from
-  // before it. Bit k of the history is rst_n k + 1 cycles ago.
-  logic [LATENCY-1:0] reset_history;
+  // Properties that look back start one cycle after a reset, and those that
+  // look back over the pipeline once it has run since the reset
   logic out_of_reset;
   logic pipeline_out_of_reset;
 
-  always_ff @(posedge clk) begin
-    reset_history <= {reset_history[LATENCY-2:0], rst_n};
-  end
+  abq_chk_reset u_reset (
+      .clk         (clk),
+      .rst_n       (rst_n),
+      .out_of_reset(out_of_reset)
+  );
 
-  assign out_of_reset = rst_n && reset_history[0];
-  assign pipeline_out_of_reset = rst_n && &reset_history;
+  abq_chk_reset #(
+      .CYCLES(LATENCY)
+  ) u_pipeline_reset (
+      .clk         (clk),
+      .rst_n       (rst_n),
+      .out_of_reset(pipeline_out_of_reset)
+  );
 
   a_reset_quiet :
   assert property (@(posedge clk) !rst_n |=> !hit_valid);
