@@ -479,7 +479,7 @@ an inverted output, and setup slack fell in most units (abq_dma from
   apart, time-base loads, ready low two cycles running, mid-run resets).
   It takes about 9 minutes of CI's run.
 - The last dry run of .ci/run, from a fresh clone with an empty HOME and
-  CI=true on 8 cores, took 23.4 minutes (1,402 s) and passed: lint,
+  CI=true on 8 cores, took 23.1 minutes (1,384 s) and passed: lint,
   elab and all nine proofs clean, `make test` 514 passed, `make
   coverage` 512 passed and 2 known failures in Verilator, and `make
   mutants` 55 killed and 4 waived. It ran on the final tree but for the
