@@ -671,8 +671,8 @@ Tracking accuracy
 Once PILOT_LOCK is set, the slot and phase of a detection record place
 that detection's own timestamp t on the transmitter's slot grid as a
 noiseless pilot would give it. Slot 0 of pilot period k lies at the
-undisturbed pilot edge of period k plus the pilot input's D_0 and SKEW8,
-and a slot is 1/256 of the pilot period. Take the record's position
+undisturbed pilot edge of period k plus the active pilot input's D_0 and
+SKEW, and a slot is 1/256 of the pilot period. Take the record's position
 p = 4096 x (LEN x frame + slot) + phase in 1/4096 slot and the grid
 position g of t. For every record after lock that is not flagged servo
 unlocked, p - g - 4096 x 256 x K must stay within 25 ps plus one phase
@@ -697,10 +697,25 @@ bandwidths the period that holdover runs on carries more of the pilot
 jitter, so records in and right after such a dropout can lie outside
 the figures.
 
-Across a switch of the active pilot the figures are held against the
-same grid and the same K as before it, the grid of the pilot on which
-the locked run began, so the steps that switches leave in the grid (see
-`The standby`_) count in them.
+A switch of the active pilot ends neither the locked run nor its K.
+From the switch on, g lies on the grid that the switch left. Its slot 0
+lies at the new active pilot's undisturbed edge plus that input's D_0
+and SKEW, less the offset D that the switch froze (PILOT_OFFSET_A or
+PILOT_OFFSET_B). The new pilot's edge of period k is the one expected at
+E_k + D, so this grid keeps the numbering of the epochs. It differs from
+the grid before the switch by the standby's error at the switch, a step
+of the size given in `The standby`_. The records after each switch are
+held to the figures against the grid that switch left. Against the grid
+on which the locked run began they also carry the steps of every switch
+since and any drift of the two paths against each other, and the
+figures are not held there. By the estimate in `The standby`_, two
+switches at BW_HZ = 8,000 to 10,000 move the records off that grid by
+up to about 4.2 ps RMS, which with the loop's own noise can take the
+RMS over a run past 5 ps. While the photon-aided correction runs, g
+stays on the light's grid across a switch. After the switch the loop
+moves the epochs off it by the standby's error, and the correction takes
+that offset out as it takes out any offset of the light (see `Closed
+loop`_), so the steps of successive switches do not add up there.
 
 We hold a record to its own timestamp and not to the photon's true edge,
 because the TDC error of one detection is not a tracking error. Against
@@ -724,8 +739,9 @@ they have the same period and differ only by a path delay that can take
 any value and drifts slowly. The loop follows one of them, the active
 pilot, and a standby detector measures the other against the loop's own
 epochs. When the active pilot fails, or firmware asks, the loop switches
-to the standby and applies its offset, so the slot grid, slot numbers and
-frame numbers go on without a step beyond the tracking figures.
+to the standby and applies its offset, so the slot numbers and frame
+numbers go on without a slip and the slot grid steps only by the
+standby's error (see `The standby`_ and `Tracking accuracy`_).
 
 Pilot B has its own front end, calibration tables, skew, dead-time mask
 and counts, and goes through the merge like pilot A. Neither pilot makes

@@ -920,7 +920,12 @@ by whole pilot periods for a lock and by one or two slots for a slip.
 frame, and ``top_decoy_loop_fsync`` runs frame sync from cold.
 The second pilot's tests run frame sync off, so they hold the switches
 to "no slip" through the records' grid positions, where a slip shows as
-a whole slot, and not through frame sync. After a rebase or a recovery
+a whole slot, and not through frame sync. Across a switch the check
+keeps the grid and the alignment on which the locked run began, so the
+steps that switches leave count in these tests' figures. That differs
+from the specification, which holds the records to the grid as each
+switch left it, by the switches' steps. These tests run at BW_HZ = 1000 with one or two
+switches. After a rebase or a recovery
 from COAST the records are held to the grid of the pilot named by the
 frame start that ends the lost span, with a new whole number of periods.
 A request refused while the loop is in neither LOCKED nor HOLDOVER is

@@ -10,7 +10,8 @@ emits gate start codes for every data input on the recovered slot grid,
 and it can sift the records in hardware into packed words of basis and
 bit per detected slot and count detections, sifted events and
 multi-clicks per decoy intensity class. With a second pilot it switches
-to the other path without a step in the slot grid when one fades. This
+to the other path when one fades. The switch makes no slip and steps the
+slot grid only by the error of the standby's offset. This
 is release 1.0 with four features added, the gate generator, sifting,
 the decoy-state counters and the second pilot. All four are disabled
 after reset, and the block then writes the same records as release 1.0,
@@ -230,7 +231,7 @@ time and the photon correction's settling.
 | FRAME_CFG.LEN committed at RUN = 1 in mid-window, also halfway through a frame of the new length and with frame offsets 1,000 and 5,000 | the window closed at that frame start, the next under the new LEN, records and results equal to the model | all four pass | `top_decoy_len_commit`, `_half`, `_offset`, `_drop` |
 | RUN = 0 at every cycle around the end of runs that hold two whole frames | one result per run, the same at every distance of RUN's fall | 142 runs, every result equal to the model | `top_decoy_run_frames_sweep` |
 | decoy counters left disabled (reset state) | the stream word for word as without the unit, only later by its two cycles, and every release, gate and sifting test unchanged | every other top-level test runs with the counters disabled and passes unchanged | `make test` |
-| automatic switch when pilot A drops out for good, both pilots at 30 ps RMS jitter and 1% missing, BW 1 kHz, pilot B at offsets 0, random (23.4 ns), +50.8 ns and -50.9 ns (within 1 ns of +/-T_p/2) | no slot slip, LOCK_LOSS 0, 5 ps RMS and 25 ps peak over the 1 ms either side of the switch, records equal to the model | one switch each (SWITCH_COUNT 1, the frame-start pilot bit changes once), LOCK_LOSS 0, no slip in the records; 2.36 / 2.43 / 2.10 / 0.99 ps RMS and 4.18 / 4.42 / 4.21 / 3.29 ps peak over the 2 ms around it | `top_p2_switch_auto_0`, `_random`, `_wrap_plus`, `_wrap_minus` |
+| automatic switch when pilot A drops out for good, both pilots at 30 ps RMS jitter and 1% missing, BW 1 kHz, pilot B at offsets 0, random (23.4 ns), +50.8 ns and -50.9 ns (within 1 ns of +/-T_p/2) | no slot slip, LOCK_LOSS 0, 5 ps RMS and 25 ps peak over the 1 ms either side of the switch, records equal to the model. The test holds the records to the grid on which the locked run began, so the switch's step counts in them, where the specification holds them to the grid as the switch left it | one switch each (SWITCH_COUNT 1, the frame-start pilot bit changes once), LOCK_LOSS 0, no slip in the records; 2.36 / 2.43 / 2.10 / 0.99 ps RMS and 4.18 / 4.42 / 4.21 / 3.29 ps peak over the 2 ms around it | `top_p2_switch_auto_0`, `_random`, `_wrap_plus`, `_wrap_minus` |
 | pilot A back and qualified, then a manual switch back | as above | 2.66 and 2.73 ps RMS, 5.20 ps peak around the automatic and the manual switch, SWITCH_COUNT 2 | `top_p2_switch_back` |
 | photon-aided correction settled (light 40 ps off the gate centre), then a switch | as above | 2.55 ps RMS, 5.60 ps peak, against the light's grid | `top_p2_photon_switch` |
 | a switch at the throughput load (8 x 40 Mcps, AXI accepting 60%) | as above, records equal to the model | records equal to the model, 1.63 ps RMS and 3.46 ps peak over the 31,377 records of the 0.1 ms around the switch (the CI run is that short) | `top_p2_switch_throughput` |
@@ -239,7 +240,7 @@ time and the photon correction's settling.
 | both pilots lost, then pilot B alone recovers; acquisition from cold on pilot B; RESTART with pilot A dead | the tracking figures after lock, the loop on B | 1.25 / 1.41 / 1.65 ps RMS, 5.12 / 4.53 / 4.45 ps peak | `top_p2_both_lost`, `top_p2_cold_b`, `top_p2_restart_on_b` |
 | standby qualification at 1% and 5% missing pilots; pilot B's offset drifting by 1 ns over the run | qualified; the offset read against its truth | both qualify; the drift run tracks at 1.07 ps RMS, 4.44 ps peak with PILOT_OFFSET_B following the truth | `top_p2_qualify_1pct`, `_5pct`, `top_p2_drift` |
 | SWITCH requests stepped a cycle at a time through a pilot period, PILOT_SEL writes across switches | every request taken or refused at the next decision, no switch back | 44 requests refused once each, two hitless automatic switches under back-to-back writes | `top_p2_select_writes`, `csr_pilot` |
-| the driver sequence exactly as the requirements give it (CH_MASK = 0x1FF with pilot B enabled, 2^20 hits), then PROTECT set, pilot A lost and back, and two switches over 10 ms of tracking at the tracking conditions | passes, 5 ps RMS and 25 ps peak | passes: CAL DONE at cycle 41,648,925 (model 41,648,923), lock at 1003.8 us, an automatic and a manual switch (SWITCH_COUNT 2), LOCK_LOSS 0, 2.53 ps RMS and 6.16 ps peak over 166,623 records; 1.03 and 2.53 ps RMS, 2.95 and 5.27 ps peak over the 2 ms around each switch | `make driver-sequence` (`top_p2_driver_sequence_full`, 4,053 s) |
+| the driver sequence exactly as the requirements give it (CH_MASK = 0x1FF with pilot B enabled, 2^20 hits), then PROTECT set, pilot A lost and back, and two switches over 10 ms of tracking at the tracking conditions | passes, 5 ps RMS and 25 ps peak against the grid on which the locked run began, so both switches' steps count as in the switch tests above | passes: CAL DONE at cycle 41,648,925 (model 41,648,923), lock at 1003.8 us, an automatic and a manual switch (SWITCH_COUNT 2), LOCK_LOSS 0, 2.53 ps RMS and 6.16 ps peak over 166,623 records; 1.03 and 2.53 ps RMS, 2.95 and 5.27 ps peak over the 2 ms around each switch | `make driver-sequence` (`top_p2_driver_sequence_full`, 4,053 s) |
 | 10 ms of tracking at SWITCH_MISSES 4, both pilots at 30 ps RMS jitter and 1% missing, BW 1 kHz, PROTECT and AUTO set | 5 ps RMS, 25 ps peak; the switch count reported | 0 switches (SWITCH_COUNT 0), LOCK_LOSS 0, 0.85 ps RMS and 2.86 ps peak over 165,434 records | `make driver-sequence` (`top_p2_switch_misses_10ms`, 393 s) |
 | records at 320 M detections/s for 2 ms with both pilots present, AXI accepting 60%, B up to 1 us, 2 us stalls | none lost, duplicated or reordered | 639,949 detections and 77 frame starts equal to the model, no drop marker | `make driver-sequence` (`top_p2_throughput`, 82 s) |
 | with PILOT_SEL at reset (and pilot B off) | every earlier test unchanged | every earlier test passes unchanged | `make test` |
@@ -589,6 +590,21 @@ an inverted output, and setup slack fell in most units (abq_dma from
   on the servo and register benches; `top_p2_drift` checks the offset
   reads and tracking and makes no switch under drift; the model allows
   a window of 440 cycles in which an automatic switch may land.
+- Against the grid on which a locked run began, the steps of successive
+  switches add up, about sqrt(n) times one step after n switches (the
+  specification's estimate under The standby), so with two or more
+  switches at BW_HZ 8,000 to 10,000 the RMS over a run can pass 5 ps.
+  The specification therefore holds the tracking figures across a switch
+  against the grid as the switch left it, with the same K. The top-level
+  tests hold the records to the first grid, which differs from it by the
+  switches' steps, and they run only at BW_HZ 1000 with at most two
+  switches. No test in the tree runs switches at high bandwidth or holds
+  the records to the grid as each switch left it.
+- The specification's estimate of one switch's step adds the standby's
+  own error and the epochs' noise in full at BW_HZ 100 and 1000 (about
+  1.5 and 2 ps RMS) but as a root sum of squares at 10,000 (about
+  3 ps RMS, where the full sum is 3.8 ps). No test measures the step of
+  a single switch, so the estimate is not checked.
 - The standby's average lags a drifting offset by about
   r x 2^AVG_LOG2 for a drift of r per period (stated in the
   specification), so a switch under fast drift steps the grid by that
