@@ -10,6 +10,7 @@
 ../../rtl/sift/abq_sift_queue.sv
 ../../rtl/sift/abq_sift_count.sv
 ../../rtl/sift/abq_sift.sv
+../../rtl/chk/abq_chk_reset.sv
 ../../rtl/chk/abq_sift_chk.sv
 ../cover/abq_sift_cover.sv
 tb_abq_sift.sv

@@ -8,6 +8,7 @@
 ../../rtl/stats/abq_stats_hist.sv
 ../../rtl/stats/abq_stats.sv
 ../../rtl/chk/abq_stats_hist_chk.sv
+../../rtl/chk/abq_chk_reset.sv
 ../../rtl/chk/abq_stats_chk.sv
 tb_abq_stats.sv
 tb_abq_stats_narrow.sv

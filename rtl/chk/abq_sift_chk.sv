@@ -260,18 +260,23 @@ module abq_sift_chk #(
   // Counts grow by at most two a cycle and only restart at a take
   logic [1:0] take_pipe;
   logic [SIFT_COUNTERS-1:0][SIFT_COUNTER_W-1:0] previous_count;
-  logic previous_rst_n;
+  logic out_of_reset;
+
+  abq_chk_reset u_reset (
+      .clk         (clk),
+      .rst_n       (rst_n),
+      .out_of_reset(out_of_reset)
+  );
 
   always_ff @(posedge clk) begin
     take_pipe <= {take_pipe[0], take};
     previous_count <= running_count;
-    previous_rst_n <= rst_n;
   end
 
   for (genvar index = 0; index < SIFT_COUNTERS; index++) begin : g_count
     count_grows :
     assert property (@(posedge clk) disable iff (!rst_n)
-        previous_rst_n && !take_pipe[0] |-> running_count[index] >= previous_count[index]
+        out_of_reset && !take_pipe[0] |-> running_count[index] >= previous_count[index]
         && running_count[index] <= previous_count[index] + 2)
     else $error("sift: count %0d jumped outside a take", index);
 

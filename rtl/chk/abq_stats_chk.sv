@@ -33,7 +33,7 @@ module abq_stats_chk #(
   import abq_pkg::*;
 
   logic [(2*NUM_DATA_INPUTS+2+NUM_PILOTS)*COUNT_W-1:0] snapshot_registers;
-  logic previous_rst_n;
+  logic out_of_reset;
   logic previous_take_q;
   logic previous_draining;
   logic previous_window_idle;
@@ -43,8 +43,14 @@ module abq_stats_chk #(
 
   assign snapshot_registers = {count_snap, gated_snap, slips_snap, lock_losses_snap, pilots_snap};
 
+  // Properties that look back start one cycle after a reset
+  abq_chk_reset u_reset (
+      .clk         (clk),
+      .rst_n       (rst_n),
+      .out_of_reset(out_of_reset)
+  );
+
   always_ff @(posedge clk) begin
-    previous_rst_n <= rst_n;
     previous_take_q <= take_q;
     previous_draining <= draining;
     previous_window_idle <= window_idle;
@@ -65,14 +71,14 @@ module abq_stats_chk #(
     else $error("stats: gated count of input %0d above its count", i);
 
     live_count_rises :
-    assert property (@(posedge clk) disable iff (!rst_n) previous_rst_n && !previous_take_q |->
+    assert property (@(posedge clk) disable iff (!rst_n) out_of_reset && !previous_take_q |->
         count_live[i] >= previous_count_live[i] && gated_live[i] >= previous_gated_live[i])
     else $error("stats: live count of input %0d fell without a snapshot", i);
   end
 
   for (genvar p = 0; p < NUM_PILOTS; p++) begin : g_pilot
     live_pilots_rise :
-    assert property (@(posedge clk) disable iff (!rst_n) previous_rst_n && !previous_take_q |->
+    assert property (@(posedge clk) disable iff (!rst_n) out_of_reset && !previous_take_q |->
         pilots_live[p] >= previous_pilots_live[p])
     else $error("stats: live pilot count %0d fell without a snapshot", p);
   end
@@ -95,19 +101,19 @@ module abq_stats_chk #(
 
   swap_follows_take :
   assert property (@(posedge clk) disable iff (!rst_n)
-      previous_rst_n && take_q |=> active_bank != $past(
+      out_of_reset && take_q |=> active_bank != $past(
       active_bank
   ))
   else $error("stats: banks did not swap at the snapshot");
 
   bank_only_at_take :
-  assert property (@(posedge clk) disable iff (!rst_n) previous_rst_n && !take_q |=> $stable(
+  assert property (@(posedge clk) disable iff (!rst_n) out_of_reset && !take_q |=> $stable(
       active_bank
   ))
   else $error("stats: banks swapped without a snapshot");
 
   snapshot_registers_hold :
-  assert property (@(posedge clk) disable iff (!rst_n) previous_rst_n && !take_q |=> $stable(
+  assert property (@(posedge clk) disable iff (!rst_n) out_of_reset && !take_q |=> $stable(
       snapshot_registers
   ))
   else $error("stats: snapshot registers changed without a snapshot");
